@@ -1,0 +1,362 @@
+Quadrant-NPU microarchitecture
+==============================
+
+This document describes how the units inside qn_top talk to each other. What is visible at the
+block's ports and registers is in the interface specification (doc/interface.rst), which decides
+whenever the two documents seem to disagree. Widths and constants named here are localparams in
+rtl/include.
+
+Unit map
+--------
+
+.. code-block:: text
+
+                APB ──► qn_regs ◄──────────── status, health, errors, counters
+                           │ ring pointers, loss scale, clip, control
+                           ▼
+   AXI4 ◄──► qn_dma ◄── qn_cmd ──┬─ array queue ──► qn_dist ──► qn_array ──► qn_wb ──► spad
+               ▲  ▲              ├─ vector queue ─► qn_vseq ──► qn_vec ────► qn_wb
+               │  └─ ring fetch  └─ update queue ─► qn_upd ─────────────────► qn_wb
+               ▼
+             qn_spad (16 banks, 6 read ports, 4 write ports)
+
+Every unit has its own clock enable free pipeline. The array never stalls. Everything else uses
+valid/ready handshakes, where a transfer happens in a cycle with both valid and ready high, valid
+never depends combinationally on ready, and valid and the payload stay stable until accepted.
+
+Clocks and resets
+-----------------
+
+There is one clock. qn_top has a reset controller (qn_rst_ctrl) that produces ``unit_rst_n``, the
+asynchronous reset of every unit except qn_regs and the persistent state of qn_upd. ``unit_rst_n``
+is asserted while ``rst_n`` is low and for four cycles after a soft reset has drained, and it is
+released through qn_rst_sync. The persistent state of qn_upd (loss-scale exponent, clean counter,
+step counter, pending-fault flag) and all of qn_regs use ``rst_n`` alone.
+
+Shared modules
+--------------
+
+These live in rtl/common. Arithmetic modules are plain pipelines with an enable and no reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Ports
+     - Behaviour
+   * - qn_fifo #(WIDTH, DEPTH)
+     - clk, rst_n, push_valid, push_ready, push_data, pop_valid, pop_ready, pop_data, count
+     - Show-ahead FIFO. DEPTH is a power of two. count has $clog2(DEPTH)+1 bits.
+   * - qn_rr_arb #(N)
+     - clk, rst_n, req[N], advance, grant[N]
+     - grant is one-hot and combinational from req. The highest priority moves to the requester after
+       the granted one when advance is high.
+   * - qn_rst_sync
+     - clk, rst_n_in, rst_n_out
+     - Asserts asynchronously, releases after two clock edges.
+   * - qn_ram_sp #(AW, DW)
+     - clk, ce, we, addr, wdata, rdata
+     - Single port, one cycle read latency, no write mask. With QN_ASAP7_MACROS defined and
+       AW = 8, DW = 256 it instantiates fakeram7_256x256, otherwise its own simulation model.
+   * - qn_bf16_mul
+     - clk, en, in_a[15:0], in_b[15:0], out_product[31:0]
+     - BF16 times BF16 into FP32, QN_BMUL_LAT cycles.
+   * - qn_fp_add
+     - clk, en, in_a[31:0], in_b[31:0], out_sum[31:0]
+     - FP32 add, QN_FADD_LAT cycles.
+   * - qn_fp_mul
+     - clk, en, in_a[31:0], in_b[31:0], out_product[31:0]
+     - FP32 multiply, QN_FMUL_LAT cycles.
+   * - qn_f32_to_bf16
+     - in_value[31:0], out_value[15:0]
+     - Combinational round to nearest even, overflow to infinity, canonical NaN.
+
+An enabled pipeline stage advances when ``en`` is high. All arithmetic follows the numerics section
+of the interface specification.
+
+Scratchpad (qn_spad)
+--------------------
+
+The scratchpad has QN_SPRD_PORTS read ports and QN_SPWR_PORTS write ports, numbered by the
+QN_SPRD_* and QN_SPWR_* localparams. Port buses are flat vectors indexed by port number.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - rd_req, rd_addr, rd_gnt
+     - 1, 13, 1 per read port
+     - Request held until rd_gnt. rd_gnt is combinational from the requests.
+   * - rd_valid, rd_data
+     - 1, 256 per read port
+     - Read data, exactly QN_SPAD_RD_LAT cycles after the rd_gnt cycle.
+   * - wr_req, wr_addr, wr_data, wr_gnt
+     - 1, 13, 256, 1 per write port
+     - Write request held until wr_gnt. The write is done when granted.
+
+The bank of word address a is ``a[3:0] ^ a[7:4] ^ a[11:8] ^ {3'b000, a[12]}`` and the row inside
+the bank is ``a[12:4]``. Row bit 8 selects one of the bank's two 256-word macros. Each bank grants
+one request a cycle, round-robin over every port that requests it. A read granted in a cycle after a
+write's grant cycle returns the written data. Requesters must drive rd_req, rd_addr, wr_req, wr_addr
+and wr_data from registers.
+
+PE array (qn_array, qn_pe)
+--------------------------
+
+The array is N×N PEs (parameter N, 16 or 4). The distributor drives one operand vector a cycle from
+registers. Operands pass two registered fan-out levels (QN_FANOUT_LAT), the BF16 multiplier
+(QN_BMUL_LAT) and the FP32 adder (QN_FADD_LAT).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - dist_arr_valid
+     - 1
+     - An operation occupies this slot. Without it the slot is idle.
+   * - dist_arr_mode
+     - 1
+     - 0 mode A (multiply-accumulate), 1 mode B (column adder trees).
+   * - dist_arr_last
+     - 1
+     - Last operation of the block for this slot's phase.
+   * - dist_arr_row_data, dist_arr_row_act
+     - N×16, N
+     - Row lanes, one BF16 value per PE row, and their active bits.
+   * - dist_arr_col_data, dist_arr_col_act
+     - N×16, N
+     - Column lanes, one BF16 value per PE column, and their active bits.
+   * - dist_arr_stat_load, dist_arr_stat_row
+     - 1, log2 N
+     - Load the column lanes into the stationary registers of one PE row.
+   * - dist_arr_pre_valid, dist_arr_pre_data, dist_arr_pre_full, arr_dist_pre_ready
+     - 1, N×32, N, 1
+     - Preload vector for the top of the shadow chains. pre_full marks lanes that carry a value.
+   * - arr_dist_chain_credit
+     - 1
+     - One-cycle pulse when the chains have sent every result of a block and hold 4N preloads.
+   * - arr_wb_valid, arr_wb_data, arr_wb_full, wb_arr_ready
+     - 1, N×32, N, 1
+     - Drained results, one value per column. A lane whose accumulator received no value has
+       arr_wb_full low and its data is +0.
+   * - arr_wb_b_valid, arr_wb_b_data
+     - 1, N×32
+     - Mode B column results. There is no ready because the distributor reserves room first.
+
+Phases are implicit. Slot t belongs to phase t mod 4, counted from reset, and the distributor keeps
+that rotation by issuing idle slots where it has nothing to send. Each PE circulates four
+accumulators through its adder. In a mode A slot with both lanes active the PE adds the product into
+the accumulator of the slot's phase. When one lane is inactive, or the slot is idle, the
+accumulator passes unchanged (it is not added to +0). An accumulator that is empty (no value since
+its last swap and no preload) takes the product itself as its first value.
+
+When a slot with dist_arr_last reaches the end of the adder, the phase's accumulator swaps with the
+PE's shadow register of that phase. The four swaps of a block end happen in four consecutive slots
+(phases 0 to 3, in any starting phase order the rotation gives), and the distributor issues the last
+slot of every phase in those four slots even where the lanes are inactive.
+
+The shadow registers of a column form one chain of 4N entries in the order (row 0, phase 0),
+(row 0, phase 1), ..., (row N-1, phase 3). After a swap group the chain holds 4N results, which
+leave at the bottom in the order (row N-1, phase 3), (row N-1, phase 2), ..., (row 0, phase 0). Each
+shift takes one preload vector at the top, and a chain that holds results shifts only when the
+writeback is ready. The preload vector that enters k-th lands at the position of the k-th result, so
+preloads are sent in the same (row, phase) order as results leave. After 4N shifts the chain pulses
+arr_dist_chain_credit. Preloads in the chain enter the accumulators at the next swap, so they are
+the starting values of the block after the one that is accumulating while they shift in.
+
+The distributor keeps one chain credit, set at reset (the chains come out of reset holding empty
+entries and no results). It spends the credit on the first last-slot of a block and may not issue
+another block end before the credit returns. Without a preload it sends empty preload vectors
+(pre_full low).
+
+In mode B (fully connected backward data) each PE multiplies its stationary value by its row lane.
+In each column, 15 adders form a binary tree over the 16 products and the adder in the last row adds
+the tree output to the column's partial sum. The column results leave on arr_wb_b_* at a fixed
+latency after the slot. The distributor switches mode only when no accumulation of the old mode is
+in any adder and the chains are idle.
+
+Distributor (qn_dist) and writeback descriptors
+-----------------------------------------------
+
+qn_dist takes array commands (convolution, fully connected, outer product) in order from the command
+processor and generates the slots above, reading the scratchpad through read ports DIST_A0 and
+DIST_A1. For every swap group it pushes one descriptor to the writeback, in swap order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor field
+     - Width
+     - Meaning
+   * - base
+     - 13
+     - Word address of the result of (row 0, phase 0).
+   * - row_stride, phase_stride
+     - 13, 13
+     - Address step per PE row and per phase.
+   * - fp32
+     - 1
+     - FP32 results take two words per drained vector, at address and address + 1, holding columns
+       0 to 7 and 8 to 15. BF16 results take one word.
+   * - words
+     - 2
+     - FP32 only, the number of words written per vector (1 or 2).
+   * - rows, phases, cols
+     - 5, 3, 5
+     - Rows and phases at or past these counts are not written. Columns at or past cols are written
+       as +0.
+   * - combine
+     - 1
+     - The four phases of a row are added as ((a0 + a1) + (a2 + a3)) and give one result per row, at
+       base + row × row_stride.
+   * - transpose
+     - 1
+     - Results are written as an N×N tile per phase, word c holding column c of every row, at
+       base + c × row_stride + phase × phase_stride.
+   * - discard
+     - 1
+     - Nothing is written (a swap group that only loads preloads).
+   * - grad
+     - 1
+     - The words are gradients and are screened for overflow.
+   * - last, tag
+     - 1, 3
+     - Last swap group of the command, and the command's scoreboard tag.
+
+qn_dist also reports to qn_regs the number of active MAC operations of each slot
+(``dist_regs_macs``, popcount of active rows times popcount of active columns, 9 bits for N = 16)
+and ``dist_regs_busy`` for every cycle in which it has a command.
+
+Vector sequencer (qn_vseq) and vector unit (qn_vec)
+---------------------------------------------------
+
+qn_vseq takes vector commands in order and reads their operands through read ports DIST_V0 and
+DIST_V1. It hands qn_vec one group of 16 elements a transfer, already widened to FP32.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - op, tag, imm
+     - 8, 3, 32
+     - Opcode, scoreboard tag and the command's FP32 immediate.
+   * - a, b
+     - 16×32, 16×32
+     - Operand elements.
+   * - act
+     - 16
+     - Active lanes. Inactive lanes are pad lanes and produce +0.
+   * - c_addr, c_fp32
+     - 13, 1
+     - Output word address (first of two for FP32) and output format.
+   * - group_first, group_last, cmd_last
+     - 1, 1, 1
+     - Reduction group boundaries and the last transfer of the command.
+
+qn_vec has 8 FP32 lanes, so a group takes two cycles. It assembles output words and sends them to
+the writeback.
+
+Writeback (qn_wb)
+-----------------
+
+qn_wb owns write ports WB_A0, WB_A1 and WB_V. It takes drained vectors from the array with their
+descriptors, words from the vector unit and words from the update unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Signals
+   * - vector unit words
+     - vec_wb_valid, wb_vec_ready, vec_wb_addr[12:0], vec_wb_data[255:0], vec_wb_fmt[1:0],
+       vec_wb_grad, vec_wb_last, vec_wb_tag[2:0]
+   * - update unit words
+     - upd_wb_valid, wb_upd_ready, upd_wb_addr[12:0], upd_wb_data[255:0], upd_wb_fmt[1:0]; the
+       pulse wb_upd_written reports each update word accepted by its bank
+   * - completions
+     - wb_cmd_arr_done, wb_cmd_arr_tag, wb_cmd_vec_done, wb_cmd_vec_tag
+   * - screening
+     - wb_upd_scr_words[1:0] (words written this cycle with a numeric format),
+       wb_upd_scr_nonfinite[5:0] (non-finite values in them), wb_upd_scr_overflow; input
+       upd_wb_ls_exp[7:0]
+
+Every word written from the array or the vector unit is screened in its own format. A BF16 word has
+16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent
+field is all ones. A word marked grad also reports overflow when a finite value v has
+|v|·2^-e ≥ 2^56, where e is upd_wb_ls_exp, meaning its unbiased exponent is at least 56 + e. A
+completion is reported only after the bank has granted the command's last write.
+
+Command processor (qn_cmd)
+--------------------------
+
+qn_cmd fetches the ring through the DMA, decodes and validates commands, keeps the scoreboard and
+dispatches to four in-order unit queues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Signals
+   * - dispatch (one per unit X in dma, dist, vseq, upd)
+     - cmd_X_valid, X_cmd_ready, cmd_X_cmd[127:0], cmd_X_tag[2:0]
+   * - completion
+     - dma_cmd_rd_done, dma_cmd_wr_done (each with _tag and _err), wb_cmd_arr_done, wb_cmd_vec_done,
+       upd_cmd_done (each with _tag)
+   * - ring fetch
+     - cmd_dma_fetch_valid, dma_cmd_fetch_ready, cmd_dma_fetch_addr[39:0], cmd_dma_fetch_beats[3:0];
+       beats return on dma_cmd_fetch_valid, dma_cmd_fetch_data[255:0], dma_cmd_fetch_resp[1:0],
+       dma_cmd_fetch_last, always accepted
+   * - update queue extras
+     - cmd_upd_skip (COMMIT that must skip: malformed or discarded), cmd_upd_index[15:0] (ring index
+       of the command, for ERR_INDEX of a table fault)
+   * - faults to qn_upd
+     - cmd_upd_fault (pulse in program order), cmd_upd_set_pending (soft reset with a step open)
+   * - registers
+     - ring base, log2 size, head, tail write, enable, abort, halt clear, soft reset request from
+       qn_regs; tail, error index and cause, halted, busy, idle, soft reset drained back to qn_regs
+
+A DMA command is dispatched once to qn_dma, which completes a load on dma_cmd_rd_done and a store on
+dma_cmd_wr_done. The _err signals carry the AXI response of the command (0 OKAY, 2 SLVERR, 3 DECERR,
+the first error seen). qn_upd decides from its own state whether a fault belongs to the open step
+or sets the pending-fault flag. Because STEP_BEGIN and COMMIT are barriers, that state agrees with
+program order at every point where qn_cmd raises a fault. The scoreboard releases an entry on its completion. Faults are raised in program
+order: a malformed command when it reaches dispatch, an error completion when it arrives, and a ring
+fetch error when dispatch reaches the first lost index. This puts every fault in the step that holds
+the faulting command.
+
+DMA (qn_dma)
+------------
+
+qn_dma takes DMA commands in order and overlaps a load with a later store and a store with a later
+load, except where their memory ranges overlap. It owns read port DMA and write port DMA of the
+scratchpad. The read engine serves ring fetches (ARID QN_FETCH_ID) and loads (ARID = slot), and the
+write engine serves stores and health records (AWID QN_WR_ID).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Signals
+   * - health record
+     - upd_dma_rec_valid, dma_upd_rec_ready, upd_dma_rec_addr[39:0], upd_dma_rec_data[255:0];
+       completion dma_upd_rec_done with dma_upd_rec_err
+   * - screening
+     - dma_upd_scr_word, dma_upd_scr_nonfinite[4:0] for each word a load writes
+   * - drain
+     - dma_idle (no command, no outstanding AXI transaction)
+
+Update unit (qn_upd)
+--------------------
+
+qn_upd runs STEP_BEGIN and COMMIT from its queue and keeps the health state. It reads the scratchpad
+through read port UPD, writes masters and BF16 copies through the writeback, and sends the health
+record through the DMA. It gives qn_regs the loss-scale exponent, clean counter, step counter,
+pending-fault flag, the health record and the pulses upd_regs_step_done and upd_regs_step_skipped.
+It takes from qn_regs the loss-scale write (value and strobe), minimum, maximum, growth interval,
+clip threshold, record base and size, the pending-fault clear and the abort pulse.
