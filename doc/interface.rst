@@ -222,7 +222,8 @@ error. Fields not listed read as 0.
      - RW
      - 16
      - [7:0] loss-scale exponent e, two's complement. Reads the current e. A write is applied at the
-       next STEP_BEGIN.
+       next STEP_BEGIN. The engine keeps e within −126 to 127 and takes a smaller written value or
+       LS_MIN as −126.
    * - 0x044
      - LS_MIN
      - RW
@@ -307,7 +308,7 @@ error. Fields not listed read as 0.
      - PERF_BUSY_LO, _HI
      - RO
      - 0
-     - Cycles in which the array received an operation
+     - Cycles in which the array sequencer holds a command
    * - 0x094, 0x098
      - PERF_MAC_LO, _HI
      - RO
@@ -344,6 +345,8 @@ Where an APB write and a hardware update meet on one register in the same cycle,
        except the soft reset itself.
    * - ERR_INDEX, ERR_CAUSE
      - Two errors in one cycle record the one of the older command.
+   * - CTRL.ENABLE
+     - A soft reset clears ENABLE even against a write of 1 in the same cycle.
 
 Interrupts
 ----------

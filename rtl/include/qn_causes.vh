@@ -1,5 +1,8 @@
 // Quadrant-NPU error causes (ERR_CAUSE) and skip causes
 
+// Every unit includes the whole file and uses a few constants of it
+/* verilator lint_off UNUSEDPARAM */
+
 localparam [7:0] QN_CAUSE_NONE          = 8'h00;
 localparam [7:0] QN_CAUSE_OPCODE        = 8'h01;
 localparam [7:0] QN_CAUSE_SPAD_EXTENT   = 8'h02;
@@ -25,3 +28,4 @@ localparam integer QN_SKIP_FAULT        = 2;
 localparam integer QN_SKIP_PENDING      = 3;
 localparam integer QN_SKIP_TABLE        = 4;
 localparam integer QN_SKIP_GRAD_READ    = 5;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,8 @@
 // Quadrant-NPU command encoding (128-bit commands, bit 0 is bit 0 of the first byte)
 
+// Every unit includes the whole file and uses a few constants of it
+/* verilator lint_off UNUSEDPARAM */
+
 // opcodes
 localparam [7:0] QN_OP_NOP          = 8'h00;
 localparam [7:0] QN_OP_LOAD         = 8'h01;
@@ -113,3 +116,4 @@ localparam integer QN_F_TAB_COPY_LSB    = 32;
 localparam integer QN_F_TAB_COUNT_LSB   = 64;
 localparam integer QN_F_TAB_COUNT_W     = 15;
 localparam integer QN_F_TAB_ETA_LSB     = 96;
+/* verilator lint_on UNUSEDPARAM */

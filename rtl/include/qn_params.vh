@@ -1,5 +1,8 @@
 // Quadrant-NPU shared widths and sizes
 
+// Every unit includes the whole file and uses a few constants of it
+/* verilator lint_off UNUSEDPARAM */
+
 // scratchpad
 localparam integer QN_WORD_W        = 256;
 localparam integer QN_SPAD_AW       = 13;
@@ -70,3 +73,4 @@ localparam integer QN_FADD_LAT      = 4;
 localparam integer QN_FMUL_LAT      = 3;
 localparam integer QN_FANOUT_LAT    = 2;
 localparam integer QN_PHASES        = 4;
+/* verilator lint_on UNUSEDPARAM */

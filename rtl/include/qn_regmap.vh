@@ -1,5 +1,8 @@
 // Quadrant-NPU APB register offsets and fields
 
+// Every unit includes the whole file and uses a few constants of it
+/* verilator lint_off UNUSEDPARAM */
+
 localparam [11:0] QN_REG_ID             = 12'h000;
 localparam [11:0] QN_REG_CTRL           = 12'h004;
 localparam [11:0] QN_REG_STATUS         = 12'h008;
@@ -76,3 +79,4 @@ localparam integer QN_HF_CAUSE_LSB      = 8;
 localparam integer QN_HF_CAUSE_W        = 6;
 localparam integer QN_HF_EXP_LSB        = 16;
 localparam integer QN_HF_NEXT_EXP_LSB   = 24;
+/* verilator lint_on UNUSEDPARAM */

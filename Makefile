@@ -1,0 +1,57 @@
+# Quadrant-NPU build, lint and test entry points
+
+SHELL      := /bin/bash
+ROOT       := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD      ?= $(ROOT)/build
+JOBS       ?= 2
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+TOP_F      := rtl/qn_top.f
+SVA_F      := dv/sva/qn_sva.f
+export TMPDIR ?= /tmp
+
+.PHONY: ci lint elab test test-unit test-top test-model tools clean
+
+ci: tools lint elab test
+
+# every tool a target needs must be there, a missing one fails the run
+tools:
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) python3 g++; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@python3 -c "import numpy, ml_dtypes" || { echo "missing python packages numpy, ml_dtypes"; exit 1; }
+
+# Verilator -Wall and slang on each shipped build (N = 16 and N = 4)
+lint:
+	@for n in 16 4; do \
+	  echo "lint: verilator ARRAY_DIM=$$n"; \
+	  $(VERILATOR) --lint-only -Wall -Irtl/include -f $(TOP_F) --top-module qn_top -GARRAY_DIM=$$n || exit 1; \
+	  echo "lint: slang ARRAY_DIM=$$n"; \
+	  $(SLANG) -q -Irtl/include -f $(TOP_F) --top qn_top -GARRAY_DIM=$$n || exit 1; \
+	done
+	@echo "lint: verilator bound checkers"
+	@$(VERILATOR) --lint-only -Wall --assert -Wno-UNUSEDSIGNAL -Irtl/include -f $(TOP_F) -f $(SVA_F) \
+	  --top-module qn_top
+	@echo "lint: passed"
+
+# Yosys reads the whole design: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	@$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab: passed"
+
+test: test-model test-unit test-top
+
+test-model:
+	@$(MAKE) -s -C dv/model run BUILD=$(BUILD)/model
+
+test-unit:
+	@$(MAKE) -s -f dv/unit/array/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/array run
+	@$(MAKE) -s -f dv/unit/spad/spad.mk ROOT=$(ROOT) BUILD=$(BUILD)/unit/spad run
+
+test-top:
+	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,8 @@
+# Elaboration check of the whole design: no latch, loop, undriven or multiply driven net
+yosys -import
+read_slang -I rtl/include -f rtl/qn_top.f --top qn_top
+hierarchy -check -top qn_top
+proc
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+check -assert
