@@ -1,0 +1,67 @@
+// Bound checker for qn_wb
+module qn_wb_chk (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             dist_wb_desc_valid,
+    input logic             wb_dist_desc_ready,
+    input logic             dist_wb_desc_transpose,
+    input logic             vec_wb_valid,
+    input logic             wb_vec_ready,
+    input logic [     12:0] vec_wb_addr,
+    input logic             upd_wb_valid,
+    input logic             wb_upd_ready,
+    input logic [     12:0] upd_wb_addr,
+    input logic [      2:0] wb_spad_wr_req,
+    input logic [ 3*13-1:0] wb_spad_wr_addr,
+    input logic [3*256-1:0] wb_spad_wr_data,
+    input logic [      2:0] spad_wb_wr_gnt,
+    input logic [      5:0] token_tag,
+    input logic             token_pop
+);
+
+  // verilator lint_off SYNCASYNCNET
+  // The checker samples rst_n synchronously while the writeback resets asynchronously.
+
+  // transposed tiles are not implemented
+  a_no_transpose :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dist_wb_desc_valid && wb_dist_desc_ready |-> !dist_wb_desc_transpose)
+  else $error("qn_wb: transposed descriptor accepted but not supported");
+
+  // both array ports agree on the command they complete
+  a_token_match :
+  assert property (@(posedge clk) disable iff (!rst_n) token_pop |-> token_tag[2:0] == token_tag[5:3])
+  else $error("qn_wb: array ports completed different commands");
+
+  // inputs wait for ready
+  a_vec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_wb_valid && !wb_vec_ready |=> vec_wb_valid && $stable(
+      vec_wb_addr
+  ));
+
+  a_upd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_wb_valid && !wb_upd_ready |=> upd_wb_valid && $stable(
+      upd_wb_addr
+  ));
+
+  // write requests wait for their grant
+  genvar p;
+  for (p = 0; p < 3; p++) begin : g_port
+    a_req_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_spad_wr_req[p] && !spad_wb_wr_gnt[p] |=> wb_spad_wr_req[p]
+            && $stable(
+        wb_spad_wr_addr[p*13+:13]
+    ) && $stable(
+        wb_spad_wr_data[p*256+:256]
+    ))
+    else $error("qn_wb: write port %0d changed before its grant", p);
+  end
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind qn_wb qn_wb_chk u_chk (.*);

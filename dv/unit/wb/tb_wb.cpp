@@ -1,0 +1,658 @@
+// Writeback unit test: descriptors, drained vectors, vector and update words in, scratchpad
+// writes, screening and completions checked against a model of the writeback rules
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <random>
+#include <vector>
+
+#include "Vqn_wb.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kN = 16;
+constexpr int kPhases = 4;
+constexpr int kWordU32 = 8;
+constexpr int kAddrMask = 0x1FFF;
+constexpr int kArrRegionTop = 4096;
+constexpr int kVecRegion = 4096;
+constexpr int kUpdRegion = 6144;
+constexpr int kRegionSize = 2048;
+constexpr int kPortA0 = 0;
+constexpr int kPortV = 2;
+constexpr int kWbPorts = 3;
+constexpr int kFmtBf16 = 0;
+constexpr int kFmtFp32 = 1;
+constexpr int kFmtRaw = 2;
+constexpr uint32_t kFp32Qnan = 0x7FC00000u;
+constexpr uint16_t kBf16Qnan = 0x7FC0u;
+constexpr int kOvfExp = 56;
+constexpr uint64_t kWatchdog = 2000000;
+
+enum Source { kSrcArr, kSrcVec, kSrcUpd };
+
+// numerics
+float as_float(uint32_t bits) {
+  float f;
+  std::memcpy(&f, &bits, 4);
+  return f;
+}
+
+uint32_t as_bits(float f) {
+  uint32_t b;
+  std::memcpy(&b, &f, 4);
+  return b;
+}
+
+bool is_nan32(uint32_t b) { return ((b >> 23) & 0xFF) == 0xFF && (b & 0x7FFFFF) != 0; }
+
+uint32_t fp32_add(uint32_t a, uint32_t b) {
+  volatile float fa = as_float(a);
+  volatile float fb = as_float(b);
+  volatile float s = fa + fb;
+  uint32_t r = as_bits(s);
+  return is_nan32(r) ? kFp32Qnan : r;
+}
+
+uint16_t f32_to_bf16(uint32_t b) {
+  if (is_nan32(b)) return kBf16Qnan;
+  uint32_t rounded = b + 0x7FFFu + ((b >> 16) & 1u);
+  return uint16_t(rounded >> 16);
+}
+
+struct Value {
+  bool full;
+  uint32_t bits;
+};
+
+// empty operands are skipped, two empty operands stay empty
+Value combine2(Value x, Value y) {
+  if (!x.full) return y;
+  if (!y.full) return x;
+  return {true, fp32_add(x.bits, y.bits)};
+}
+
+struct Screen {
+  bool numeric = false;
+  int nonfinite = 0;
+  bool overflow = false;
+};
+
+Screen screen_word(const uint32_t* w, int fmt, bool grad, int ls_exp) {
+  Screen s;
+  if (fmt != kFmtBf16 && fmt != kFmtFp32) return s;
+  s.numeric = true;
+  int bound = kOvfExp + 127 + ls_exp;
+  int values = fmt == kFmtBf16 ? 16 : 8;
+  for (int i = 0; i < values; i++) {
+    int field;
+    if (fmt == kFmtBf16) {
+      uint32_t v = (w[i / 2] >> (16 * (i % 2))) & 0xFFFF;
+      field = (v >> 7) & 0xFF;
+    } else {
+      field = (w[i] >> 23) & 0xFF;
+    }
+    if (field == 0xFF) s.nonfinite++;
+    else if (grad && field >= bound) s.overflow = true;
+  }
+  return s;
+}
+
+struct Desc {
+  int base, row_stride, phase_stride;
+  bool fp32;
+  int words, rows, phases, cols;
+  bool combine, discard, grad, last;
+  int tag;
+};
+
+struct DrainVec {
+  uint32_t data[kN];
+  uint32_t full;
+};
+
+struct ExpWrite {
+  int addr;
+  uint32_t data[kWordU32];
+  int cmd;
+  Source src;
+  int fmt;
+  bool grad;
+};
+
+struct Cmd {
+  int tag;
+  int outstanding = 0;
+  bool closed = false;
+  uint64_t last_grant = 0;
+};
+
+struct WordIn {
+  int addr;
+  uint32_t data[kWordU32];
+  int fmt;
+  bool grad, last;
+  int tag;
+};
+
+struct Knobs {
+  int groups_per_cmd_max;
+  int arr_gap_pct;
+  int desc_delay_max;
+  int vec_pct;
+  int upd_pct;
+  int grant_pct[kWbPorts];
+  int freeze_port;
+  int special_pct;
+  bool fp32_two_words;
+};
+
+class Bench {
+ public:
+  explicit Bench(uint32_t seed) : rng_(seed) {}
+  ~Bench() { delete top_; }
+
+  void reset() {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->upd_wb_ls_exp = uint8_t(ls_exp_);
+    top_->eval();
+    for (int i = 0; i < 4; i++) tick();
+    top_->rst_n = 1;
+    top_->eval();
+  }
+
+  void set_ls_exp(int e) { ls_exp_ = e; }
+
+  // Generates traffic, runs it to completion and checks everything was written.
+  void run(int array_cmds, int vec_cmds, int upd_words, const Knobs& k) {
+    knobs_ = k;
+    for (int c = 0; c < array_cmds; c++) gen_array_cmd();
+    for (int c = 0; c < vec_cmds; c++) gen_vec_cmd();
+    for (int i = 0; i < upd_words; i++) gen_upd_word();
+    uint64_t start = cycle_;
+    while (!idle()) {
+      step();
+      if (cycle_ - start > kWatchdog) {
+        fail("watchdog expired");
+        break;
+      }
+      if (errors_ > 50) break;
+    }
+    for (int i = 0; i < 8; i++) step();
+    if (!exp_.empty()) fail("expected writes never happened");
+  }
+
+  int errors() const { return errors_; }
+
+  // drained vectors accepted per cycle since the last call
+  double drain_rate() {
+    double rate = accepted_ > 1 ? double(accepted_ - 1) / double(last_accept_ - first_accept_) : 0;
+    accepted_ = 0;
+    return rate;
+  }
+  void report() const {
+    std::printf("cycles %llu array words %llu vector words %llu update words %llu\n",
+                (unsigned long long)cycle_, (unsigned long long)arr_writes_,
+                (unsigned long long)vec_writes_, (unsigned long long)upd_writes_);
+    std::printf("array commands %d vector commands %d nonfinite %llu overflow cycles %llu\n",
+                arr_done_, vec_done_, (unsigned long long)nonfinite_seen_,
+                (unsigned long long)overflow_seen_);
+  }
+
+ private:
+  void fail(const char* what) {
+    if (errors_ < 30) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, what);
+    errors_++;
+  }
+
+  int rnd(int n) { return int(rng_() % uint32_t(n)); }
+
+  uint32_t random_value() {
+    int kind = rnd(100);
+    if (kind < knobs_.special_pct) {
+      switch (rnd(6)) {
+        case 0: return 0x7F800000u | (rnd(2) << 31);
+        case 1: return 0x7FC00000u;
+        case 2: return 0x7F800001u | (rng_() & 0x3FFFFF);
+        case 3: return rng_() & 0x807FFFFFu;
+        case 4: return 0x80000000u;
+        default: return 0x7F7FFFFFu | (rnd(2) << 31);
+      }
+    }
+    // exponents spread over a wide range, a quarter of them next to the overflow bound
+    int bound = kOvfExp + 127 + ls_exp_;
+    uint32_t exp_field = 100 + rnd(120);
+    if (rnd(4) == 0 && bound >= 3 && bound <= 254) exp_field = uint32_t(bound - 2 + rnd(4));
+    return (uint32_t(rnd(2)) << 31) | (exp_field << 23) | (rng_() & 0x7FFFFF);
+  }
+
+  void add_expected(int addr, const uint32_t* data, int cmd, Source src, int fmt, bool grad) {
+    ExpWrite w;
+    w.addr = addr & kAddrMask;
+    std::memcpy(w.data, data, sizeof(w.data));
+    w.cmd = cmd;
+    w.src = src;
+    w.fmt = fmt;
+    w.grad = grad;
+    exp_[w.addr].push_back(w);
+    if (src == kSrcArr) arr_cmds_[cmd].outstanding++;
+    if (src == kSrcVec) vec_cmds_[cmd].outstanding++;
+  }
+
+  // output words of one drained value vector
+  void emit_vector(const Desc& d, int addr, const Value* lanes, int cmd) {
+    uint32_t lane_bits[kN];
+    for (int c = 0; c < kN; c++) {
+      uint32_t v = (lanes[c].full && c < d.cols) ? lanes[c].bits : 0u;
+      lane_bits[c] = is_nan32(v) ? kFp32Qnan : v;
+    }
+    uint32_t word[kWordU32];
+    if (d.fp32) {
+      for (int i = 0; i < 8; i++) word[i] = lane_bits[i];
+      add_expected(addr, word, cmd, kSrcArr, kFmtFp32, d.grad);
+      if (d.words == 2) {
+        for (int i = 0; i < 8; i++) word[i] = lane_bits[8 + i];
+        add_expected(addr + 1, word, cmd, kSrcArr, kFmtFp32, d.grad);
+      }
+    } else {
+      for (int i = 0; i < 8; i++)
+        word[i] = uint32_t(f32_to_bf16(lane_bits[2 * i])) |
+                  (uint32_t(f32_to_bf16(lane_bits[2 * i + 1])) << 16);
+      add_expected(addr, word, cmd, kSrcArr, kFmtBf16, d.grad);
+    }
+  }
+
+  void gen_array_cmd() {
+    int cmd = int(arr_cmds_.size());
+    Cmd c;
+    c.tag = arr_tag_;
+    arr_tag_ = (arr_tag_ + 1) % 8;
+    arr_cmds_.push_back(c);
+    int groups = 1 + rnd(knobs_.groups_per_cmd_max);
+    for (int g = 0; g < groups; g++) {
+      Desc d;
+      d.base = rnd(1024);
+      d.row_stride = rnd(8) == 0 ? 0 : rnd(64);
+      d.phase_stride = rnd(64);
+      d.fp32 = knobs_.fp32_two_words || rnd(2);
+      d.words = knobs_.fp32_two_words ? 2 : (d.fp32 ? 1 + rnd(2) : rnd(4));
+      d.rows = rnd(5) == 0 ? rnd(17) : 16;
+      d.phases = rnd(5) == 0 ? rnd(5) : 4;
+      d.cols = rnd(4) == 0 ? rnd(17) : 16;
+      d.combine = !knobs_.fp32_two_words && rnd(3) == 0;
+      d.discard = !knobs_.fp32_two_words && rnd(10) == 0;
+      d.grad = rnd(2);
+      d.last = g == groups - 1;
+      d.tag = c.tag;
+      descs_.push_back({d, uint64_t(rnd(knobs_.desc_delay_max + 1))});
+
+      // drained vectors, (row 15, phase 3) first
+      std::vector<DrainVec> vecs(kN * kPhases);
+      for (auto& v : vecs) {
+        uint32_t full_pct = rnd(3) == 0 ? 30 : 85;
+        v.full = 0;
+        for (int l = 0; l < kN; l++) {
+          bool full = uint32_t(rnd(100)) < full_pct;
+          v.full |= uint32_t(full) << l;
+          v.data[l] = full ? random_value() : 0u;
+        }
+        drains_.push_back(v);
+      }
+      if (d.discard) continue;
+      auto at = [&](int row, int phase) -> const DrainVec& {
+        return vecs[(kN - 1 - row) * kPhases + (kPhases - 1 - phase)];
+      };
+      for (int row = kN - 1; row >= 0; row--) {
+        if (row >= d.rows) continue;
+        if (d.combine) {
+          Value out[kN];
+          for (int l = 0; l < kN; l++) {
+            Value a[kPhases];
+            for (int p = 0; p < kPhases; p++) {
+              const DrainVec& v = at(row, p);
+              a[p] = {((v.full >> l) & 1) && p < d.phases, v.data[l]};
+            }
+            out[l] = combine2(combine2(a[0], a[1]), combine2(a[2], a[3]));
+          }
+          emit_vector(d, d.base + row * d.row_stride, out, cmd);
+        } else {
+          for (int p = kPhases - 1; p >= 0; p--) {
+            if (p >= d.phases) continue;
+            const DrainVec& v = at(row, p);
+            Value out[kN];
+            for (int l = 0; l < kN; l++) out[l] = {bool((v.full >> l) & 1), v.data[l]};
+            emit_vector(d, d.base + row * d.row_stride + p * d.phase_stride, out, cmd);
+          }
+        }
+      }
+    }
+    arr_cmds_[cmd].closed = true;
+  }
+
+  void gen_vec_cmd() {
+    int cmd = int(vec_cmds_.size());
+    Cmd c;
+    c.tag = vec_tag_;
+    vec_tag_ = (vec_tag_ + 1) % 8;
+    vec_cmds_.push_back(c);
+    int words = 1 + rnd(6);
+    for (int i = 0; i < words; i++) {
+      WordIn w;
+      w.addr = kVecRegion + rnd(kRegionSize);
+      w.fmt = rnd(3);
+      w.grad = rnd(2);
+      w.last = i == words - 1;
+      w.tag = c.tag;
+      for (int j = 0; j < kWordU32; j++) {
+        if (w.fmt == kFmtFp32) {
+          w.data[j] = random_value();
+        } else {
+          w.data[j] = (random_value() >> 16) | (random_value() & 0xFFFF0000u);
+        }
+      }
+      vec_words_.push_back(w);
+      add_expected(w.addr, w.data, cmd, kSrcVec, w.fmt, w.grad);
+    }
+    vec_cmds_[cmd].closed = true;
+  }
+
+  void gen_upd_word() {
+    WordIn w;
+    w.addr = kUpdRegion + rnd(kRegionSize);
+    w.fmt = rnd(3);
+    w.grad = false;
+    w.last = false;
+    w.tag = 0;
+    for (int j = 0; j < kWordU32; j++) w.data[j] = random_value();
+    upd_words_.push_back(w);
+    add_expected(w.addr, w.data, 0, kSrcUpd, kFmtRaw, false);
+  }
+
+  bool idle() const {
+    if (!descs_.empty() || !drains_.empty() || !vec_words_.empty() || !upd_words_.empty())
+      return false;
+    if (!exp_.empty()) return false;
+    for (size_t i = arr_next_done_; i < arr_cmds_.size(); i++) return false;
+    for (size_t i = vec_next_done_; i < vec_cmds_.size(); i++) return false;
+    return true;
+  }
+
+  void tick() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+  }
+
+  void drive() {
+    top_->upd_wb_ls_exp = uint8_t(ls_exp_);
+
+    // descriptors, some held back to let vectors arrive first
+    bool desc_valid = !descs_.empty() && descs_.front().second == 0;
+    top_->dist_wb_desc_valid = desc_valid;
+    if (!descs_.empty()) {
+      const Desc& d = descs_.front().first;
+      top_->dist_wb_desc_base = d.base;
+      top_->dist_wb_desc_row_stride = d.row_stride;
+      top_->dist_wb_desc_phase_stride = d.phase_stride;
+      top_->dist_wb_desc_fp32 = d.fp32;
+      top_->dist_wb_desc_words = d.words;
+      top_->dist_wb_desc_rows = d.rows;
+      top_->dist_wb_desc_phases = d.phases;
+      top_->dist_wb_desc_cols = d.cols;
+      top_->dist_wb_desc_combine = d.combine;
+      top_->dist_wb_desc_transpose = 0;
+      top_->dist_wb_desc_discard = d.discard;
+      top_->dist_wb_desc_grad = d.grad;
+      top_->dist_wb_desc_last = d.last;
+      top_->dist_wb_desc_tag = d.tag;
+    }
+
+    // drained vectors with random gaps, held until accepted
+    if (!arr_valid_ && !drains_.empty() && rnd(100) >= knobs_.arr_gap_pct) arr_valid_ = true;
+    top_->arr_wb_valid = arr_valid_;
+    if (!drains_.empty()) {
+      const DrainVec& v = drains_.front();
+      for (int l = 0; l < kN; l++) top_->arr_wb_data[l] = v.data[l];
+      top_->arr_wb_full = v.full;
+    }
+
+    if (!vec_valid_ && !vec_words_.empty() && rnd(100) < knobs_.vec_pct) vec_valid_ = true;
+    top_->vec_wb_valid = vec_valid_;
+    if (!vec_words_.empty()) {
+      const WordIn& w = vec_words_.front();
+      top_->vec_wb_addr = w.addr;
+      for (int j = 0; j < kWordU32; j++) top_->vec_wb_data[j] = w.data[j];
+      top_->vec_wb_fmt = w.fmt;
+      top_->vec_wb_grad = w.grad;
+      top_->vec_wb_last = w.last;
+      top_->vec_wb_tag = w.tag;
+    }
+
+    if (!upd_valid_ && !upd_words_.empty() && rnd(100) < knobs_.upd_pct) upd_valid_ = true;
+    top_->upd_wb_valid = upd_valid_;
+    if (!upd_words_.empty()) {
+      const WordIn& w = upd_words_.front();
+      top_->upd_wb_addr = w.addr;
+      for (int j = 0; j < kWordU32; j++) top_->upd_wb_data[j] = w.data[j];
+      top_->upd_wb_fmt = w.fmt;
+    }
+    top_->spad_wb_wr_gnt = 0;
+  }
+
+  void check_outputs() {
+    // screening and update reports lag the grants by one cycle
+    if (top_->wb_upd_scr_words != prev_scr_.words || top_->wb_upd_scr_nonfinite != prev_scr_.nf ||
+        bool(top_->wb_upd_scr_overflow) != prev_scr_.ovf) {
+      fail("screening report differs");
+      std::printf("  words %d/%d nonfinite %d/%d overflow %d/%d\n", top_->wb_upd_scr_words,
+                  prev_scr_.words, top_->wb_upd_scr_nonfinite, prev_scr_.nf,
+                  top_->wb_upd_scr_overflow, prev_scr_.ovf);
+    }
+    nonfinite_seen_ += top_->wb_upd_scr_nonfinite;
+    overflow_seen_ += top_->wb_upd_scr_overflow;
+    if (bool(top_->wb_upd_written) != prev_upd_granted_) fail("wb_upd_written differs");
+
+    if (top_->wb_cmd_arr_done) {
+      if (arr_next_done_ >= arr_cmds_.size()) {
+        fail("array completion without a command");
+      } else {
+        const Cmd& c = arr_cmds_[arr_next_done_];
+        if (c.tag != top_->wb_cmd_arr_tag) fail("array completion tag out of order");
+        if (!c.closed || c.outstanding != 0) fail("array completion before its last write");
+        arr_next_done_++;
+        arr_done_++;
+      }
+    }
+    if (top_->wb_cmd_vec_done) {
+      if (vec_next_done_ >= vec_cmds_.size()) {
+        fail("vector completion without a command");
+      } else {
+        const Cmd& c = vec_cmds_[vec_next_done_];
+        if (c.tag != top_->wb_cmd_vec_tag) fail("vector completion tag out of order");
+        if (c.outstanding != 0) fail("vector completion before its last write");
+        if (cycle_ > c.last_grant + 2) fail("vector completion late");
+        vec_next_done_++;
+        vec_done_++;
+      }
+    }
+    for (size_t i = vec_next_done_; i < vec_cmds_.size(); i++) {
+      const Cmd& c = vec_cmds_[i];
+      if (c.outstanding == 0 && cycle_ > c.last_grant + 2) {
+        fail("vector completion missing");
+        vec_next_done_++;
+      }
+      break;
+    }
+  }
+
+  void grant_and_check() {
+    uint32_t req = top_->wb_spad_wr_req;
+    uint32_t gnt = 0;
+    for (int p = 0; p < kWbPorts; p++) {
+      if (!((req >> p) & 1)) continue;
+      if (freeze_left_ > 0 && p == knobs_.freeze_port) continue;
+      if (rnd(100) < knobs_.grant_pct[p]) gnt |= 1u << p;
+    }
+    if (freeze_left_ > 0) freeze_left_--;
+    else if (knobs_.freeze_port >= 0 && rnd(400) == 0) freeze_left_ = 20 + rnd(60);
+    top_->spad_wb_wr_gnt = gnt;
+    top_->eval();
+
+    Scr scr;
+    bool upd_granted = false;
+    for (int p = 0; p < kWbPorts; p++) {
+      if (!((gnt >> p) & 1)) continue;
+      int addr = int((top_->wb_spad_wr_addr >> (13 * p)) & kAddrMask);
+      uint32_t data[kWordU32];
+      for (int j = 0; j < kWordU32; j++) data[j] = top_->wb_spad_wr_data[p * kWordU32 + j];
+      auto it = exp_.find(addr);
+      if (it == exp_.end()) {
+        fail("unexpected write");
+        std::printf("  port %d addr 0x%04x\n", p, addr);
+        continue;
+      }
+      ExpWrite e = it->second.front();
+      it->second.pop_front();
+      if (it->second.empty()) exp_.erase(it);
+      bool arr_port = p < kPortV;
+      if (arr_port != (e.src == kSrcArr)) fail("write on the wrong port");
+      if (std::memcmp(data, e.data, sizeof(data)) != 0) {
+        fail("write data mismatch");
+        std::printf("  port %d addr 0x%04x src %d fmt %d\n", p, addr, int(e.src), e.fmt);
+        for (int j = 0; j < kWordU32; j++) std::printf("   %08x %08x\n", data[j], e.data[j]);
+      }
+      if (e.src != kSrcUpd) {
+        Screen s = screen_word(e.data, e.fmt, e.grad, ls_exp_);
+        scr.words += s.numeric;
+        scr.nf += s.nonfinite;
+        scr.ovf = scr.ovf || s.overflow;
+      }
+      if (e.src == kSrcArr) {
+        arr_cmds_[e.cmd].outstanding--;
+        arr_writes_++;
+      } else if (e.src == kSrcVec) {
+        vec_cmds_[e.cmd].outstanding--;
+        vec_cmds_[e.cmd].last_grant = cycle_;
+        vec_writes_++;
+      } else {
+        upd_granted = true;
+        upd_writes_++;
+      }
+    }
+    prev_scr_ = scr;
+    prev_upd_granted_ = upd_granted;
+  }
+
+  void handshakes() {
+    if (top_->dist_wb_desc_valid && top_->wb_dist_desc_ready) descs_.pop_front();
+    if (!descs_.empty() && descs_.front().second > 0) descs_.front().second--;
+    if (arr_valid_ && top_->wb_arr_ready) {
+      if (accepted_ == 0) first_accept_ = cycle_;
+      accepted_++;
+      last_accept_ = cycle_;
+      drains_.pop_front();
+      arr_valid_ = false;
+    }
+    if (vec_valid_ && top_->wb_vec_ready) {
+      vec_words_.pop_front();
+      vec_valid_ = false;
+    }
+    if (upd_valid_ && top_->wb_upd_ready) {
+      upd_words_.pop_front();
+      upd_valid_ = false;
+    }
+  }
+
+  void step() {
+    drive();
+    top_->eval();
+    check_outputs();
+    grant_and_check();
+    handshakes();
+    tick();
+    cycle_++;
+  }
+
+  struct Scr {
+    int words = 0;
+    int nf = 0;
+    bool ovf = false;
+  };
+
+  Vqn_wb* top_ = new Vqn_wb;
+  std::mt19937 rng_;
+  Knobs knobs_{};
+  int ls_exp_ = 16;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  std::deque<std::pair<Desc, uint64_t>> descs_;
+  std::deque<DrainVec> drains_;
+  std::deque<WordIn> vec_words_;
+  std::deque<WordIn> upd_words_;
+  std::map<int, std::deque<ExpWrite>> exp_;
+  std::vector<Cmd> arr_cmds_;
+  std::vector<Cmd> vec_cmds_;
+  size_t arr_next_done_ = 0;
+  size_t vec_next_done_ = 0;
+  int arr_tag_ = 0;
+  int vec_tag_ = 0;
+  bool arr_valid_ = false;
+  bool vec_valid_ = false;
+  bool upd_valid_ = false;
+  int freeze_left_ = 0;
+  Scr prev_scr_;
+  bool prev_upd_granted_ = false;
+  uint64_t accepted_ = 0, first_accept_ = 0, last_accept_ = 0;
+  uint64_t arr_writes_ = 0, vec_writes_ = 0, upd_writes_ = 0;
+  uint64_t nonfinite_seen_ = 0, overflow_seen_ = 0;
+  int arr_done_ = 0, vec_done_ = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint32_t seed = 11;
+  const char* seed_arg = Verilated::commandArgsPlusMatch("seed=");
+  if (seed_arg[0]) seed = uint32_t(std::strtoul(seed_arg + 6, nullptr, 0));
+  std::printf("seed %u\n", seed);
+  Bench bench(seed);
+  bench.reset();
+
+  // full speed, then random stalls everywhere, then one port frozen at times
+  Knobs drain{4, 0, 0, 0, 0, {100, 100, 100}, -1, 2, true};
+  Knobs fast{3, 0, 0, 100, 100, {100, 100, 100}, -1, 2, false};
+  Knobs stalls{3, 30, 80, 40, 40, {50, 60, 40}, -1, 4, false};
+  Knobs frozen{2, 10, 20, 70, 70, {90, 90, 80}, 0, 2, false};
+
+  // FP32 drain of 16 values a cycle, every grant given
+  bench.run(8, 0, 0, drain);
+  double rate = bench.drain_rate();
+  std::printf("FP32 drain rate %.3f vectors per cycle\n", rate);
+  if (rate < 0.99) std::printf("ERROR: FP32 drain not sustained\n");
+
+  bench.run(6, 10, 20, fast);
+  bench.set_ls_exp(-40);
+  bench.run(10, 30, 40, stalls);
+  bench.set_ls_exp(-128);
+  bench.run(8, 30, 30, frozen);
+  bench.set_ls_exp(127);
+  bench.run(6, 20, 20, stalls);
+  bench.set_ls_exp(16);
+  bench.run(10, 20, 20, fast);
+
+  bench.report();
+  if (bench.errors() || rate < 0.99) {
+    std::printf("FAIL tb_wb: %d errors\n", bench.errors());
+    return 1;
+  }
+  std::printf("PASS tb_wb\n");
+  return 0;
+}

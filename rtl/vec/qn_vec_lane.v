@@ -1,0 +1,138 @@
+// One FP32 lane of the vector unit: an adder followed by two multipliers. Every element-wise
+// operation runs through the whole chain, with identity operands (x + -0 = x, x * 1 = x, both
+// exact in IEEE 754) where a step has nothing to do, so all operations have the same latency and
+// pass-through values still come out as canonical NaN. For BIAS_GRAD the adder accumulates into
+// one of four partial sums per lane instead.
+module qn_vec_lane (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 31:0] in_a,
+    input  wire [ 31:0] in_b,
+    input  wire         op_sum,
+    input  wire         op_diff,
+    input  wire         op_relu,
+    input  wire         op_relu_bwd,
+    input  wire         op_acc,
+    input  wire [  1:0] in_quad,
+    input  wire         in_chan_first,
+    input  wire         in_chan_last,
+    input  wire [ 31:0] mul1_operand,
+    input  wire [ 31:0] mul2_operand,
+    output wire [ 31:0] out_result,
+    output reg  [127:0] out_sums
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qn_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam [31:0] POS_ZERO = 32'h0000_0000;
+  localparam [31:0] NEG_ZERO = 32'h8000_0000;
+  localparam [7:0] EXP_ONES = 8'hFF;
+  localparam integer QUADS = 4;
+
+  // Operand preparation
+  wire a_nan = (in_a[30:23] == EXP_ONES) && (in_a[22:0] != 23'd0);
+  wire b_nan = (in_b[30:23] == EXP_ONES) && (in_b[22:0] != 23'd0);
+  wire a_pos = !in_a[31] && (in_a[30:0] != 31'd0) && !a_nan;
+  wire b_pos = !in_b[31] && (in_b[30:0] != 31'd0) && !b_nan;
+  wire zero_out = (op_relu && !a_pos && !a_nan) || (op_relu_bwd && !b_pos);
+
+  reg [31:0] x_s0;
+  reg [31:0] y_s0;
+  reg acc_s0;
+  reg [1:0] quad_s0;
+  reg first_s0;
+  reg last_s0;
+
+  always @(posedge clk) begin
+    x_s0 <= zero_out ? POS_ZERO : in_a;
+    if (op_acc) y_s0 <= in_a;
+    else if (op_sum) y_s0 <= in_b;
+    else if (op_diff) y_s0 <= {~in_b[31], in_b[30:0]};
+    else y_s0 <= NEG_ZERO;
+    quad_s0 <= in_quad;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_s0   <= 1'b0;
+      first_s0 <= 1'b0;
+      last_s0  <= 1'b0;
+    end else begin
+      acc_s0   <= op_acc;
+      first_s0 <= in_chan_first;
+      last_s0  <= in_chan_last;
+    end
+  end
+
+  // Partial sums
+  reg [31:0] acc_file[0:QUADS-1];
+  reg [QUADS-1:0] touched;
+  reg [QUADS-1:0] touched_done;
+  reg [QUADS-1:0] ret_acc;
+  reg [2*QUADS-1:0] ret_quad;
+  wire [31:0] sum_out;
+
+  wire [1:0] back_quad = ret_quad[2*QUADS-1-:2];
+  wire back_acc = ret_acc[QUADS-1];
+  wire [QUADS-1:0] touched_eff = first_s0 ? {QUADS{1'b0}} : touched;
+  wire [QUADS-1:0] touched_new = touched_eff | ({{(QUADS - 1) {1'b0}}, acc_s0} << quad_s0);
+
+  // The partial sum being added can still be in the adder's last stage, so take it from there.
+  wire [31:0] acc_prev = (back_acc && (back_quad == quad_s0)) ? sum_out : acc_file[quad_s0];
+  // An empty partial sum reads as -0 because adding -0 returns the other operand exactly.
+  wire [31:0] acc_operand = touched_eff[quad_s0] ? acc_prev : NEG_ZERO;
+  wire [31:0] add_a = acc_s0 ? acc_operand : x_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touched <= {QUADS{1'b0}};
+      touched_done <= {QUADS{1'b0}};
+      ret_acc <= {QUADS{1'b0}};
+    end else begin
+      touched <= touched_new;
+      if (last_s0) touched_done <= touched_new;
+      ret_acc <= {ret_acc[QUADS-2:0], acc_s0};
+    end
+  end
+
+  always @(posedge clk) begin
+    ret_quad <= {ret_quad[2*QUADS-3:0], quad_s0};
+    if (back_acc) acc_file[back_quad] <= sum_out;
+  end
+
+  integer quad;
+  always @(*) begin
+    for (quad = 0; quad < QUADS; quad = quad + 1)
+    out_sums[quad*32+:32] = touched_done[quad] ? acc_file[quad] : NEG_ZERO;
+  end
+
+  // Arithmetic chain
+  wire [31:0] product;
+
+  qn_fp_add u_add (
+      .clk    (clk),
+      .en     (1'b1),
+      .in_a   (add_a),
+      .in_b   (y_s0),
+      .out_sum(sum_out)
+  );
+
+  qn_fp_mul u_mul_first (
+      .clk        (clk),
+      .en         (1'b1),
+      .in_a       (sum_out),
+      .in_b       (mul1_operand),
+      .out_product(product)
+  );
+
+  qn_fp_mul u_mul_second (
+      .clk        (clk),
+      .en         (1'b1),
+      .in_a       (product),
+      .in_b       (mul2_operand),
+      .out_product(out_result)
+  );
+
+endmodule

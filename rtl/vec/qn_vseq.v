@@ -1,0 +1,399 @@
+// The vector sequencer walks each vector command over its map one group at a time, a group being
+// up to 16 elements of one row. The words a group reads (A, and B where the operation has one)
+// form one stream that alternates between the two read ports, so every cycle issues and later
+// collects a chunk of at most two words, one per port. Collected groups are widened to FP32 and
+// handed to qn_vec with the output address and the reduction bookkeeping of the group.
+module qn_vseq (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         cmd_vseq_valid,
+    output wire         vseq_cmd_ready,
+    input  wire [127:0] cmd_vseq_cmd,
+    input  wire [  2:0] cmd_vseq_tag,
+    output wire [  1:0] vseq_spad_rd_req,
+    output wire [ 25:0] vseq_spad_rd_addr,
+    input  wire [  1:0] spad_vseq_rd_gnt,
+    input  wire [  1:0] spad_vseq_rd_valid,
+    input  wire [511:0] spad_vseq_rd_data,
+    output reg          vseq_vec_valid,
+    input  wire         vec_vseq_ready,
+    output reg  [  7:0] vseq_vec_op,
+    output reg  [  2:0] vseq_vec_tag,
+    output reg  [ 31:0] vseq_vec_imm,
+    output reg  [511:0] vseq_vec_a,
+    output reg  [511:0] vseq_vec_b,
+    output reg  [ 15:0] vseq_vec_act,
+    output reg  [ 12:0] vseq_vec_c_addr,
+    output reg          vseq_vec_c_fp32,
+    output reg  [  3:0] vseq_vec_c_lane,
+    output reg  [  1:0] vseq_vec_sum_base,
+    output reg          vseq_vec_group_first,
+    output reg          vseq_vec_group_last,
+    output reg          vseq_vec_cmd_last
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qn_params.vh"
+  `include "qn_isa.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer AW = QN_SPAD_AW;
+  localparam integer WW = QN_WORD_W;
+  localparam integer GROUP = 16;
+  localparam integer HALF = 8;
+  localparam integer BF16_W = 16;
+  localparam integer FP32_W = 32;
+
+  // word roles inside a group
+  localparam [1:0] ROLE_A_LO = 2'd0;
+  localparam [1:0] ROLE_A_HI = 2'd1;
+  localparam [1:0] ROLE_B_LO = 2'd2;
+  localparam [1:0] ROLE_B_HI = 2'd3;
+
+  // descriptor layout
+  localparam integer D_OP = 0;
+  localparam integer D_TAG = D_OP + 8;
+  localparam integer D_IMM = D_TAG + 3;
+  localparam integer D_A_FP32 = D_IMM + 32;
+  localparam integer D_B_FP32 = D_A_FP32 + 1;
+  localparam integer D_BIAS = D_B_FP32 + 1;
+  localparam integer D_A_HI = D_BIAS + 1;
+  localparam integer D_B_LO = D_A_HI + 1;
+  localparam integer D_B_HI = D_B_LO + 1;
+  localparam integer D_PAR = D_B_HI + 1;
+  localparam integer D_ACT = D_PAR + 1;
+  localparam integer D_C_ADDR = D_ACT + 16;
+  localparam integer D_C_FP32 = D_C_ADDR + AW;
+  localparam integer D_C_LANE = D_C_FP32 + 1;
+  localparam integer D_B_LANE = D_C_LANE + 4;
+  localparam integer D_SUM_BASE = D_B_LANE + 4;
+  localparam integer D_FIRST = D_SUM_BASE + 2;
+  localparam integer D_LAST = D_FIRST + 1;
+  localparam integer D_CMD_LAST = D_LAST + 1;
+  localparam integer DESC_W = D_CMD_LAST + 1;
+  localparam integer DESC_DEPTH = 8;
+
+  // Command fields
+  wire [7:0] cmd_op = cmd_vseq_cmd[QN_F_OP_LSB+:QN_F_OP_W];
+  wire cmd_fire = cmd_vseq_valid && vseq_cmd_ready;
+
+  reg walk_busy;
+  reg [7:0] walk_op;
+  reg [2:0] walk_tag;
+  reg [31:0] walk_imm;
+  reg walk_a_fp32;
+  reg walk_b_fp32;
+  reg walk_c_fp32;
+  reg walk_uses_b;
+  reg walk_bias;
+  reg walk_bias_grad;
+  reg [AW-1:0] walk_b_base;
+  reg [AW-1:0] walk_c_base;
+  reg [QN_F_VEC_CH_W-1:0] walk_ch_last;
+  reg [QN_F_VEC_H_W-1:0] walk_row_last;
+  reg [QN_F_VEC_W_W-1:0] walk_col_last;
+
+  reg [AW-1:0] a_ptr;
+  reg [AW-1:0] b_ptr;
+  reg [AW-1:0] c_ptr;
+  reg [QN_F_VEC_CH_W-1:0] ch;
+  reg [QN_F_VEC_H_W-1:0] row;
+  reg [1:0] grp;
+  reg chunk;
+  reg [1:0] chan_words;
+  reg port_par;
+
+  assign vseq_cmd_ready = !walk_busy;
+
+  // Group shape
+  wire row_end = (grp == walk_col_last[5:4]);
+  wire wide = !row_end || walk_col_last[3];
+  reg [GROUP-1:0] grp_act;
+  integer element;
+  always @(*) begin
+    for (element = 0; element < GROUP; element = element + 1)
+    grp_act[element] = !row_end || (element[3:0] <= walk_col_last[3:0]);
+  end
+
+  wire grp_first = (row == {QN_F_VEC_H_W{1'b0}}) && (grp == 2'd0);
+  wire grp_last = (row == walk_row_last) && row_end;
+  wire cmd_end = grp_last && (ch == walk_ch_last);
+
+  // Words of the group
+  wire has_a_hi = walk_a_fp32 && wide;
+  wire has_b_lo = walk_uses_b;
+  wire has_b_hi = walk_uses_b && !walk_bias && walk_b_fp32 && wide;
+  wire [2:0] grp_words = 3'd1 + {2'd0, has_a_hi} + {2'd0, has_b_lo} + {2'd0, has_b_hi};
+  wire [1:0] a_step = has_a_hi ? 2'd2 : 2'd1;
+  wire [1:0] b_step = (walk_b_fp32 && wide) ? 2'd2 : 2'd1;
+  wire [1:0] c_step = (walk_c_fp32 && wide) ? 2'd2 : 2'd1;
+
+  wire [AW-1:0] bias_addr = walk_b_base + (walk_b_fp32 ? {8'd0, ch[7:3]} : {9'd0, ch[7:4]});
+  wire [AW-1:0] b_lo_addr = walk_bias ? bias_addr : b_ptr;
+  wire [AW-1:0] c_vec_addr = walk_c_base + (walk_c_fp32 ? {8'd0, ch[7:3]} : {9'd0, ch[7:4]});
+
+  // Chunk of the walk
+  wire [AW-1:0] first_addr = !chunk ? a_ptr : (has_a_hi ? b_lo_addr : b_ptr + 1'b1);
+  wire [AW-1:0] second_addr = chunk ? b_ptr + 1'b1 : (has_a_hi ? a_ptr + 1'b1 : b_lo_addr);
+  wire has_second = chunk ? (grp_words == 3'd4) : (grp_words >= 3'd2);
+  wire chunk_final = chunk || (grp_words <= 3'd2);
+
+  wire [1:0] port_push_ready;
+  wire desc_push_ready;
+  wire walk_emit = walk_busy && (&port_push_ready) && (chunk || desc_push_ready);
+  wire grp_done = walk_emit && chunk_final;
+
+  wire [1:0] port_push_valid;
+  wire [AW-1:0] port_push_addr[0:1];
+  assign port_push_valid[0] = walk_emit && (!port_par || has_second);
+  assign port_push_valid[1] = walk_emit && (port_par || has_second);
+  assign port_push_addr[0]  = port_par ? second_addr : first_addr;
+  assign port_push_addr[1]  = port_par ? first_addr : second_addr;
+
+  wire [DESC_W-1:0] desc_in;
+  assign desc_in[D_OP+:8] = walk_op;
+  assign desc_in[D_TAG+:3] = walk_tag;
+  assign desc_in[D_IMM+:32] = walk_imm;
+  assign desc_in[D_A_FP32] = walk_a_fp32;
+  assign desc_in[D_B_FP32] = walk_b_fp32;
+  assign desc_in[D_BIAS] = walk_bias;
+  assign desc_in[D_A_HI] = has_a_hi;
+  assign desc_in[D_B_LO] = has_b_lo;
+  assign desc_in[D_B_HI] = has_b_hi;
+  assign desc_in[D_PAR] = port_par;
+  assign desc_in[D_ACT+:16] = grp_act;
+  assign desc_in[D_C_ADDR+:AW] = walk_bias_grad ? c_vec_addr : c_ptr;
+  assign desc_in[D_C_FP32] = walk_c_fp32;
+  assign desc_in[D_C_LANE+:4] = walk_c_fp32 ? {1'b0, ch[2:0]} : ch[3:0];
+  assign desc_in[D_B_LANE+:4] = walk_b_fp32 ? {1'b0, ch[2:0]} : ch[3:0];
+  assign desc_in[D_SUM_BASE+:2] = walk_a_fp32 ? chan_words : {chan_words[0], 1'b0};
+  assign desc_in[D_FIRST] = grp_first;
+  assign desc_in[D_LAST] = grp_last;
+  assign desc_in[D_CMD_LAST] = cmd_end;
+
+  // Walk state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_busy <= 1'b0;
+      walk_op <= 8'd0;
+      walk_tag <= 3'd0;
+      walk_imm <= 32'd0;
+      walk_a_fp32 <= 1'b0;
+      walk_b_fp32 <= 1'b0;
+      walk_c_fp32 <= 1'b0;
+      walk_uses_b <= 1'b0;
+      walk_bias <= 1'b0;
+      walk_bias_grad <= 1'b0;
+      walk_b_base <= {AW{1'b0}};
+      walk_c_base <= {AW{1'b0}};
+      walk_ch_last <= {QN_F_VEC_CH_W{1'b0}};
+      walk_row_last <= {QN_F_VEC_H_W{1'b0}};
+      walk_col_last <= {QN_F_VEC_W_W{1'b0}};
+      a_ptr <= {AW{1'b0}};
+      b_ptr <= {AW{1'b0}};
+      c_ptr <= {AW{1'b0}};
+      ch <= {QN_F_VEC_CH_W{1'b0}};
+      row <= {QN_F_VEC_H_W{1'b0}};
+      grp <= 2'd0;
+      chunk <= 1'b0;
+      chan_words <= 2'd0;
+      port_par <= 1'b0;
+    end else if (cmd_fire) begin
+      walk_busy <= 1'b1;
+      walk_op <= cmd_op;
+      walk_tag <= cmd_vseq_tag;
+      walk_imm <= cmd_vseq_cmd[QN_F_VEC_IMM_LSB+:QN_F_VEC_IMM_W];
+      walk_a_fp32 <= cmd_vseq_cmd[QN_F_VEC_A_FP32];
+      walk_b_fp32 <= cmd_vseq_cmd[QN_F_VEC_B_FP32];
+      walk_c_fp32 <= cmd_vseq_cmd[QN_F_VEC_C_FP32];
+      walk_uses_b <= (cmd_op == QN_OP_BIAS_ADD) || (cmd_op == QN_OP_BIAS_GRAD) ||
+          (cmd_op == QN_OP_RELU_BWD) || (cmd_op == QN_OP_MSE_GRAD) || (cmd_op == QN_OP_ADD);
+      walk_bias <= (cmd_op == QN_OP_BIAS_ADD) || (cmd_op == QN_OP_BIAS_GRAD);
+      walk_bias_grad <= (cmd_op == QN_OP_BIAS_GRAD);
+      walk_b_base <= cmd_vseq_cmd[QN_F_VEC_B_LSB+:AW];
+      walk_c_base <= cmd_vseq_cmd[QN_F_VEC_C_LSB+:AW];
+      walk_ch_last <= cmd_vseq_cmd[QN_F_VEC_CH_LSB+:QN_F_VEC_CH_W];
+      walk_row_last <= cmd_vseq_cmd[QN_F_VEC_H_LSB+:QN_F_VEC_H_W];
+      walk_col_last <= cmd_vseq_cmd[QN_F_VEC_W_LSB+:QN_F_VEC_W_W];
+      a_ptr <= cmd_vseq_cmd[QN_F_VEC_A_LSB+:AW];
+      b_ptr <= cmd_vseq_cmd[QN_F_VEC_B_LSB+:AW];
+      c_ptr <= cmd_vseq_cmd[QN_F_VEC_C_LSB+:AW];
+      ch <= {QN_F_VEC_CH_W{1'b0}};
+      row <= {QN_F_VEC_H_W{1'b0}};
+      grp <= 2'd0;
+      chunk <= 1'b0;
+      chan_words <= 2'd0;
+    end else if (walk_emit) begin
+      chunk <= !chunk_final;
+      if (grp_done) begin
+        port_par <= port_par ^ grp_words[0];
+        a_ptr <= a_ptr + {{(AW - 2) {1'b0}}, a_step};
+        b_ptr <= b_ptr + {{(AW - 2) {1'b0}}, b_step};
+        c_ptr <= c_ptr + {{(AW - 2) {1'b0}}, c_step};
+        chan_words <= grp_last ? 2'd0 : chan_words + a_step;
+        if (!row_end) begin
+          grp <= grp + 1'b1;
+        end else begin
+          grp <= 2'd0;
+          if (!grp_last) begin
+            row <= row + 1'b1;
+          end else begin
+            row <= {QN_F_VEC_H_W{1'b0}};
+            ch  <= ch + 1'b1;
+            if (cmd_end) walk_busy <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Read ports
+  wire [1:0] ret_valid;
+  wire [1:0] ret_ready;
+  wire [WW-1:0] ret_data[0:1];
+
+  genvar port;
+  generate
+    for (port = 0; port < 2; port = port + 1) begin : g_port
+      qn_vseq_port u_port (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push_valid(port_push_valid[port]),
+          .push_ready(port_push_ready[port]),
+          .push_addr (port_push_addr[port]),
+          .rd_req    (vseq_spad_rd_req[port]),
+          .rd_addr   (vseq_spad_rd_addr[port*AW+:AW]),
+          .rd_gnt    (spad_vseq_rd_gnt[port]),
+          .rd_valid  (spad_vseq_rd_valid[port]),
+          .rd_data   (spad_vseq_rd_data[port*WW+:WW]),
+          .pop_valid (ret_valid[port]),
+          .pop_ready (ret_ready[port]),
+          .pop_data  (ret_data[port])
+      );
+    end
+  endgenerate
+
+  // Group descriptors
+  wire desc_valid;
+  wire desc_pop;
+  wire [DESC_W-1:0] desc;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The fill count is not needed.
+  qn_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(walk_emit && !chunk),
+      .push_ready(desc_push_ready),
+      .push_data (desc_in),
+      .pop_valid (desc_valid),
+      .pop_ready (desc_pop),
+      .pop_data  (desc),
+      .count     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Collect chunks
+  reg asm_chunk;
+  reg stg_full;
+  reg [DESC_W-1:0] stg_desc;
+  reg [WW-1:0] stg_word[0:3];
+
+  wire head_par = desc[D_PAR];
+  wire head_a_hi = desc[D_A_HI];
+  wire head_b_lo = desc[D_B_LO];
+  wire head_b_hi = desc[D_B_HI];
+  wire [2:0] head_words = 3'd1 + {2'd0, head_a_hi} + {2'd0, head_b_lo} + {2'd0, head_b_hi};
+  wire [1:0] take_first_role = !asm_chunk ? ROLE_A_LO : (head_a_hi ? ROLE_B_LO : ROLE_B_HI);
+  wire [1:0] take_second_role = asm_chunk ? ROLE_B_HI : (head_a_hi ? ROLE_A_HI : ROLE_B_LO);
+  wire take_has_second = asm_chunk ? (head_words == 3'd4) : (head_words >= 3'd2);
+  wire take_final = asm_chunk || (head_words <= 3'd2);
+
+  wire stg_move = stg_full && (!vseq_vec_valid || vec_vseq_ready);
+  wire first_ready = head_par ? ret_valid[1] : ret_valid[0];
+  wire second_ready = head_par ? ret_valid[0] : ret_valid[1];
+  wire take = desc_valid && (!stg_full || stg_move) && first_ready &&
+      (!take_has_second || second_ready);
+  wire [WW-1:0] first_data = head_par ? ret_data[1] : ret_data[0];
+  wire [WW-1:0] second_data = head_par ? ret_data[0] : ret_data[1];
+
+  assign ret_ready[0] = take && (!head_par || take_has_second);
+  assign ret_ready[1] = take && (head_par || take_has_second);
+  assign desc_pop = take && take_final;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asm_chunk <= 1'b0;
+      stg_full  <= 1'b0;
+    end else begin
+      if (take) asm_chunk <= !take_final;
+      if (desc_pop) stg_full <= 1'b1;
+      else if (stg_move) stg_full <= 1'b0;
+    end
+  end
+
+  integer role;
+  always @(posedge clk) begin
+    if (desc_pop) stg_desc <= desc;
+    for (role = 0; role < 4; role = role + 1) begin
+      if (take && (take_first_role == role[1:0])) stg_word[role] <= first_data;
+      else if (take && take_has_second && (take_second_role == role[1:0]))
+        stg_word[role] <= second_data;
+    end
+  end
+
+  // Widen to FP32
+  wire stg_a_fp32 = stg_desc[D_A_FP32];
+  wire stg_b_fp32 = stg_desc[D_B_FP32];
+  wire [3:0] stg_b_lane = stg_desc[D_B_LANE+:4];
+  wire [FP32_W-1:0] bias_fp32 = stg_word[ROLE_B_LO][stg_b_lane[2:0]*FP32_W+:FP32_W];
+  wire [BF16_W-1:0] bias_bf16 = stg_word[ROLE_B_LO][stg_b_lane*BF16_W+:BF16_W];
+  wire [FP32_W-1:0] bias_value = stg_b_fp32 ? bias_fp32 : {bias_bf16, {BF16_W{1'b0}}};
+
+  reg [GROUP*FP32_W-1:0] wide_a;
+  reg [GROUP*FP32_W-1:0] wide_b;
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < GROUP; lane = lane + 1) begin
+      if (!stg_a_fp32)
+        wide_a[lane*FP32_W+:FP32_W] = {stg_word[ROLE_A_LO][lane*BF16_W+:BF16_W], {BF16_W{1'b0}}};
+      else if (lane < HALF) wide_a[lane*FP32_W+:FP32_W] = stg_word[ROLE_A_LO][lane*FP32_W+:FP32_W];
+      else wide_a[lane*FP32_W+:FP32_W] = stg_word[ROLE_A_HI][(lane-HALF)*FP32_W+:FP32_W];
+
+      if (stg_desc[D_BIAS]) wide_b[lane*FP32_W+:FP32_W] = bias_value;
+      else if (!stg_b_fp32)
+        wide_b[lane*FP32_W+:FP32_W] = {stg_word[ROLE_B_LO][lane*BF16_W+:BF16_W], {BF16_W{1'b0}}};
+      else if (lane < HALF) wide_b[lane*FP32_W+:FP32_W] = stg_word[ROLE_B_LO][lane*FP32_W+:FP32_W];
+      else wide_b[lane*FP32_W+:FP32_W] = stg_word[ROLE_B_HI][(lane-HALF)*FP32_W+:FP32_W];
+    end
+  end
+
+  // Transfer to the vector unit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vseq_vec_valid <= 1'b0;
+    else if (stg_move) vseq_vec_valid <= 1'b1;
+    else if (vec_vseq_ready) vseq_vec_valid <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (stg_move) begin
+      vseq_vec_op <= stg_desc[D_OP+:8];
+      vseq_vec_tag <= stg_desc[D_TAG+:3];
+      vseq_vec_imm <= stg_desc[D_IMM+:32];
+      vseq_vec_a <= wide_a;
+      vseq_vec_b <= wide_b;
+      vseq_vec_act <= stg_desc[D_ACT+:16];
+      vseq_vec_c_addr <= stg_desc[D_C_ADDR+:AW];
+      vseq_vec_c_fp32 <= stg_desc[D_C_FP32];
+      vseq_vec_c_lane <= stg_desc[D_C_LANE+:4];
+      vseq_vec_sum_base <= stg_desc[D_SUM_BASE+:2];
+      vseq_vec_group_first <= stg_desc[D_FIRST];
+      vseq_vec_group_last <= stg_desc[D_LAST];
+      vseq_vec_cmd_last <= stg_desc[D_CMD_LAST];
+    end
+  end
+
+endmodule

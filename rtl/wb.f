@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/common/qn_fifo.v
+rtl/common/qn_rr_arb.v
+rtl/common/qn_fp_add.v
+rtl/common/qn_f32_to_bf16.v
+rtl/wb/qn_wb_screen.v
+rtl/wb/qn_wb_seq.v
+rtl/wb/qn_wb_combine.v
+rtl/wb/qn_wb_pack.v
+rtl/wb/qn_wb_wport.v
+rtl/wb/qn_wb_vport.v
+rtl/wb/qn_wb.v
