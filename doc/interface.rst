@@ -974,6 +974,10 @@ scratchpad, memory, the masters or the registers apart from the error record.
    * - 0x09
      - COMMIT_NOSTEP
      - COMMIT while no step is open
+   * - 0x0A
+     - COMMIT_TABLE
+     - A commit table entry fails its check (see Steps, health and COMMIT). ERR_INDEX is the index of
+       the COMMIT, and the step is skipped.
 
 Whether a step is open is judged in program order, so the rules apply to the command stream as
 written. Operand ranges are the hull of each operand from its first to its last word. A conflict
@@ -987,7 +991,9 @@ ERR_INDEX and ERR_CAUSE and raises ERROR. A fault inside a step sets the fault f
 skipped. Every later command up to and including that step's COMMIT is discarded, and the COMMIT
 closes the step as a skip. A malformed STEP_BEGIN inside a step is discarded in the same way,
 without clearing the step's flags. A fault outside a step sets the pending-fault flag, which faults
-every later step at its STEP_BEGIN until firmware clears it with CTRL.PEND_CLEAR.
+every later step at its STEP_BEGIN until firmware clears it with CTRL.PEND_CLEAR. A step faulted by
+the pending-fault flag records no error and discards nothing. Its commands run and its COMMIT
+skips. Commands discarded after a fault are not checked and record nothing.
 
 .. list-table::
    :header-rows: 1

@@ -5,7 +5,10 @@ module qn_rst_sync (
     output wire rst_n_out
 );
 
+  // the synchronizer output drives asynchronous resets by design
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) sync <= 2'b00;

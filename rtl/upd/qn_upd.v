@@ -458,9 +458,11 @@ module qn_upd (
             decided <= 1'b1;
             if (one_bad) begin
               flag_grad_read <= 1'b1;
+              state          <= ST_SKIP;
+            end else begin
+              norm_start <= 1'b1;
+              state      <= ST_NORM;
             end
-            norm_start <= 1'b1;
-            state      <= ST_NORM;
           end
         end
 
