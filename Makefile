@@ -38,7 +38,7 @@ lint:
 # Yosys reads the whole design: no latch, loop, undriven or multiply driven net
 elab:
 	@mkdir -p $(BUILD)/elab
-	@$(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: passed"
 
 test: test-model test-unit test-top

@@ -186,6 +186,7 @@ module qn_upd (
   endfunction
 
   wire        [ 7:0] floor_min = exp_clamp(exp_min);
+  wire        [ 7:0] written_exp = exp_clamp(regs_upd_exp_value);
   wire        [ 7:0] exp_down = ($signed(ls_exp) - 8'sd1 < $signed(floor_min)) ? floor_min :
                                 ls_exp - 8'd1;
   wire        [ 7:0] exp_up = ($signed(ls_exp) >= $signed(exp_max)) ? exp_max : ls_exp + 8'd1;
@@ -265,7 +266,7 @@ module qn_upd (
       if (state == ST_BEGIN) begin
         step_count <= step_count + 32'd1;
         if (regs_upd_exp_held) begin
-          ls_exp <= exp_clamp(regs_upd_exp_value);
+          ls_exp <= written_exp;
         end
       end
 
@@ -407,7 +408,7 @@ module qn_upd (
           first_cause        <= 8'd0;
           first_cause_seen   <= 1'b0;
           capture_cause      <= 1'b0;
-          step_exp           <= regs_upd_exp_held ? exp_clamp(regs_upd_exp_value) : ls_exp;
+          step_exp           <= regs_upd_exp_held ? written_exp : ls_exp;
           upd_regs_exp_taken <= regs_upd_exp_held;
           exp_min            <= regs_upd_exp_min;
           exp_max            <= regs_upd_exp_max;

@@ -81,6 +81,7 @@ module qn_upd_norm (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ 7:0] seed_exp = 8'd126 - unbiased_exp[8:1];
   wire [ 6:0] seed_index = {~scaled_exp[0], scaled[22:17]};
+  wire [22:0] seed_mantissa = rsqrt_seed(seed_index);
 
   // clip compare, q < 1
   wire        ratio_below_one = temp[31] || (temp < FP_ONE);
@@ -238,7 +239,7 @@ module qn_upd_norm (
         end
 
         ST_SEED: begin
-          estimate  <= {1'b0, seed_exp, rsqrt_seed(seed_index)};
+          estimate  <= {1'b0, seed_exp, seed_mantissa};
           iteration <= 2'd0;
           state     <= ST_HALF;
         end

@@ -471,6 +471,12 @@ module qn_upd_pass (
       pass_partial1    <= 32'd0;
       pass_partial2    <= 32'd0;
       pass_partial3    <= 32'd0;
+      entry_grad       <= 13'd0;
+      entry_master     <= 13'd0;
+      entry_copy       <= 13'd0;
+      entry_count      <= 15'd0;
+      entry_eta        <= 32'd0;
+      step_factor      <= 32'd0;
     end else begin
       pass_check_done <= 1'b0;
       pass_one_done   <= 1'b0;

@@ -44,6 +44,7 @@ module qn_wb_pack #(
 
   integer i;
   integer q;
+  integer entry;
 
   // lanes past cols and empty lanes become +0
   reg [LANES*32-1:0] lane_value;
@@ -139,30 +140,30 @@ module qn_wb_pack #(
     end
   end
 
+  wire [PORTS-1:0] take_any = take_lo | take_hi;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_valid <= {PORTS{1'b0}};
       ent_word  <= {PORTS{1'b0}};
       ent_fence <= {PORTS{1'b0}};
     end else if (en) begin
-      for (q = 0; q < PORTS; q = q + 1) begin
-        ent_word[q]  <= word_valid_s11 && (take_lo[q] || take_hi[q]);
-        ent_fence[q] <= word_valid_s11 && end_s11;
-        ent_valid[q] <= word_valid_s11 && (take_lo[q] || take_hi[q] || end_s11);
-      end
+      ent_word  <= {PORTS{word_valid_s11}} & take_any;
+      ent_fence <= {PORTS{word_valid_s11 && end_s11}};
+      ent_valid <= {PORTS{word_valid_s11}} & (take_any | {PORTS{end_s11}});
     end
   end
 
   always @(posedge clk) begin
     if (en && word_valid_s11) begin
-      for (q = 0; q < PORTS; q = q + 1) begin
-        ent_tag[q*QN_TAG_W+:QN_TAG_W] <= tag_s11;
-        ent_addr[q*QN_SPAD_AW+:QN_SPAD_AW] <= take_hi[q] ? addr_hi_s11 : addr_lo_s11;
-        ent_data[q*QN_WORD_W+:QN_WORD_W] <= take_hi[q] ? word_hi_s11 : word_lo_s11;
-        ent_numeric[q] <= take_hi[q] ? scr_numeric[1] : scr_numeric[0];
-        ent_nonfinite[q*COUNT_W+:COUNT_W] <=
-            take_hi[q] ? scr_nonfinite[COUNT_W+:COUNT_W] : scr_nonfinite[0+:COUNT_W];
-        ent_overflow[q] <= take_hi[q] ? scr_overflow[1] : scr_overflow[0];
+      for (entry = 0; entry < PORTS; entry = entry + 1) begin
+        ent_tag[entry*QN_TAG_W+:QN_TAG_W] <= tag_s11;
+        ent_addr[entry*QN_SPAD_AW+:QN_SPAD_AW] <= take_hi[entry] ? addr_hi_s11 : addr_lo_s11;
+        ent_data[entry*QN_WORD_W+:QN_WORD_W] <= take_hi[entry] ? word_hi_s11 : word_lo_s11;
+        ent_numeric[entry] <= take_hi[entry] ? scr_numeric[1] : scr_numeric[0];
+        ent_nonfinite[entry*COUNT_W+:COUNT_W] <=
+            take_hi[entry] ? scr_nonfinite[COUNT_W+:COUNT_W] : scr_nonfinite[0+:COUNT_W];
+        ent_overflow[entry] <= take_hi[entry] ? scr_overflow[1] : scr_overflow[0];
       end
     end
   end
