@@ -171,13 +171,28 @@ the starting values of the block after the one that is accumulating while they s
 The distributor keeps one chain credit, set at reset (the chains come out of reset holding empty
 entries and no results). It spends the credit on the first last-slot of a block and may not issue
 another block end before the credit returns. Without a preload it sends empty preload vectors
-(pre_full low).
+(pre_full low). The credit pulses after the 4N-th shift once the writeback has taken the block's
+last result. The chains drain into a four-entry output FIFO, so arr_wb_valid and the shift enable
+come from registers and nothing in the array depends combinationally on wb_arr_ready. The array
+raises arr_dist_pre_ready only while a block drains, so a preload may be presented early.
+
+Phase 0 is the first slot after reset is released. The array takes dist_arr_mode from every slot,
+idle ones included, and a slot with dist_arr_last swaps in mode A even when dist_arr_valid is low.
+An idle operand enters the adder as −0, which leaves every value bit-identical, so no separate
+bypass is needed.
 
 In mode B (fully connected backward data) each PE multiplies its stationary value by its row lane.
 In each column, 15 adders form a binary tree over the 16 products and the adder in the last row adds
-the tree output to the column's partial sum. The column results leave on arr_wb_b_* at a fixed
-latency after the slot. The distributor switches mode only when no accumulation of the old mode is
-in any adder and the chains are idle.
+the tree output to the accumulator of the slot's phase. Row r of a column sits at tree level
+ctz(r + 1) + 1, so for N = 16 the root is row 7 and row 15 adds the partial sum, which gives exactly
+((p0 + p1) + (p2 + p3)) + ... over rows 0 to 15. A mode B slot with dist_arr_last sends the phase's
+sum out on arr_wb_b_* 9 + 4·log2 N cycles later (25 for N = 16) and empties the accumulator. A
+stationary load takes effect from the next slot.
+
+The distributor switches mode only when no accumulation of the old mode is in any adder and the
+chains are idle. From A to B the chain credit must be back and every accumulator empty. From B to A
+the first mode A slot comes at least 4·log2 N + 1 cycles after the last mode B slot with valid or
+last, and every phase's mode B accumulation ends with a last slot.
 
 Distributor (qn_dist) and writeback descriptors
 -----------------------------------------------

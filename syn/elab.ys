@@ -1,5 +1,5 @@
 # Elaboration check of the whole design: no latch, loop, undriven or multiply driven net
-read_slang -I rtl/include -I rtl/upd -f rtl/qn_top.f --top qn_top
+read_slang -I rtl/include -I rtl/upd -I rtl/vec -f rtl/qn_top.f --top qn_top
 hierarchy -check -top qn_top
 proc
 opt_clean

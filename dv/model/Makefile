@@ -2,7 +2,8 @@
 BUILD ?= ../../build/model
 ROOT := $(abspath ../..)
 CXX ?= g++
-CXXFLAGS := -O2 -std=c++17 -ffp-contract=off -Wall -Wextra -I$(ROOT)/sw -I$(ROOT)/dv/model
+CXXFLAGS := -O2 -std=c++17 -ffp-contract=off -Wall -Wextra -I$(ROOT)/sw -I$(ROOT)/dv/model \
+  -DQN_SIGMOID_TABLE='"$(ROOT)/rtl/vec/qn_sigmoid_table.vh"'
 
 SOURCES := qn_model.cpp qn_model_dma.cpp qn_model_array.cpp qn_model_vec.cpp qn_model_commit.cpp
 OBJECTS := $(addprefix $(BUILD)/,$(SOURCES:.cpp=.o))

@@ -32,6 +32,9 @@ Command& Command::set(int lsb, int width, uint64_t value) {
 QnModel::QnModel(int array_dim, Options options)
     : array_dim_(array_dim), options_(options), spad_(kSpadWords), spad_known_(kSpadWords, false) {
   hard_reset();
+#ifdef QN_SIGMOID_TABLE
+  load_sigmoid_table(QN_SIGMOID_TABLE);
+#endif
 }
 
 void QnModel::hard_reset() {

@@ -131,6 +131,7 @@ class QnModel {
   void set_sigmoid_table(const std::vector<SigmoidSegment>& table) { sigmoid_ = table; }
   bool load_sigmoid_table(const std::string& path);
   bool has_sigmoid_table() const { return !sigmoid_.empty(); }
+  float sigmoid(float x) const;
 
   // state that is not a register
   bool in_step() const { return in_step_; }
@@ -174,9 +175,6 @@ class QnModel {
   void store_outputs(uint32_t index, const std::vector<Operand>& operands,
                      const std::vector<Output>& outputs, bool gradient);
   void screen(const Word& word, int format, bool gradient);
-
-  // sigmoid
-  float sigmoid(float x) const;
 
   int array_dim_;
   Options options_;

@@ -923,7 +923,28 @@ static void test_faults() {
   check_eq(soft.reg(QN_REG_STEP_COUNT), 1, "soft reset keeps STEP_COUNT");
 }
 
+// sigmoid of the generated table against double precision
+void test_sigmoid_accuracy() {
+  QnModel model(16);
+  check(model.has_sigmoid_table(), "generated sigmoid table loaded");
+  if (!model.has_sigmoid_table()) return;
+  double worst = 0.0;
+  double worst_derivative = 0.0;
+  for (int step = -(1 << 16); step <= (1 << 16); step++) {
+    float x = static_cast<float>(step) / 4096.0f;
+    double exact = 1.0 / (1.0 + std::exp(-static_cast<double>(x)));
+    float s = model.sigmoid(x);
+    float derivative = s * (1.0f - s);
+    worst = std::max(worst, std::fabs(static_cast<double>(s) - exact));
+    worst_derivative = std::max(worst_derivative, std::fabs(static_cast<double>(derivative) - exact * (1.0 - exact)));
+  }
+  std::printf("sigmoid max error %.3g, derivative max error %.3g\n", worst, worst_derivative);
+  check(worst <= 1e-6, "sigmoid within 1e-6");
+  check(worst_derivative <= 2e-6, "sigmoid derivative within 2e-6");
+}
+
 int main() {
+  test_sigmoid_accuracy();
   test_registers();
   test_dma();
   test_conv();

@@ -25,12 +25,20 @@ module qn_vec_chk (
     input logic         half,
     input logic         out_push,
     input logic         out_push_ready,
-    input logic         ew_push,
+    input logic         main_push,
+    input logic         mask_push,
     input logic         tree_word_valid,
-    input logic [  4:0] out_reserved
+    input logic [  4:0] out_reserved,
+    input logic         direct_pass,
+    input logic         pool_pass,
+    input logic         sig_pass,
+    input logic         loop_enter,
+    input logic         loop_busy
 );
 
   localparam logic [7:0] OP_BIAS_GRAD = 8'h21;
+  localparam logic [7:0] OP_MAXPOOL = 8'h26;
+  localparam logic [7:0] OP_AVGPOOL = 8'h28;
 
   logic vec_fire;
   logic wb_fire;
@@ -45,6 +53,10 @@ module qn_vec_chk (
   always_comb begin
     if (vseq_vec_op == OP_BIAS_GRAD)
       group_words = (vseq_vec_group_last && (lane_full || vseq_vec_cmd_last)) ? 1 : 0;
+    else if (vseq_vec_op == OP_MAXPOOL || vseq_vec_op == OP_AVGPOOL)
+      // a pooled group completes its word at group_last, and MAXPOOL adds the mask word
+      group_words = ((vseq_vec_c_fp32 || vseq_vec_group_last) ? 1 : 0) +
+          ((vseq_vec_op == OP_MAXPOOL && vseq_vec_group_last) ? 1 : 0);
     else group_words = (vseq_vec_c_fp32 && vseq_vec_act[8]) ? 2 : 1;
   end
 
@@ -114,8 +126,19 @@ module qn_vec_chk (
   else $error("qn_vec: output FIFO overflow");
 
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ew_push && tree_word_valid))
-  else $error("qn_vec: element-wise and reduction words in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {main_push, mask_push, tree_word_valid}
+  ))
+  else $error("qn_vec: two output words in one cycle");
+
+  // lane chain and sigmoid loop
+  a_one_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({direct_pass, pool_pass, sig_pass}))
+  else $error("qn_vec: two chain passes in one cycle");
+
+  a_loop_enter :
+  assert property (@(posedge clk) disable iff (!rst_n) !(loop_enter && loop_busy))
+  else $error("qn_vec: sigmoid element entered a busy loop slot");
 
   a_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) out_reserved <= 5'd16);

@@ -38,6 +38,12 @@ module qn_vseq_chk (
   assign vec_fire = vseq_vec_valid && vec_vseq_ready;
   assign rd_fire  = vseq_spad_rd_req & spad_vseq_rd_gnt;
 
+  // pooling forward walks the pooled rows
+  logic pool_fwd;
+  int   cmd_rows;
+  assign pool_fwd = (cmd_vseq_cmd[7:0] == 8'h26) || (cmd_vseq_cmd[7:0] == 8'h28);
+  assign cmd_rows = pool_fwd ? (int'(cmd_vseq_cmd[69:64]) + 1) / 2 : int'(cmd_vseq_cmd[69:64]) + 1;
+
   // groups each accepted command must hand over, oldest first
   int unsigned group_count[$];
   int unsigned group_tag[$];
@@ -53,8 +59,7 @@ module qn_vseq_chk (
     end else begin
       if (cmd_fire) begin
         group_count.push_back(
-            (int'(cmd_vseq_cmd[63:56]) + 1) * (int'(cmd_vseq_cmd[69:64]) + 1) *
-                              (int'(cmd_vseq_cmd[75:74]) + 1));
+            (int'(cmd_vseq_cmd[63:56]) + 1) * cmd_rows * (int'(cmd_vseq_cmd[75:74]) + 1));
         group_tag.push_back(int'(cmd_vseq_tag));
       end
       if (vec_fire) begin

@@ -1,8 +1,10 @@
 // The vector unit runs a group of 16 elements through eight FP32 lanes in two cycles, low half
 // first, and keeps no copy of the group because the sequencer holds it until the second cycle.
-// A group only starts when the output FIFO has room reserved for every word it will write, so
-// the arithmetic pipeline never stalls. BIAS_GRAD groups accumulate in the lanes and each
-// finished channel is reduced by qn_vec_tree while the next one accumulates.
+// Element-wise groups enter the lane chains at once, pooling groups after a pre-adder and sigmoid
+// groups after a Horner loop. A group only starts when its chain passes come after every pass
+// already scheduled and the output FIFO has room for every word it will write, so nothing stalls
+// once started. BIAS_GRAD groups accumulate in the lanes and each finished channel is reduced by
+// qn_vec_tree while the next one accumulates.
 module qn_vec (
     input  wire         clk,
     input  wire         rst_n,
@@ -48,30 +50,68 @@ module qn_vec (
   localparam [31:0] OUT_DEPTH_U = OUT_DEPTH;
   localparam [RES_W-1:0] RES_LIMIT = OUT_DEPTH_U[RES_W-1:0] - 5'd2;
 
-  // cycle after issue at which a lane sees each step
+  // cycle after a chain pass at which a lane sees each step
   localparam integer MUL1_AT = 1 + QN_FADD_LAT;
   localparam integer MUL2_AT = MUL1_AT + QN_FMUL_LAT;
   localparam integer DONE_AT = MUL2_AT + QN_FMUL_LAT;
   localparam integer SNAP_AT = MUL1_AT + 1;
 
+  // cycle after a group start at which pooling and the sigmoid reach the chain
+  localparam integer POOL_AT = 2 + QN_FADD_LAT;
+  localparam integer LOOP = QN_FMUL_LAT + QN_FADD_LAT;
+  localparam integer SIG_ENTRY = 2;
+  localparam integer SIG_TRIPS = 6;
+  localparam [2:0] SIG_EXIT = SIG_TRIPS[2:0];
+  localparam integer SIG_AT = SIG_ENTRY + SIG_TRIPS * LOOP;
+  localparam integer WAIT_W = 6;
+  localparam [WAIT_W-1:0] POOL_FIRST = POOL_AT[WAIT_W-1:0];
+  localparam [WAIT_W-1:0] SIG_FIRST = SIG_AT[WAIT_W-1:0];
+
   localparam [31:0] FP32_ONE = 32'h3F80_0000;
+  localparam [31:0] FP32_QUARTER = 32'h3E80_0000;
+  localparam [31:0] NEG_ZERO = 32'h8000_0000;
   localparam [7:0] EXP_BIAS = 8'd127;
+
+  // first multiplier operand
+  localparam [1:0] MUL1_ONE = 2'd0;
+  localparam [1:0] MUL1_IMM = 2'd1;
+  localparam [1:0] MUL1_QUARTER = 2'd2;
 
   // Operation classes
   wire op_acc = (vseq_vec_op == QN_OP_BIAS_GRAD);
   wire op_sum = (vseq_vec_op == QN_OP_BIAS_ADD) || (vseq_vec_op == QN_OP_ADD);
   wire op_diff = (vseq_vec_op == QN_OP_MSE_GRAD);
   wire op_relu = (vseq_vec_op == QN_OP_RELU);
-  wire op_relu_bwd = (vseq_vec_op == QN_OP_RELU_BWD);
-  wire op_scale = (vseq_vec_op == QN_OP_SCALE) || (vseq_vec_op == QN_OP_MSE_GRAD);
+  wire op_relu_bwd = (vseq_vec_op == QN_OP_RELU_BWD) || (vseq_vec_op == QN_OP_MAXPOOL_BWD);
+  wire op_imm = (vseq_vec_op == QN_OP_SCALE) || (vseq_vec_op == QN_OP_MSE_GRAD);
+  wire op_quarter = (vseq_vec_op == QN_OP_AVGPOOL_BWD);
+  wire op_sig = (vseq_vec_op == QN_OP_SIGMOID) || (vseq_vec_op == QN_OP_SIGMOID_BWD);
+  wire op_sig_bwd = (vseq_vec_op == QN_OP_SIGMOID_BWD);
+  wire op_pool = (vseq_vec_op == QN_OP_MAXPOOL) || (vseq_vec_op == QN_OP_AVGPOOL);
+  wire op_max = (vseq_vec_op == QN_OP_MAXPOOL);
+  wire op_direct = !op_pool && !op_sig;
   wire op_grad = (vseq_vec_op == QN_OP_BIAS_GRAD) || (vseq_vec_op == QN_OP_RELU_BWD) ||
       (vseq_vec_op == QN_OP_MSE_GRAD) || (vseq_vec_op == QN_OP_SIGMOID_BWD) ||
       (vseq_vec_op == QN_OP_MAXPOOL_BWD) || (vseq_vec_op == QN_OP_AVGPOOL_BWD);
+
+  // Pooling groups carry eight pooled outputs. c_lane[3] places them in the upper half of their
+  // output word, group_last marks the group that completes the word and imm holds the mask
+  // address of MAXPOOL.
+  wire pool_upper = vseq_vec_c_lane[3];
+  wire pool_complete = vseq_vec_group_last;
+  reg [LANES-1:0] pool_act;
+  integer pair;
+  always @(*) begin
+    for (pair = 0; pair < LANES; pair = pair + 1) pool_act[pair] = vseq_vec_act[2*pair];
+  end
 
   // Issue
   reg half;
   reg [RES_W-1:0] out_reserved;
   reg tree_wait;
+  reg [WAIT_W-1:0] chain_wait;
+  reg [LOOP-1:0] ring_busy;
+  reg [2:0] ring_trip[0:LOOP-1];
   wire tree_busy;
   wire out_pop;
 
@@ -79,10 +119,21 @@ module qn_vec (
   wire lane_full = vseq_vec_c_fp32 ? (vseq_vec_c_lane[2:0] == 3'd7) : (vseq_vec_c_lane == 4'd15);
   wire acc_emit = vseq_vec_group_last && (lane_full || vseq_vec_cmd_last);
   wire wide = vseq_vec_act[LANES];
-  wire [1:0] grp_words = op_acc ? {1'b0, acc_emit} : ((vseq_vec_c_fp32 && wide) ? 2'd2 : 2'd1);
+  wire [1:0] pool_words = (vseq_vec_c_fp32 ? 2'd1 : {1'b0, pool_complete}) +
+      {1'b0, op_max && pool_complete};
+  wire [1:0] ew_words = (vseq_vec_c_fp32 && wide) ? 2'd2 : 2'd1;
+  wire [1:0] grp_words = op_acc ? {1'b0, acc_emit} : (op_pool ? pool_words : ew_words);
+
+  // A group may only start if its chain passes come after every pass already scheduled.
+  wire [WAIT_W-1:0] first_at = op_sig ? SIG_FIRST : (op_pool ? POOL_FIRST : {WAIT_W{1'b0}});
+  wire order_ok = (first_at >= chain_wait);
+  // a slot is free for a new element if empty or leaving the loop when the element arrives
+  wire loop_free = (!ring_busy[SIG_ENTRY] || (ring_trip[SIG_ENTRY] == SIG_EXIT)) &&
+      (!ring_busy[SIG_ENTRY+1] || (ring_trip[SIG_ENTRY+1] == SIG_EXIT));
   wire start = vseq_vec_valid && !half && (out_reserved <= RES_LIMIT) &&
-      !(tree_block && (!op_acc || vseq_vec_group_last));
+      !(tree_block && (!op_acc || vseq_vec_group_last)) && order_ok && (!op_sig || loop_free);
   wire issue = start || half;
+  wire [LANES-1:0] act_half = half ? vseq_vec_act[2*LANES-1:LANES] : vseq_vec_act[LANES-1:0];
 
   assign vec_vseq_ready = half;
 
@@ -90,33 +141,179 @@ module qn_vec (
     if (!rst_n) begin
       half <= 1'b0;
       out_reserved <= {RES_W{1'b0}};
+      chain_wait <= {WAIT_W{1'b0}};
     end else begin
       half <= start;
       out_reserved <= out_reserved + (start ? {{(RES_W - 2) {1'b0}}, grp_words} : {RES_W{1'b0}}) -
           {{(RES_W - 1) {1'b0}}, out_pop};
+      if (start) chain_wait <= first_at + 1'b1;
+      else if (chain_wait != {WAIT_W{1'b0}}) chain_wait <= chain_wait - 1'b1;
     end
   end
 
+  // Sigmoid loop slots
+  localparam integer SD_W = 1 + 1 + 1 + 1 + 1 + 1 + LANES + AW + QN_TAG_W;
+
+  integer stage;
+  reg [SD_W-1:0] ring_desc[0:LOOP-1];
+
+  wire [SD_W-1:0] sig_desc_in = {
+    half,
+    wide,
+    vseq_vec_c_fp32,
+    vseq_vec_cmd_last,
+    op_grad,
+    op_sig_bwd,
+    act_half,
+    vseq_vec_c_addr,
+    vseq_vec_tag
+  };
+
+  // Elements take their slot at the multiplier input, SIG_ENTRY cycles after issue, so a slot
+  // can be taken again in the cycle its element leaves the loop.
+  reg [SIG_ENTRY:1] enter_valid;
+  reg [SD_W-1:0] enter_desc[1:SIG_ENTRY];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enter_valid <= {SIG_ENTRY{1'b0}};
+    else enter_valid <= {enter_valid[SIG_ENTRY-1:1], issue && op_sig};
+  end
+
+  always @(posedge clk) begin
+    enter_desc[1] <= sig_desc_in;
+    for (stage = 2; stage <= SIG_ENTRY; stage = stage + 1) enter_desc[stage] <= enter_desc[stage-1];
+  end
+
+  wire loop_enter = enter_valid[SIG_ENTRY];
+  wire sig_pass = ring_busy[0] && (ring_trip[0] == SIG_EXIT);
+  wire loop_busy = ring_busy[0] && !sig_pass;
+  wire [2:0] loop_trip = loop_enter ? 3'd0 : ring_trip[0];
+  wire [SD_W-1:0] sig_desc = ring_desc[0];
+  wire sig_half = sig_desc[SD_W-1];
+  wire sig_wide = sig_desc[SD_W-2];
+  wire sig_fp32 = sig_desc[SD_W-3];
+  wire sig_last = sig_desc[SD_W-4];
+  wire sig_grad = sig_desc[SD_W-5];
+  wire sig_bwd = sig_desc[SD_W-6];
+  wire [LANES-1:0] sig_act = sig_desc[AW+QN_TAG_W+:LANES];
+  wire [AW-1:0] sig_addr = sig_desc[QN_TAG_W+:AW];
+  wire [QN_TAG_W-1:0] sig_tag = sig_desc[QN_TAG_W-1:0];
+
+  integer slot;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_busy <= {LOOP{1'b0}};
+      for (slot = 0; slot < LOOP; slot = slot + 1) ring_trip[slot] <= 3'd0;
+    end else begin
+      ring_busy <= {loop_enter || loop_busy, ring_busy[LOOP-1:1]};
+      for (slot = 0; slot < LOOP - 1; slot = slot + 1) ring_trip[slot] <= ring_trip[slot+1];
+      ring_trip[LOOP-1] <= loop_trip + 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < LOOP - 1; slot = slot + 1) ring_desc[slot] <= ring_desc[slot+1];
+    ring_desc[LOOP-1] <= loop_enter ? enter_desc[SIG_ENTRY] : ring_desc[0];
+  end
+
+  // Pooling delay
+  localparam integer PD_W = 1 + 1 + 1 + 1 + 1 + LANES + AW + AW + QN_TAG_W;
+
+  reg [POOL_AT:1] pool_valid;
+  reg [ PD_W-1:0] pool_desc  [1:POOL_AT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pool_valid <= {POOL_AT{1'b0}};
+    else pool_valid <= {pool_valid[POOL_AT-1:1], start && op_pool};
+  end
+
+  always @(posedge clk) begin
+    pool_desc[1] <= {
+      op_max,
+      pool_upper,
+      pool_complete,
+      vseq_vec_c_fp32,
+      vseq_vec_cmd_last,
+      pool_act,
+      vseq_vec_imm[AW-1:0],
+      vseq_vec_c_addr,
+      vseq_vec_tag
+    };
+    for (stage = 2; stage <= POOL_AT; stage = stage + 1) pool_desc[stage] <= pool_desc[stage-1];
+  end
+
+  wire pool_pass = pool_valid[POOL_AT];
+  wire [PD_W-1:0] pool_head = pool_desc[POOL_AT];
+  wire pool_max = pool_head[PD_W-1];
+  wire pool_head_upper = pool_head[PD_W-2];
+  wire pool_head_complete = pool_head[PD_W-3];
+  wire pool_fp32 = pool_head[PD_W-4];
+  wire pool_last = pool_head[PD_W-5];
+  wire [LANES-1:0] pool_head_act = pool_head[2*AW+QN_TAG_W+:LANES];
+  wire [AW-1:0] pool_mask_addr = pool_head[AW+QN_TAG_W+:AW];
+  wire [AW-1:0] pool_addr = pool_head[QN_TAG_W+:AW];
+  wire [QN_TAG_W-1:0] pool_tag = pool_head[QN_TAG_W-1:0];
+
   // Lanes
   wire [1:0] quad = vseq_vec_sum_base + {1'b0, half};
-  wire [LANES-1:0] act_half = half ? vseq_vec_act[2*LANES-1:LANES] : vseq_vec_act[LANES-1:0];
   wire chan_first = issue && op_acc && vseq_vec_group_first && !half;
   wire chan_last = issue && op_acc && vseq_vec_group_last && half;
+  wire in_front = pool_pass || sig_pass;
 
   reg [FP32_W-1:0] mul1_operand;
   reg [FP32_W-1:0] mul2_operand;
   reg [FP32_W-1:0] pow2_exp;
   wire [FP32_W-1:0] lane_result[0:LANES-1];
   wire [QUADS*FP32_W-1:0] lane_sums[0:LANES-1];
+  wire [2*LANES-1:0] pool_index;
+
+  // top window row in the first cycle of a pooling group, bottom row in the second
+  wire [2*LANES*FP32_W-1:0] pair_row = half ? vseq_vec_b : vseq_vec_a;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [FP32_W-1:0] a_low = vseq_vec_a[lane*FP32_W+:FP32_W];
+      wire [FP32_W-1:0] a_high = vseq_vec_a[(lane+LANES)*FP32_W+:FP32_W];
+      wire [FP32_W-1:0] b_low = vseq_vec_b[lane*FP32_W+:FP32_W];
+      wire [FP32_W-1:0] b_high = vseq_vec_b[(lane+LANES)*FP32_W+:FP32_W];
+      wire [FP32_W-1:0] a_half = half ? a_high : a_low;
+      wire [FP32_W-1:0] b_half = half ? b_high : b_low;
+      wire [FP32_W-1:0] sig_s;
+      wire [FP32_W-1:0] sig_factor;
+      wire [FP32_W-1:0] pool_x;
+      wire [FP32_W-1:0] pool_y;
+
+      qn_vec_sigmoid u_sigmoid (
+          .clk       (clk),
+          .in_x      (op_sig_bwd ? b_half : a_half),
+          .in_factor (a_half),
+          .loop_enter(loop_enter),
+          .loop_trip (loop_trip),
+          .out_s     (sig_s),
+          .out_factor(sig_factor)
+      );
+
+      qn_vec_pool u_pool (
+          .clk      (clk),
+          .in_max   (op_max),
+          .in_first (pair_row[2*lane*FP32_W+:FP32_W]),
+          .in_second(pair_row[(2*lane+1)*FP32_W+:FP32_W]),
+          .out_max  (pool_max),
+          .out_x    (pool_x),
+          .out_y    (pool_y),
+          .out_index(pool_index[2*lane+:2])
+      );
+
+      wire [FP32_W-1:0] front_x = pool_pass ? pool_x : (sig_bwd ? FP32_ONE : sig_s);
+      wire [FP32_W-1:0] front_y = pool_pass ? pool_y :
+          (sig_bwd ? {~sig_s[FP32_W-1], sig_s[FP32_W-2:0]} : NEG_ZERO);
+
       qn_vec_lane u_lane (
           .clk(clk),
           .rst_n(rst_n),
-          .in_a(half ? vseq_vec_a[(lane+LANES)*FP32_W+:FP32_W] : vseq_vec_a[lane*FP32_W+:FP32_W]),
-          .in_b(half ? vseq_vec_b[(lane+LANES)*FP32_W+:FP32_W] : vseq_vec_b[lane*FP32_W+:FP32_W]),
+          .in_a(a_half),
+          .in_b(b_half),
           .op_sum(op_sum),
           .op_diff(op_diff),
           .op_relu(op_relu),
@@ -125,6 +322,12 @@ module qn_vec (
           .in_quad(quad),
           .in_chan_first(chan_first),
           .in_chan_last(chan_last),
+          .in_front(in_front),
+          .front_x(front_x),
+          .front_y(front_y),
+          .front_own(sig_pass && sig_bwd),
+          .front_mul1(sig_s),
+          .front_mul2(sig_factor),
           .mul1_operand(mul1_operand),
           .mul2_operand(mul2_operand),
           .out_result(lane_result[lane]),
@@ -133,67 +336,155 @@ module qn_vec (
     end
   endgenerate
 
-  // Control pipeline
-  reg [DONE_AT:1] pipe_out;
-  reg [DONE_AT:1] pipe_snap;
-  reg [DONE_AT:1] pipe_half;
-  reg [DONE_AT:1] pipe_wide;
-  reg [DONE_AT:1] pipe_fp32;
-  reg [DONE_AT:1] pipe_last;
-  reg [DONE_AT:1] pipe_grad;
-  reg [DONE_AT:1] pipe_scale;
-  reg [DONE_AT:1] pipe_mse;
-  reg [LANES-1:0] pipe_act[1:DONE_AT];
-  reg [AW-1:0] pipe_addr[1:DONE_AT];
-  reg [2:0] pipe_tag[1:DONE_AT];
-  reg [FP32_W-1:0] pipe_imm[1:MUL1_AT-1];
+  // Chain pass
+  wire direct_pass = issue && op_direct && !op_acc;
+  wire pass_out = direct_pass || pool_pass || sig_pass;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_out  <= {DONE_AT{1'b0}};
-      pipe_snap <= {DONE_AT{1'b0}};
-    end else begin
-      pipe_out  <= {pipe_out[DONE_AT-1:1], issue && !op_acc};
-      pipe_snap <= {pipe_snap[DONE_AT-1:1], chan_last};
-    end
+  // pass fields: half, wide, fp32, last, grad, mul1 select, pow2, pool, mask, upper, complete,
+  // act, addr, mask addr, tag, window index
+  localparam integer CD_W = 1 + 1 + 1 + 1 + 1 + 2 + 1 + 1 + 1 + 1 + 1 + LANES + AW + AW + QN_TAG_W +
+      2 * LANES;
+  localparam integer CD_HALF = CD_W - 1;
+  localparam integer CD_WIDE = CD_W - 2;
+  localparam integer CD_FP32 = CD_W - 3;
+  localparam integer CD_LAST = CD_W - 4;
+  localparam integer CD_GRAD = CD_W - 5;
+  localparam integer CD_MUL1 = CD_W - 6;
+  localparam integer CD_POW2 = CD_W - 8;
+  localparam integer CD_POOL = CD_W - 9;
+  localparam integer CD_MASK = CD_W - 10;
+  localparam integer CD_UPPER = CD_W - 11;
+  localparam integer CD_COMPLETE = CD_W - 12;
+  localparam integer CD_TAG = 2 * LANES;
+  localparam integer CD_MASK_ADDR = CD_TAG + QN_TAG_W;
+  localparam integer CD_ADDR = CD_MASK_ADDR + AW;
+  localparam integer CD_ACT = CD_ADDR + AW;
+
+  reg [CD_W-1:0] pass_desc;
+  always @(*) begin
+    if (pool_pass)
+      pass_desc = {
+        1'b0,
+        1'b0,
+        pool_fp32,
+        pool_last,
+        1'b0,
+        pool_max ? MUL1_ONE : MUL1_QUARTER,
+        1'b0,
+        1'b1,
+        pool_max,
+        pool_head_upper,
+        pool_head_complete,
+        pool_head_act,
+        pool_addr,
+        pool_mask_addr,
+        pool_tag,
+        pool_index
+      };
+    else if (sig_pass)
+      pass_desc = {
+        sig_half,
+        sig_wide,
+        sig_fp32,
+        sig_last,
+        sig_grad,
+        MUL1_ONE,
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b0,
+        sig_act,
+        sig_addr,
+        {AW{1'b0}},
+        sig_tag,
+        {2 * LANES{1'b0}}
+      };
+    else
+      pass_desc = {
+        half,
+        wide,
+        vseq_vec_c_fp32,
+        vseq_vec_cmd_last,
+        op_grad,
+        op_imm ? MUL1_IMM : (op_quarter ? MUL1_QUARTER : MUL1_ONE),
+        op_diff,
+        1'b0,
+        1'b0,
+        1'b0,
+        1'b0,
+        act_half,
+        vseq_vec_c_addr,
+        {AW{1'b0}},
+        vseq_vec_tag,
+        {2 * LANES{1'b0}}
+      };
   end
 
-  integer stage;
+  // Control pipeline
+  reg [ DONE_AT:1] pipe_out;
+  reg [  CD_W-1:0] pipe_desc[  1:DONE_AT];
+  reg [FP32_W-1:0] pipe_imm [1:MUL1_AT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pipe_out <= {DONE_AT{1'b0}};
+    else pipe_out <= {pipe_out[DONE_AT-1:1], pass_out};
+  end
+
+  reg [DONE_AT:1] pipe_snap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pipe_snap <= {DONE_AT{1'b0}};
+    else pipe_snap <= {pipe_snap[DONE_AT-1:1], chan_last};
+  end
+
   always @(posedge clk) begin
-    pipe_half <= {pipe_half[DONE_AT-1:1], half};
-    pipe_wide <= {pipe_wide[DONE_AT-1:1], wide};
-    pipe_fp32 <= {pipe_fp32[DONE_AT-1:1], vseq_vec_c_fp32};
-    pipe_last <= {pipe_last[DONE_AT-1:1], vseq_vec_cmd_last};
-    pipe_grad <= {pipe_grad[DONE_AT-1:1], op_grad};
-    pipe_scale <= {pipe_scale[DONE_AT-1:1], op_scale};
-    pipe_mse <= {pipe_mse[DONE_AT-1:1], op_diff};
-    pipe_act[1] <= act_half;
-    pipe_addr[1] <= vseq_vec_c_addr;
-    pipe_tag[1] <= vseq_vec_tag;
-    pipe_imm[1] <= vseq_vec_imm;
-    for (stage = 2; stage <= DONE_AT; stage = stage + 1) begin
-      pipe_act[stage]  <= pipe_act[stage-1];
-      pipe_addr[stage] <= pipe_addr[stage-1];
-      pipe_tag[stage]  <= pipe_tag[stage-1];
-    end
+    pipe_desc[1] <= pass_desc;
+    pipe_imm[1]  <= vseq_vec_imm;
+    for (stage = 2; stage <= DONE_AT; stage = stage + 1) pipe_desc[stage] <= pipe_desc[stage-1];
     for (stage = 2; stage < MUL1_AT; stage = stage + 1) pipe_imm[stage] <= pipe_imm[stage-1];
 
     // multiplier operands, one cycle ahead of use
-    mul1_operand <= pipe_scale[MUL1_AT-1] ? pipe_imm[MUL1_AT-1] : FP32_ONE;
-    mul2_operand <= pipe_mse[MUL2_AT-1] ? pow2_exp : FP32_ONE;
+    case (pipe_desc[MUL1_AT-1][CD_MUL1-:2])
+      MUL1_IMM: mul1_operand <= pipe_imm[MUL1_AT-1];
+      MUL1_QUARTER: mul1_operand <= FP32_QUARTER;
+      default: mul1_operand <= FP32_ONE;
+    endcase
+    mul2_operand <= pipe_desc[MUL2_AT-1][CD_POW2] ? pow2_exp : FP32_ONE;
     pow2_exp <= {1'b0, upd_vec_ls_exp + EXP_BIAS, 23'd0};
   end
 
-  // Element-wise output words
+  // Output words
+  wire [CD_W-1:0] done_desc = pipe_desc[DONE_AT];
+  wire done_out = pipe_out[DONE_AT];
+  wire done_half = done_desc[CD_HALF];
+  wire done_wide = done_desc[CD_WIDE];
+  wire done_fp32 = done_desc[CD_FP32];
+  wire done_last = done_desc[CD_LAST];
+  wire done_grad = done_desc[CD_GRAD];
+  wire done_pool = done_desc[CD_POOL];
+  wire done_mask = done_desc[CD_MASK];
+  wire done_upper = done_desc[CD_UPPER];
+  wire done_complete = done_desc[CD_COMPLETE];
+  wire [LANES-1:0] done_act = done_desc[CD_ACT+:LANES];
+  wire [AW-1:0] done_addr = done_desc[CD_ADDR+:AW];
+  wire [AW-1:0] done_mask_addr = done_desc[CD_MASK_ADDR+:AW];
+  wire [QN_TAG_W-1:0] done_tag = done_desc[CD_TAG+:QN_TAG_W];
+  wire [2*LANES-1:0] done_index = done_desc[2*LANES-1:0];
+
   reg [LANES*BF16_W-1:0] bf16_low;
+  reg [LANES*BF16_W-1:0] mask_low;
   reg [LANES*FP32_W-1:0] fp32_word;
+  reg [LANES*BF16_W-1:0] mask_half;
   wire [LANES*BF16_W-1:0] bf16_half;
 
   integer lane_index;
   always @(*) begin
-    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1)
-    fp32_word[lane_index*FP32_W+:FP32_W] =
-          pipe_act[DONE_AT][lane_index] ? lane_result[lane_index] : {FP32_W{1'b0}};
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      fp32_word[lane_index*FP32_W+:FP32_W] =
+          done_act[lane_index] ? lane_result[lane_index] : {FP32_W{1'b0}};
+      mask_half[lane_index*BF16_W+:BF16_W] =
+          done_act[lane_index] ? {14'd0, done_index[2*lane_index+:2]} : {BF16_W{1'b0}};
+    end
   end
 
   generate
@@ -205,16 +496,46 @@ module qn_vec (
     end
   endgenerate
 
+  wire low_store = done_out && (done_pool ? !done_upper : !done_half);
+
   always @(posedge clk) begin
-    if (pipe_out[DONE_AT] && !pipe_half[DONE_AT]) bf16_low <= bf16_half;
+    if (low_store) bf16_low <= bf16_half;
+    if (low_store && done_mask) mask_low <= mask_half;
   end
 
-  wire done_fp32 = pipe_fp32[DONE_AT];
-  wire done_half = pipe_half[DONE_AT];
-  wire ew_push = pipe_out[DONE_AT] && (done_fp32 ? (!done_half || pipe_wide[DONE_AT]) : done_half);
-  wire ew_last = pipe_last[DONE_AT] && (done_fp32 ? (done_half || !pipe_wide[DONE_AT]) : done_half);
-  wire [AW-1:0] ew_addr = pipe_addr[DONE_AT] + {{(AW - 1) {1'b0}}, done_fp32 && done_half};
+  // element-wise and sigmoid words
+  wire ew_push = done_out && !done_pool && (done_fp32 ? (!done_half || done_wide) : done_half);
+  wire ew_last = done_last && (done_fp32 ? (done_half || !done_wide) : done_half);
+  wire [AW-1:0] ew_addr = done_addr + {{(AW - 1) {1'b0}}, done_fp32 && done_half};
   wire [WW-1:0] ew_data = done_fp32 ? fp32_word : {bf16_half, bf16_low};
+
+  // pooled words, the mask word one cycle after its output word
+  wire pool_push = done_out && done_pool && (done_fp32 || done_complete);
+  wire [WW-1:0] pool_data = done_fp32 ? fp32_word :
+      (done_upper ? {bf16_half, bf16_low} : {{(WW / 2) {1'b0}}, bf16_half});
+
+  reg mask_push;
+  reg [AW-1:0] mask_addr;
+  reg [WW-1:0] mask_data;
+  reg mask_last;
+  reg [QN_TAG_W-1:0] mask_tag;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mask_push <= 1'b0;
+    else mask_push <= done_out && done_pool && done_mask && done_complete;
+  end
+
+  always @(posedge clk) begin
+    mask_addr <= done_mask_addr;
+    mask_data <= done_upper ? {mask_half, mask_low} : {{(WW / 2) {1'b0}}, mask_half};
+    mask_last <= done_last;
+    mask_tag  <= done_tag;
+  end
+
+  wire main_push = ew_push || pool_push;
+  wire [AW-1:0] main_addr = done_pool ? done_addr : ew_addr;
+  wire [WW-1:0] main_data = done_pool ? pool_data : ew_data;
+  wire main_last = done_pool ? (done_last && !done_mask) : ew_last;
 
   // Channel reduction
   reg [FP32_W-1:0] wait_bias;
@@ -288,12 +609,25 @@ module qn_vec (
   // Output FIFO
   localparam integer OUT_W = AW + WW + 2 + 1 + 1 + QN_TAG_W;
 
-  wire out_push = ew_push || tree_word_valid;
-  wire [OUT_W-1:0] out_push_data = tree_word_valid ?
-      {tree_word_addr, tree_word_data, tree_word_fp32 ? QN_FMT_FP32 : QN_FMT_BF16, 1'b1,
-       tree_word_last, tree_word_tag} :
-      {ew_addr, ew_data, done_fp32 ? QN_FMT_FP32 : QN_FMT_BF16, pipe_grad[DONE_AT], ew_last,
-       pipe_tag[DONE_AT]};
+  wire out_push = main_push || mask_push || tree_word_valid;
+  reg [OUT_W-1:0] out_push_data;
+  always @(*) begin
+    if (tree_word_valid)
+      out_push_data = {
+        tree_word_addr,
+        tree_word_data,
+        tree_word_fp32 ? QN_FMT_FP32 : QN_FMT_BF16,
+        1'b1,
+        tree_word_last,
+        tree_word_tag
+      };
+    else if (mask_push)
+      out_push_data = {mask_addr, mask_data, QN_FMT_RAW, 1'b0, mask_last, mask_tag};
+    else
+      out_push_data = {
+        main_addr, main_data, done_fp32 ? QN_FMT_FP32 : QN_FMT_BF16, done_grad, main_last, done_tag
+      };
+  end
   // Only the bound checker looks at this, because the reservations keep the FIFO from filling.
   /* verilator lint_off UNUSEDSIGNAL */
   wire out_push_ready;

@@ -1,8 +1,9 @@
 // One FP32 lane of the vector unit: an adder followed by two multipliers. Every element-wise
 // operation runs through the whole chain, with identity operands (x + -0 = x, x * 1 = x, both
 // exact in IEEE 754) where a step has nothing to do, so all operations have the same latency and
-// pass-through values still come out as canonical NaN. For BIAS_GRAD the adder accumulates into
-// one of four partial sums per lane instead.
+// pass-through values still come out as canonical NaN. Pooling and the sigmoid enter the chain
+// later through the front operands, and SIGMOID_BWD brings its own multiplier operands. For
+// BIAS_GRAD the adder accumulates into one of four partial sums per lane instead.
 module qn_vec_lane (
     input  wire         clk,
     input  wire         rst_n,
@@ -16,6 +17,12 @@ module qn_vec_lane (
     input  wire [  1:0] in_quad,
     input  wire         in_chan_first,
     input  wire         in_chan_last,
+    input  wire         in_front,
+    input  wire [ 31:0] front_x,
+    input  wire [ 31:0] front_y,
+    input  wire         front_own,
+    input  wire [ 31:0] front_mul1,
+    input  wire [ 31:0] front_mul2,
     input  wire [ 31:0] mul1_operand,
     input  wire [ 31:0] mul2_operand,
     output wire [ 31:0] out_result,
@@ -46,8 +53,10 @@ module qn_vec_lane (
   reg last_s0;
 
   always @(posedge clk) begin
-    x_s0 <= zero_out ? POS_ZERO : in_a;
-    if (op_acc) y_s0 <= in_a;
+    if (in_front) x_s0 <= front_x;
+    else x_s0 <= zero_out ? POS_ZERO : in_a;
+    if (in_front) y_s0 <= front_y;
+    else if (op_acc) y_s0 <= in_a;
     else if (op_sum) y_s0 <= in_b;
     else if (op_diff) y_s0 <= {~in_b[31], in_b[30:0]};
     else y_s0 <= NEG_ZERO;
@@ -108,6 +117,30 @@ module qn_vec_lane (
     out_sums[quad*32+:32] = touched_done[quad] ? acc_file[quad] : NEG_ZERO;
   end
 
+  // Own multiplier operands
+  localparam integer MUL1_AT = 1 + QN_FADD_LAT;
+  localparam integer MUL2_AT = MUL1_AT + QN_FMUL_LAT;
+
+  reg [MUL2_AT:1] own_pipe;
+  reg [31:0] own_mul1[1:MUL1_AT];
+  reg [31:0] own_mul2[1:MUL2_AT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_pipe <= {MUL2_AT{1'b0}};
+    else own_pipe <= {own_pipe[MUL2_AT-1:1], in_front && front_own};
+  end
+
+  integer stage;
+  always @(posedge clk) begin
+    own_mul1[1] <= front_mul1;
+    own_mul2[1] <= front_mul2;
+    for (stage = 2; stage <= MUL1_AT; stage = stage + 1) own_mul1[stage] <= own_mul1[stage-1];
+    for (stage = 2; stage <= MUL2_AT; stage = stage + 1) own_mul2[stage] <= own_mul2[stage-1];
+  end
+
+  wire [31:0] mul1_in = own_pipe[MUL1_AT] ? own_mul1[MUL1_AT] : mul1_operand;
+  wire [31:0] mul2_in = own_pipe[MUL2_AT] ? own_mul2[MUL2_AT] : mul2_operand;
+
   // Arithmetic chain
   wire [31:0] product;
 
@@ -123,7 +156,7 @@ module qn_vec_lane (
       .clk        (clk),
       .en         (1'b1),
       .in_a       (sum_out),
-      .in_b       (mul1_operand),
+      .in_b       (mul1_in),
       .out_product(product)
   );
 
@@ -131,7 +164,7 @@ module qn_vec_lane (
       .clk        (clk),
       .en         (1'b1),
       .in_a       (product),
-      .in_b       (mul2_operand),
+      .in_b       (mul2_in),
       .out_product(out_result)
   );
 

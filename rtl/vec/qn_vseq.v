@@ -2,7 +2,10 @@
 // up to 16 elements of one row. The words a group reads (A, and B where the operation has one)
 // form one stream that alternates between the two read ports, so every cycle issues and later
 // collects a chunk of at most two words, one per port. Collected groups are widened to FP32 and
-// handed to qn_vec with the output address and the reduction bookkeeping of the group.
+// handed to qn_vec with the output address and the reduction bookkeeping of the group. Pooling
+// forward walks the pooled rows and reads both window rows of A per group. Pooling backward
+// walks the full-size output and reads each pooled word once per row pair, expanding it to the
+// window while widening.
 module qn_vseq (
     input  wire         clk,
     input  wire         rst_n,
@@ -43,6 +46,8 @@ module qn_vseq (
   localparam integer HALF = 8;
   localparam integer BF16_W = 16;
   localparam integer FP32_W = 32;
+  localparam integer MASK_W = 2;
+  localparam [FP32_W-1:0] FP32_ONE = 32'h3F80_0000;
 
   // word roles inside a group
   localparam [1:0] ROLE_A_LO = 2'd0;
@@ -70,12 +75,21 @@ module qn_vseq (
   localparam integer D_FIRST = D_SUM_BASE + 2;
   localparam integer D_LAST = D_FIRST + 1;
   localparam integer D_CMD_LAST = D_LAST + 1;
-  localparam integer DESC_W = D_CMD_LAST + 1;
+  localparam integer D_UPPER = D_CMD_LAST + 1;
+  localparam integer D_ODD = D_UPPER + 1;
+  localparam integer DESC_W = D_ODD + 1;
   localparam integer DESC_DEPTH = 8;
 
   // Command fields
   wire [7:0] cmd_op = cmd_vseq_cmd[QN_F_OP_LSB+:QN_F_OP_W];
   wire cmd_fire = cmd_vseq_valid && vseq_cmd_ready;
+  wire cmd_pool_fwd = (cmd_op == QN_OP_MAXPOOL) || (cmd_op == QN_OP_AVGPOOL);
+  wire cmd_pool_bwd = (cmd_op == QN_OP_MAXPOOL_BWD) || (cmd_op == QN_OP_AVGPOOL_BWD);
+  wire cmd_a_fp32 = cmd_vseq_cmd[QN_F_VEC_A_FP32];
+  wire [QN_F_VEC_H_W-1:0] cmd_rows = cmd_vseq_cmd[QN_F_VEC_H_LSB+:QN_F_VEC_H_W];
+  wire [QN_F_VEC_W_W-1:0] cmd_cols = cmd_vseq_cmd[QN_F_VEC_W_LSB+:QN_F_VEC_W_W];
+  wire [AW-1:0] cmd_row_words = cmd_a_fp32 ? {{(AW - 3) {1'b0}}, cmd_cols[5:3]} + 1'b1 :
+      {{(AW - 2) {1'b0}}, cmd_cols[5:4]} + 1'b1;
 
   reg walk_busy;
   reg [7:0] walk_op;
@@ -87,6 +101,9 @@ module qn_vseq (
   reg walk_uses_b;
   reg walk_bias;
   reg walk_bias_grad;
+  reg walk_pool_fwd;
+  reg walk_pool_bwd;
+  reg [AW-1:0] walk_row_words;
   reg [AW-1:0] walk_b_base;
   reg [AW-1:0] walk_c_base;
   reg [QN_F_VEC_CH_W-1:0] walk_ch_last;
@@ -96,6 +113,8 @@ module qn_vseq (
   reg [AW-1:0] a_ptr;
   reg [AW-1:0] b_ptr;
   reg [AW-1:0] c_ptr;
+  reg [AW-1:0] a_row_ptr;
+  reg [AW-1:0] b_row_ptr;
   reg [QN_F_VEC_CH_W-1:0] ch;
   reg [QN_F_VEC_H_W-1:0] row;
   reg [1:0] grp;
@@ -120,21 +139,29 @@ module qn_vseq (
   wire cmd_end = grp_last && (ch == walk_ch_last);
 
   // Words of the group
-  wire has_a_hi = walk_a_fp32 && wide;
+  wire has_a_hi = walk_a_fp32 && wide && !walk_pool_bwd;
   wire has_b_lo = walk_uses_b;
-  wire has_b_hi = walk_uses_b && !walk_bias && walk_b_fp32 && wide;
+  wire has_b_hi = walk_uses_b && !walk_bias && !walk_pool_bwd && walk_b_fp32 && wide;
   wire [2:0] grp_words = 3'd1 + {2'd0, has_a_hi} + {2'd0, has_b_lo} + {2'd0, has_b_hi};
-  wire [1:0] a_step = has_a_hi ? 2'd2 : 2'd1;
-  wire [1:0] b_step = (walk_b_fp32 && wide) ? 2'd2 : 2'd1;
-  wire [1:0] c_step = (walk_c_fp32 && wide) ? 2'd2 : 2'd1;
+
+  // A word of 16 pooled lanes serves two groups.
+  wire pair_step = grp[0] || row_end;
+  wire [1:0] a_step = walk_pool_bwd ? {1'b0, walk_a_fp32 || pair_step} : (has_a_hi ? 2'd2 : 2'd1);
+  wire [1:0] b_step = (walk_pool_fwd || walk_pool_bwd) ? {1'b0, pair_step} :
+      ((walk_b_fp32 && wide) ? 2'd2 : 2'd1);
+  wire [1:0] c_step = walk_pool_fwd ? {1'b0, walk_c_fp32 || pair_step} :
+      ((walk_c_fp32 && wide) ? 2'd2 : 2'd1);
+  wire [AW-1:0] a_next = a_ptr + {{(AW - 2) {1'b0}}, a_step};
+  wire [AW-1:0] b_next = b_ptr + {{(AW - 2) {1'b0}}, b_step};
 
   wire [AW-1:0] bias_addr = walk_b_base + (walk_b_fp32 ? {8'd0, ch[7:3]} : {9'd0, ch[7:4]});
-  wire [AW-1:0] b_lo_addr = walk_bias ? bias_addr : b_ptr;
+  wire [AW-1:0] b_lo_addr = walk_bias ? bias_addr : (walk_pool_fwd ? a_ptr + walk_row_words : b_ptr);
+  wire [AW-1:0] b_hi_addr = b_lo_addr + 1'b1;
   wire [AW-1:0] c_vec_addr = walk_c_base + (walk_c_fp32 ? {8'd0, ch[7:3]} : {9'd0, ch[7:4]});
 
   // Chunk of the walk
-  wire [AW-1:0] first_addr = !chunk ? a_ptr : (has_a_hi ? b_lo_addr : b_ptr + 1'b1);
-  wire [AW-1:0] second_addr = chunk ? b_ptr + 1'b1 : (has_a_hi ? a_ptr + 1'b1 : b_lo_addr);
+  wire [AW-1:0] first_addr = !chunk ? a_ptr : (has_a_hi ? b_lo_addr : b_hi_addr);
+  wire [AW-1:0] second_addr = chunk ? b_hi_addr : (has_a_hi ? a_ptr + 1'b1 : b_lo_addr);
   wire has_second = chunk ? (grp_words == 3'd4) : (grp_words >= 3'd2);
   wire chunk_final = chunk || (grp_words <= 3'd2);
 
@@ -153,7 +180,9 @@ module qn_vseq (
   wire [DESC_W-1:0] desc_in;
   assign desc_in[D_OP+:8] = walk_op;
   assign desc_in[D_TAG+:3] = walk_tag;
-  assign desc_in[D_IMM+:32] = walk_imm;
+  // Pooling forward has no immediate, so imm carries the mask word address, c_lane[3] the upper
+  // half of the output word and group_last the group that completes the word.
+  assign desc_in[D_IMM+:32] = walk_pool_fwd ? {{(32 - AW) {1'b0}}, b_ptr} : walk_imm;
   assign desc_in[D_A_FP32] = walk_a_fp32;
   assign desc_in[D_B_FP32] = walk_b_fp32;
   assign desc_in[D_BIAS] = walk_bias;
@@ -164,12 +193,15 @@ module qn_vseq (
   assign desc_in[D_ACT+:16] = grp_act;
   assign desc_in[D_C_ADDR+:AW] = walk_bias_grad ? c_vec_addr : c_ptr;
   assign desc_in[D_C_FP32] = walk_c_fp32;
-  assign desc_in[D_C_LANE+:4] = walk_c_fp32 ? {1'b0, ch[2:0]} : ch[3:0];
+  assign desc_in[D_C_LANE+:4] = walk_pool_fwd ? {grp[0], 3'd0} :
+      (walk_c_fp32 ? {1'b0, ch[2:0]} : ch[3:0]);
   assign desc_in[D_B_LANE+:4] = walk_b_fp32 ? {1'b0, ch[2:0]} : ch[3:0];
   assign desc_in[D_SUM_BASE+:2] = walk_a_fp32 ? chan_words : {chan_words[0], 1'b0};
   assign desc_in[D_FIRST] = grp_first;
-  assign desc_in[D_LAST] = grp_last;
+  assign desc_in[D_LAST] = walk_pool_fwd ? pair_step : grp_last;
   assign desc_in[D_CMD_LAST] = cmd_end;
+  assign desc_in[D_UPPER] = grp[0];
+  assign desc_in[D_ODD] = row[0];
 
   // Walk state
   always @(posedge clk or negedge rst_n) begin
@@ -184,6 +216,9 @@ module qn_vseq (
       walk_uses_b <= 1'b0;
       walk_bias <= 1'b0;
       walk_bias_grad <= 1'b0;
+      walk_pool_fwd <= 1'b0;
+      walk_pool_bwd <= 1'b0;
+      walk_row_words <= {AW{1'b0}};
       walk_b_base <= {AW{1'b0}};
       walk_c_base <= {AW{1'b0}};
       walk_ch_last <= {QN_F_VEC_CH_W{1'b0}};
@@ -192,6 +227,8 @@ module qn_vseq (
       a_ptr <= {AW{1'b0}};
       b_ptr <= {AW{1'b0}};
       c_ptr <= {AW{1'b0}};
+      a_row_ptr <= {AW{1'b0}};
+      b_row_ptr <= {AW{1'b0}};
       ch <= {QN_F_VEC_CH_W{1'b0}};
       row <= {QN_F_VEC_H_W{1'b0}};
       grp <= 2'd0;
@@ -204,20 +241,26 @@ module qn_vseq (
       walk_tag <= cmd_vseq_tag;
       walk_imm <= cmd_vseq_cmd[QN_F_VEC_IMM_LSB+:QN_F_VEC_IMM_W];
       walk_a_fp32 <= cmd_vseq_cmd[QN_F_VEC_A_FP32];
-      walk_b_fp32 <= cmd_vseq_cmd[QN_F_VEC_B_FP32];
+      walk_b_fp32 <= cmd_pool_fwd ? cmd_a_fp32 : cmd_vseq_cmd[QN_F_VEC_B_FP32];
       walk_c_fp32 <= cmd_vseq_cmd[QN_F_VEC_C_FP32];
       walk_uses_b <= (cmd_op == QN_OP_BIAS_ADD) || (cmd_op == QN_OP_BIAS_GRAD) ||
-          (cmd_op == QN_OP_RELU_BWD) || (cmd_op == QN_OP_MSE_GRAD) || (cmd_op == QN_OP_ADD);
+          (cmd_op == QN_OP_RELU_BWD) || (cmd_op == QN_OP_MSE_GRAD) || (cmd_op == QN_OP_ADD) ||
+          (cmd_op == QN_OP_SIGMOID_BWD) || (cmd_op == QN_OP_MAXPOOL_BWD) || cmd_pool_fwd;
       walk_bias <= (cmd_op == QN_OP_BIAS_ADD) || (cmd_op == QN_OP_BIAS_GRAD);
       walk_bias_grad <= (cmd_op == QN_OP_BIAS_GRAD);
+      walk_pool_fwd <= cmd_pool_fwd;
+      walk_pool_bwd <= cmd_pool_bwd;
+      walk_row_words <= cmd_row_words;
       walk_b_base <= cmd_vseq_cmd[QN_F_VEC_B_LSB+:AW];
       walk_c_base <= cmd_vseq_cmd[QN_F_VEC_C_LSB+:AW];
       walk_ch_last <= cmd_vseq_cmd[QN_F_VEC_CH_LSB+:QN_F_VEC_CH_W];
-      walk_row_last <= cmd_vseq_cmd[QN_F_VEC_H_LSB+:QN_F_VEC_H_W];
-      walk_col_last <= cmd_vseq_cmd[QN_F_VEC_W_LSB+:QN_F_VEC_W_W];
+      walk_row_last <= cmd_pool_fwd ? {1'b0, cmd_rows[QN_F_VEC_H_W-1:1]} : cmd_rows;
+      walk_col_last <= cmd_cols;
       a_ptr <= cmd_vseq_cmd[QN_F_VEC_A_LSB+:AW];
       b_ptr <= cmd_vseq_cmd[QN_F_VEC_B_LSB+:AW];
       c_ptr <= cmd_vseq_cmd[QN_F_VEC_C_LSB+:AW];
+      a_row_ptr <= cmd_vseq_cmd[QN_F_VEC_A_LSB+:AW];
+      b_row_ptr <= cmd_vseq_cmd[QN_F_VEC_B_LSB+:AW];
       ch <= {QN_F_VEC_CH_W{1'b0}};
       row <= {QN_F_VEC_H_W{1'b0}};
       grp <= 2'd0;
@@ -227,9 +270,19 @@ module qn_vseq (
       chunk <= !chunk_final;
       if (grp_done) begin
         port_par <= port_par ^ grp_words[0];
-        a_ptr <= a_ptr + {{(AW - 2) {1'b0}}, a_step};
-        b_ptr <= b_ptr + {{(AW - 2) {1'b0}}, b_step};
+        a_ptr <= a_next;
+        b_ptr <= b_next;
         c_ptr <= c_ptr + {{(AW - 2) {1'b0}}, c_step};
+        if (row_end && walk_pool_fwd) a_ptr <= a_next + walk_row_words;
+        // the first row of a window pair goes back to read the same pooled words again
+        if (row_end && walk_pool_bwd && !row[0]) begin
+          a_ptr <= a_row_ptr;
+          b_ptr <= b_row_ptr;
+        end
+        if (row_end && walk_pool_bwd && row[0]) begin
+          a_row_ptr <= a_next;
+          b_row_ptr <= b_next;
+        end
         chan_words <= grp_last ? 2'd0 : chan_words + a_step;
         if (!row_end) begin
           grp <= grp + 1'b1;
@@ -353,17 +406,36 @@ module qn_vseq (
   wire [BF16_W-1:0] bias_bf16 = stg_word[ROLE_B_LO][stg_b_lane*BF16_W+:BF16_W];
   wire [FP32_W-1:0] bias_value = stg_b_fp32 ? bias_fp32 : {bias_bf16, {BF16_W{1'b0}}};
 
+  wire [7:0] stg_op = stg_desc[D_OP+:8];
+  wire stg_pool_bwd = (stg_op == QN_OP_MAXPOOL_BWD) || (stg_op == QN_OP_AVGPOOL_BWD);
+  wire stg_upper = stg_desc[D_UPPER];
+  wire stg_odd = stg_desc[D_ODD];
+
   reg [GROUP*FP32_W-1:0] wide_a;
   reg [GROUP*FP32_W-1:0] wide_b;
+  reg [3:0] pooled;
+  reg [MASK_W-1:0] window;
   integer lane;
   always @(*) begin
     for (lane = 0; lane < GROUP; lane = lane + 1) begin
-      if (!stg_a_fp32)
+      // pooled element and window position of full-size lane
+      pooled = {stg_upper, lane[3:1]};
+      window = {stg_odd, lane[0]};
+
+      if (stg_pool_bwd && !stg_a_fp32)
+        wide_a[lane*FP32_W+:FP32_W] = {stg_word[ROLE_A_LO][pooled*BF16_W+:BF16_W], {BF16_W{1'b0}}};
+      else if (stg_pool_bwd)
+        wide_a[lane*FP32_W+:FP32_W] = stg_word[ROLE_A_LO][lane/2*FP32_W+:FP32_W];
+      else if (!stg_a_fp32)
         wide_a[lane*FP32_W+:FP32_W] = {stg_word[ROLE_A_LO][lane*BF16_W+:BF16_W], {BF16_W{1'b0}}};
       else if (lane < HALF) wide_a[lane*FP32_W+:FP32_W] = stg_word[ROLE_A_LO][lane*FP32_W+:FP32_W];
       else wide_a[lane*FP32_W+:FP32_W] = stg_word[ROLE_A_HI][(lane-HALF)*FP32_W+:FP32_W];
 
-      if (stg_desc[D_BIAS]) wide_b[lane*FP32_W+:FP32_W] = bias_value;
+      // MAXPOOL_BWD turns the mask into B > 0 at the chosen position
+      if (stg_pool_bwd)
+        wide_b[lane*FP32_W+:FP32_W] =
+            (stg_word[ROLE_B_LO][pooled*BF16_W+:MASK_W] == window) ? FP32_ONE : {FP32_W{1'b0}};
+      else if (stg_desc[D_BIAS]) wide_b[lane*FP32_W+:FP32_W] = bias_value;
       else if (!stg_b_fp32)
         wide_b[lane*FP32_W+:FP32_W] = {stg_word[ROLE_B_LO][lane*BF16_W+:BF16_W], {BF16_W{1'b0}}};
       else if (lane < HALF) wide_b[lane*FP32_W+:FP32_W] = stg_word[ROLE_B_LO][lane*FP32_W+:FP32_W];

@@ -14,11 +14,12 @@ SOURCES = $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/rtl/ve
 
 build: $(BUILD)/Vqn_vec_unit_top
 
-$(BUILD)/Vqn_vec_unit_top: $(SOURCES) $(ROOT)/dv/unit/vec/tb_vec.cpp
+$(BUILD)/Vqn_vec_unit_top: $(SOURCES) $(ROOT)/rtl/vec/qn_sigmoid_table.vh $(ROOT)/dv/unit/vec/tb_vec.cpp
 	mkdir -p $(BUILD)
 	verilator --cc --exe --build --assert -Wall -j 2 \
-	  -I$(ROOT)/rtl/include --top-module qn_vec_unit_top -Mdir $(BUILD) \
+	  -I$(ROOT)/rtl/include -I$(ROOT)/rtl/vec --top-module qn_vec_unit_top -Mdir $(BUILD) \
 	  -CFLAGS "-O1 -ffp-contract=off" $(SOURCES) $(ROOT)/dv/unit/vec/tb_vec.cpp
 
 run: build
-	$(BUILD)/Vqn_vec_unit_top +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+	$(BUILD)/Vqn_vec_unit_top +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) \
+	  +sigmoid_table=$(ROOT)/rtl/vec/qn_sigmoid_table.vh

@@ -5,7 +5,11 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <fstream>
+#include <functional>
 #include <memory>
+#include <regex>
+#include <sstream>
 #include <random>
 #include <string>
 #include <vector>
@@ -27,13 +31,22 @@ enum Op : uint8_t {
   BIAS_GRAD = 0x21,
   RELU = 0x22,
   RELU_BWD = 0x23,
+  SIGMOID = 0x24,
+  SIGMOID_BWD = 0x25,
+  MAXPOOL = 0x26,
+  MAXPOOL_BWD = 0x27,
+  AVGPOOL = 0x28,
+  AVGPOOL_BWD = 0x29,
   MSE_GRAD = 0x2A,
   SCALE = 0x2B,
   CVT = 0x2C,
   ADD = 0x2D,
 };
-constexpr uint8_t kOps[] = {BIAS_ADD, BIAS_GRAD, RELU, RELU_BWD, MSE_GRAD, SCALE, CVT, ADD};
-enum Fmt { FMT_BF16 = 0, FMT_FP32 = 1 };
+constexpr uint8_t kOps[] = {BIAS_ADD, BIAS_GRAD, RELU,        RELU_BWD, SIGMOID,     SIGMOID_BWD, MAXPOOL,
+                            MAXPOOL_BWD, AVGPOOL, AVGPOOL_BWD, MSE_GRAD, SCALE, CVT, ADD};
+constexpr int kOpCount = sizeof(kOps) / sizeof(kOps[0]);
+constexpr uint8_t kNewOps[] = {SIGMOID, SIGMOID_BWD, MAXPOOL, MAXPOOL_BWD, AVGPOOL, AVGPOOL_BWD};
+enum Fmt { FMT_BF16 = 0, FMT_FP32 = 1, FMT_RAW = 2 };
 
 struct Word {
   uint32_t w[8];
@@ -87,6 +100,7 @@ struct Cmd {
   int tag;
   int index;
   int a_lo, a_hi, b_lo, b_hi, c_lo, c_hi;  // operand hulls, b_lo > b_hi when unused
+  bool b_out;                              // B is written (the MAXPOOL mask)
 };
 
 struct Expect {
@@ -100,13 +114,92 @@ struct Expect {
 };
 
 bool uses_b(uint8_t op) {
-  return op == BIAS_ADD || op == BIAS_GRAD || op == RELU_BWD || op == MSE_GRAD || op == ADD;
+  return op == BIAS_ADD || op == BIAS_GRAD || op == RELU_BWD || op == MSE_GRAD || op == ADD ||
+         op == SIGMOID_BWD || op == MAXPOOL_BWD;
 }
 bool is_bias(uint8_t op) { return op == BIAS_ADD || op == BIAS_GRAD; }
-bool is_grad(uint8_t op) { return op == BIAS_GRAD || op == RELU_BWD || op == MSE_GRAD; }
+bool is_grad(uint8_t op) {
+  return op == BIAS_GRAD || op == RELU_BWD || op == MSE_GRAD || op == SIGMOID_BWD ||
+         op == MAXPOOL_BWD || op == AVGPOOL_BWD;
+}
+bool is_pool_fwd(uint8_t op) { return op == MAXPOOL || op == AVGPOOL; }
+bool is_pool_bwd(uint8_t op) { return op == MAXPOOL_BWD || op == AVGPOOL_BWD; }
+bool is_pool(uint8_t op) { return is_pool_fwd(op) || is_pool_bwd(op); }
 int row_words(int w, int fmt) { return (w + lanes_of(fmt) - 1) / lanes_of(fmt); }
-int map_words(const Cmd &c, int fmt) { return c.ch * c.h * row_words(c.w, fmt); }
+int map_words(int ch, int h, int w, int fmt) { return ch * h * row_words(w, fmt); }
+int map_words(const Cmd &c, int fmt) { return map_words(c.ch, c.h, c.w, fmt); }
 int vec_words(int ch, int fmt) { return (ch + lanes_of(fmt) - 1) / lanes_of(fmt); }
+
+// operand sizes in words
+int a_size(const Cmd &c) {
+  return is_pool_bwd(c.op) ? map_words(c.ch, c.h / 2, c.w / 2, c.a_fmt) : map_words(c, c.a_fmt);
+}
+int b_size(const Cmd &c) {
+  if (is_bias(c.op)) return vec_words(c.ch, c.b_fmt);
+  if (c.op == MAXPOOL || c.op == MAXPOOL_BWD) return map_words(c.ch, c.h / 2, c.w / 2, FMT_RAW);
+  return map_words(c, c.b_fmt);
+}
+int c_size(const Cmd &c) {
+  if (c.op == BIAS_GRAD) return vec_words(c.ch, c.c_fmt);
+  if (is_pool_fwd(c.op)) return map_words(c.ch, c.h / 2, c.w / 2, c.c_fmt);
+  return map_words(c, c.c_fmt);
+}
+
+// the sigmoid of the generated table: lower bound of |x|, then c0 to c5 per segment
+struct Segment {
+  float lower;
+  float coeff[6];
+};
+std::vector<Segment> g_sigmoid;
+
+bool load_sigmoid(const std::string &path) {
+  std::ifstream file(path);
+  if (!file) return false;
+  std::stringstream text;
+  text << file.rdbuf();
+  std::string content = text.str();
+  std::regex literal("32'[hH]([0-9a-fA-F_]+)");
+  std::vector<uint32_t> values;
+  for (auto it = std::sregex_iterator(content.begin(), content.end(), literal);
+       it != std::sregex_iterator(); ++it) {
+    std::string digits;
+    for (char ch : (*it)[1].str())
+      if (ch != '_') digits += ch;
+    values.push_back(static_cast<uint32_t>(std::stoul(digits, nullptr, 16)));
+  }
+  if (values.empty() || values.size() % 7 != 0) return false;
+  for (size_t i = 0; i < values.size(); i += 7) {
+    Segment segment;
+    segment.lower = u2f(values[i]);
+    for (int k = 0; k < 6; k++) segment.coeff[k] = u2f(values[i + 1 + k]);
+    g_sigmoid.push_back(segment);
+  }
+  return true;
+}
+
+// s(x) in FP32: Horner on |x| in the segment with the largest lower bound <= |x|, then 1 - p for
+// x < 0, saturated to 1 and 0 for |x| >= 16
+float sigmoid(float x) {
+  if (std::isnan(x)) return u2f(kQnan32);
+  float magnitude = std::fabs(x);
+  bool negative = x < 0.0f;
+  if (magnitude >= 16.0f) return negative ? 0.0f : 1.0f;
+  const Segment *segment = &g_sigmoid[0];
+  for (const Segment &candidate : g_sigmoid)
+    if (candidate.lower <= magnitude) segment = &candidate;
+  float p = segment->coeff[5];
+  for (int k = 4; k >= 0; k--) {
+    float product = p * magnitude;
+    p = product + segment->coeff[k];
+  }
+  return negative ? 1.0f - p : p;
+}
+float sigmoid_bwd(float a, float b) {
+  float s = sigmoid(b);
+  float d = 1.0f - s;
+  float q = s * d;
+  return a * q;
+}
 
 // reference model of the vector commands, written from the interface specification
 class Reference {
@@ -117,16 +210,21 @@ class Reference {
   // result classes seen, to show the corners were reached
   uint64_t seen_nan = 0, seen_inf = 0, seen_subnormal = 0, seen_neg_zero = 0;
   uint64_t seen_odd_w = 0, seen_odd_ch = 0, seen_in_place = 0;
+  uint64_t seen_tie = 0, seen_nan_window = 0, seen_sig_sat = 0, seen_sig_neg = 0;
+  uint64_t seen_mask_hit = 0, seen_pool_upper = 0;
 
   std::vector<Expect> run(const Cmd &cmd) {
     std::vector<Expect> out;
     if (cmd.op == BIAS_GRAD) {
       bias_grad(cmd, out);
+    } else if (is_pool_fwd(cmd.op)) {
+      pool_forward(cmd, out);
     } else {
       element_wise(cmd, out);
     }
     for (auto &e : out) {
       spad[e.addr] = e.data;
+      if (e.fmt == FMT_RAW) continue;
       for (int l = 0; l < lanes_of(e.fmt); l++) {
         uint32_t v = get_elem(e.data, e.fmt, l);
         if (e.fmt == FMT_BF16) v <<= 16;
@@ -145,11 +243,14 @@ class Reference {
  private:
   float pow2e() const { return std::ldexp(1.0f, ls_exp); }
 
-  float elem(int base, int fmt, const Cmd &cmd, int c, int y, int x) const {
-    int rw = row_words(cmd.w, fmt);
+  // element of a map of h rows and w columns
+  uint32_t raw(int base, int fmt, int h, int w, int c, int y, int x) const {
     int L = lanes_of(fmt);
-    const Word &word = spad[(base + (c * cmd.h + y) * rw + x / L) & (kWords - 1)];
-    return widen(get_elem(word, fmt, x % L), fmt);
+    const Word &word = spad[(base + (c * h + y) * row_words(w, fmt) + x / L) & (kWords - 1)];
+    return get_elem(word, fmt, x % L);
+  }
+  float elem(int base, int fmt, const Cmd &cmd, int c, int y, int x) const {
+    return widen(raw(base, fmt, cmd.h, cmd.w, c, y, x), fmt);
   }
   float bias(const Cmd &cmd, int c) const {
     int L = lanes_of(cmd.b_fmt);
@@ -174,12 +275,27 @@ class Reference {
       }
       case SCALE:
         return a * imm;
+      case SIGMOID:
+        return sigmoid(a);
+      case SIGMOID_BWD:
+        return sigmoid_bwd(a, b);
       default:
         return a;
     }
   }
 
-  void element_wise(const Cmd &cmd, std::vector<Expect> &out) const {
+  // full-size result of the pooling backward commands
+  float pool_back(const Cmd &cmd, int c, int y, int x) {
+    int ph = cmd.h / 2, pw = cmd.w / 2;
+    float a = widen(raw(cmd.a, cmd.a_fmt, ph, pw, c, y / 2, x / 2), cmd.a_fmt);
+    if (cmd.op == AVGPOOL_BWD) return a * 0.25f;
+    uint32_t chosen = raw(cmd.b, FMT_RAW, ph, pw, c, y / 2, x / 2) & 3u;
+    if (static_cast<int>(chosen) != (y % 2) * 2 + x % 2) return 0.0f;
+    seen_mask_hit++;
+    return a;
+  }
+
+  void element_wise(const Cmd &cmd, std::vector<Expect> &out) {
     int rw_c = row_words(cmd.w, cmd.c_fmt);
     int Lc = lanes_of(cmd.c_fmt);
     for (int c = 0; c < cmd.ch; c++) {
@@ -194,15 +310,92 @@ class Reference {
           for (int l = 0; l < Lc; l++) {
             int x = k * Lc + l;
             if (x >= cmd.w) continue;
+            if (is_pool_bwd(cmd.op)) {
+              set_elem(e.data, cmd.c_fmt, l, narrow(pool_back(cmd, c, y, x), cmd.c_fmt));
+              continue;
+            }
             float a = elem(cmd.a, cmd.a_fmt, cmd, c, y, x);
             float b = 0.0f;
             if (is_bias(cmd.op))
               b = bias(cmd, c);
             else if (uses_b(cmd.op))
               b = elem(cmd.b, cmd.b_fmt, cmd, c, y, x);
+            if (cmd.op == SIGMOID || cmd.op == SIGMOID_BWD) {
+              float arg = cmd.op == SIGMOID ? a : b;
+              seen_sig_sat += std::fabs(arg) >= 16.0f;
+              seen_sig_neg += arg < 0.0f;
+            }
             set_elem(e.data, cmd.c_fmt, l, narrow(compute(cmd, a, b), cmd.c_fmt));
           }
           out.push_back(e);
+        }
+      }
+    }
+    out.back().last = true;
+  }
+
+  // Pooling forward. Words leave in walk order: per pooled row and group of 16 input columns, the
+  // output word when the group completes it (every group for FP32) and then the mask word.
+  void pool_forward(const Cmd &cmd, std::vector<Expect> &out) {
+    int ph = cmd.h / 2, pw = cmd.w / 2;
+    int groups = (cmd.w + 15) / 16;
+    int rw_c = row_words(pw, cmd.c_fmt);
+    int rw_m = row_words(pw, FMT_RAW);
+    for (int c = 0; c < cmd.ch; c++) {
+      for (int y = 0; y < ph; y++) {
+        Word value_word{}, mask_word{};
+        for (int g = 0; g < groups; g++) {
+          bool complete = (g % 2 == 1) || g == groups - 1;
+          for (int j = 0; j < 8; j++) {
+            int x = 8 * g + j;
+            if (x >= pw) break;
+            float window[4];
+            for (int i = 0; i < 4; i++)
+              window[i] = elem(cmd.a, cmd.a_fmt, cmd, c, 2 * y + i / 2, 2 * x + i % 2);
+            float value;
+            int best = 0;
+            if (cmd.op == AVGPOOL) {
+              float top = window[0] + window[1];
+              float bottom = window[2] + window[3];
+              value = (top + bottom) * 0.25f;
+            } else {
+              for (int i = 1; i < 4 && !std::isnan(window[best]); i++)
+                if (std::isnan(window[i]) || window[i] > window[best]) best = i;
+              value = window[best];
+              bool nan = false, tie = false;
+              for (int i = 0; i < 4; i++) {
+                nan |= std::isnan(window[i]);
+                if (i != best && window[i] == window[best]) tie = true;
+              }
+              seen_nan_window += nan;
+              seen_tie += tie;
+            }
+            int lane_c = cmd.c_fmt == FMT_FP32 ? j : 8 * (g % 2) + j;
+            set_elem(value_word, cmd.c_fmt, lane_c, narrow(value, cmd.c_fmt));
+            set_elem(mask_word, FMT_RAW, 8 * (g % 2) + j, static_cast<uint32_t>(best));
+          }
+          seen_pool_upper += g % 2;
+          if (cmd.c_fmt == FMT_FP32 || complete) {
+            Expect e{};
+            int word = cmd.c_fmt == FMT_FP32 ? g : g / 2;
+            e.addr = (cmd.c + (c * ph + y) * rw_c + word) & (kWords - 1);
+            e.data = value_word;
+            e.fmt = cmd.c_fmt;
+            e.tag = cmd.tag;
+            e.cmd = cmd.index;
+            out.push_back(e);
+            value_word = Word{};
+          }
+          if (cmd.op == MAXPOOL && complete) {
+            Expect e{};
+            e.addr = (cmd.b + (c * ph + y) * rw_m + g / 2) & (kWords - 1);
+            e.data = mask_word;
+            e.fmt = FMT_RAW;
+            e.tag = cmd.tag;
+            e.cmd = cmd.index;
+            out.push_back(e);
+            mask_word = Word{};
+          }
         }
       }
     }
@@ -294,6 +487,41 @@ class Values {
     return h;
   }
   uint32_t elem(int fmt) { return fmt == FMT_FP32 ? fp32() : bf16(); }
+
+  // sigmoid arguments: the working range, segment edges and their neighbours, saturation
+  uint32_t sigmoid_arg() {
+    int pick = range(0, 99);
+    float x;
+    if (pick < 55) {
+      x = std::ldexp(static_cast<float>(bits(24)), -19) - 16.5f;
+    } else if (pick < 80) {
+      x = static_cast<float>(range(-33, 33)) * 0.5f;
+      if (bits(1)) x = std::nextafter(x, bits(1) ? 20.0f : -20.0f);
+    } else if (pick < 88) {
+      x = (bits(1) ? -1.0f : 1.0f) * std::ldexp(1.0f + std::ldexp(static_cast<float>(bits(23)), -23),
+                                                 range(-140, -1));
+    } else {
+      return fp32();
+    }
+    return f2u(x);
+  }
+
+  // few distinct values, so pooling windows hold ties, signed zeros and NaNs
+  uint32_t pool_value() {
+    static const uint32_t kSet[] = {0x00000000u, 0x80000000u, 0x3F800000u, 0xBF800000u,
+                                    0x40000000u, 0x00000001u, 0x80000001u, 0x7F800000u,
+                                    0xFF800000u, 0x7FC00000u, 0xFFA00001u, 0x3F800000u};
+    return kSet[range(0, 11)];
+  }
+
+  uint32_t elem(int fmt, int mode) {
+    uint32_t u = mode == 1 ? sigmoid_arg() : mode == 2 ? pool_value() : 0;
+    if (mode == 0) return elem(fmt);
+    if (fmt == FMT_FP32) return u;
+    uint16_t h = static_cast<uint16_t>(u >> 16);
+    if (is_nan32(u) && !(h & 0x7F)) h |= 1;
+    return h;
+  }
   Word word() {
     Word w{};
     bool fp = bits(1);
@@ -310,6 +538,7 @@ struct Settings {
   int commands;
   int max_ch;
   int max_h;
+  bool new_ops;
 };
 
 class Bench {
@@ -349,10 +578,10 @@ class Bench {
   }
 
   // drive words of a region with values of one format, pad lanes left random
-  void fill_map(int base, int words, int fmt) {
+  void fill_map(int base, int words, int fmt, int mode = 0) {
     for (int i = 0; i < words; i++) {
       Word w = gen.word();
-      for (int l = 0; l < lanes_of(fmt); l++) set_elem(w, fmt, l, gen.elem(fmt));
+      for (int l = 0; l < lanes_of(fmt); l++) set_elem(w, fmt, l, gen.elem(fmt, mode));
       spad[(base + i) & (kWords - 1)] = ref.spad[(base + i) & (kWords - 1)] = w;
     }
   }
@@ -364,7 +593,7 @@ class Bench {
 
   Cmd random_cmd(const Settings &s) {
     Cmd c{};
-    c.op = kOps[gen.range(0, 7)];
+    c.op = s.new_ops ? kNewOps[gen.range(0, 5)] : kOps[gen.range(0, kOpCount - 1)];
     c.a_fmt = gen.bits(1);
     c.b_fmt = gen.bits(1);
     c.c_fmt = gen.bits(1);
@@ -377,22 +606,29 @@ class Bench {
       c.w = gen.range(1, 8);
     else
       c.w = gen.range(1, 64);
+    if (is_pool(c.op)) {
+      c.h = 2 * ((c.h + 1) / 2);
+      c.w = 2 * ((c.w + 1) / 2);
+    }
     c.imm = gen.chance(20) ? f2u(static_cast<float>(gen.range(-3, 3))) : gen.fp32();
     return c;
   }
 
   // place operands, fill inputs and queue the command
-  void place(Cmd c) {
-    int a_words = map_words(c, c.a_fmt);
-    int b_words = is_bias(c.op) ? vec_words(c.ch, c.b_fmt) : map_words(c, c.b_fmt);
-    int c_words = c.op == BIAS_GRAD ? vec_words(c.ch, c.c_fmt) : map_words(c, c.c_fmt);
-    bool in_place = c.op != BIAS_GRAD && c.c_fmt == c.a_fmt && gen.chance(25);
+  void place(Cmd c, bool fill = true) {
+    int a_words = a_size(c);
+    int b_words = b_size(c);
+    int c_words = c_size(c);
+    c.b_out = c.op == MAXPOOL;
+    bool in_place = c.op != BIAS_GRAD && !is_pool(c.op) && c.c_fmt == c.a_fmt && gen.chance(25);
     for (int attempt = 0;; attempt++) {
       c.a = gen.range(0, kDataLast - a_words + 1);
       c.b = gen.range(0, kDataLast - b_words + 1);
       c.c = in_place ? c.a : gen.range(0, kDataLast - c_words + 1);
-      bool clash = uses_b(c.op) && overlap(c.b, c.b + b_words - 1, c.c, c.c + c_words - 1);
+      bool b_used = uses_b(c.op) || c.b_out;
+      bool clash = b_used && overlap(c.b, c.b + b_words - 1, c.c, c.c + c_words - 1);
       if (!in_place) clash |= overlap(c.a, c.a + a_words - 1, c.c, c.c + c_words - 1);
+      if (c.b_out) clash |= overlap(c.a, c.a + a_words - 1, c.b, c.b + b_words - 1);
       if (!clash) break;
       if (attempt > 1000) {
         std::printf("FAIL: cannot place operands\n");
@@ -401,15 +637,30 @@ class Bench {
     }
     c.a_lo = c.a;
     c.a_hi = c.a + a_words - 1;
-    c.b_lo = uses_b(c.op) ? c.b : 1;
-    c.b_hi = uses_b(c.op) ? c.b + b_words - 1 : 0;
+    c.b_lo = uses_b(c.op) || c.b_out ? c.b : 1;
+    c.b_hi = uses_b(c.op) || c.b_out ? c.b + b_words - 1 : 0;
     c.c_lo = c.c;
     c.c_hi = c.c + c_words - 1;
-    if (gen.chance(70)) fill_map(c.a, a_words, c.a_fmt);
-    if (uses_b(c.op) && gen.chance(70)) {
-      fill_map(c.b, b_words, c.b_fmt);
+    if (!fill) {
+      c.index = cmd_count++;
+      pending.push_back(c);
+      return;
+    }
+    int mode_a = c.op == SIGMOID && gen.chance(60) ? 1 : is_pool_fwd(c.op) && gen.chance(50) ? 2 : 0;
+    int mode_b = c.op == SIGMOID_BWD && gen.chance(60) ? 1 : 0;
+    if (gen.chance(70)) fill_map(c.a, a_words, c.a_fmt, mode_a);
+    if (c.op == MAXPOOL_BWD && gen.chance(70)) {
+      // mask lanes hold 0 to 3 mostly, sometimes junk above bit 1
+      for (int i = 0; i < b_words; i++) {
+        Word w{};
+        for (int l = 0; l < 16; l++)
+          set_elem(w, FMT_RAW, l, gen.chance(80) ? gen.bits(2) : gen.bits(16));
+        spad[(c.b + i) & (kWords - 1)] = ref.spad[(c.b + i) & (kWords - 1)] = w;
+      }
+    } else if (uses_b(c.op) && gen.chance(70)) {
+      fill_map(c.b, b_words, c.b_fmt, mode_b);
       // matching and cancelling operands
-      if (!is_bias(c.op) && c.a_fmt == c.b_fmt && gen.chance(30)) {
+      if (!is_bias(c.op) && c.op != SIGMOID_BWD && c.a_fmt == c.b_fmt && gen.chance(30)) {
         for (int i = 0; i < std::min(a_words, b_words); i++) {
           Word w = ref.spad[c.a + i];
           if (gen.bits(1)) {
@@ -428,11 +679,12 @@ class Bench {
 
   bool hazard(const Cmd &c) {
     for (const Cmd &o : outstanding) {
-      if (overlap(c.a_lo, c.a_hi, o.c_lo, o.c_hi)) return true;
-      if (overlap(c.b_lo, c.b_hi, o.c_lo, o.c_hi)) return true;
-      if (overlap(c.c_lo, c.c_hi, o.c_lo, o.c_hi)) return true;
-      if (overlap(c.c_lo, c.c_hi, o.a_lo, o.a_hi)) return true;
-      if (overlap(c.c_lo, c.c_hi, o.b_lo, o.b_hi)) return true;
+      // every pair of ranges where one of them is written
+      int c_ranges[3][3] = {{c.a_lo, c.a_hi, 0}, {c.b_lo, c.b_hi, c.b_out}, {c.c_lo, c.c_hi, 1}};
+      int o_ranges[3][3] = {{o.a_lo, o.a_hi, 0}, {o.b_lo, o.b_hi, o.b_out}, {o.c_lo, o.c_hi, 1}};
+      for (auto &x : c_ranges)
+        for (auto &y : o_ranges)
+          if ((x[2] || y[2]) && overlap(x[0], x[1], y[0], y[1])) return true;
     }
     return false;
   }
@@ -589,24 +841,91 @@ class Bench {
 
 }  // namespace
 
+// accuracy of the sigmoid against double precision, from the words the design wrote
+struct Sweep {
+  double worst = 0.0;
+  float worst_x = 0.0f;
+  uint64_t points = 0;
+};
+
+bool run_sweep(Bench &bench, bool backward, int first, int count, Sweep &sweep) {
+  // one FP32 map of 4 channels of 64 x 64 per command, C written over A
+  const int ch = 4, h = 64, w = 64;
+  const int elements = ch * h * w;
+  const int words = elements / 8;
+  for (int done = 0; done < count; done += elements) {
+    Cmd c{};
+    c.op = backward ? SIGMOID_BWD : SIGMOID;
+    c.a_fmt = c.b_fmt = c.c_fmt = FMT_FP32;
+    c.ch = ch;
+    c.h = h;
+    c.w = w;
+    c.a = c.c = 0;
+    c.b = words;
+    c.a_lo = c.c_lo = 0;
+    c.a_hi = c.c_hi = words - 1;
+    c.b_lo = backward ? words : 1;
+    c.b_hi = backward ? 2 * words - 1 : 0;
+    std::vector<float> args(elements);
+    for (int i = 0; i < elements; i++) {
+      int k = std::min(first + done + i, first + count - 1);
+      args[i] = -16.0f + std::ldexp(static_cast<float>(k), -12);
+    }
+    for (int i = 0; i < words; i++) {
+      Word arg{}, one{};
+      for (int l = 0; l < 8; l++) {
+        arg.w[l] = f2u(args[8 * i + l]);
+        one.w[l] = f2u(1.0f);
+      }
+      bench.spad[i] = bench.ref.spad[i] = backward ? one : arg;
+      if (backward) bench.spad[words + i] = bench.ref.spad[words + i] = arg;
+    }
+    c.index = bench.cmd_count++;
+    bench.pending.push_back(c);
+    if (!bench.drain(20000)) return false;
+    for (int i = 0; i < elements && done + i < count; i++) {
+      double x = args[i];
+      double s = 1.0 / (1.0 + std::exp(-x));
+      double want = backward ? s * (1.0 - s) : s;
+      double got = u2f(bench.spad[i / 8].w[i % 8]);
+      double error = std::fabs(got - want);
+      if (!(error <= sweep.worst)) {
+        sweep.worst = std::isnan(error) ? 1.0 : error;
+        sweep.worst_x = args[i];
+      }
+      sweep.points++;
+    }
+  }
+  return true;
+}
+
 int main(int argc, char **argv) {
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);
   uint32_t seed = 1;
-  for (int i = 1; i < argc; i++)
+  std::string table = "rtl/vec/qn_sigmoid_table.vh";
+  for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = static_cast<uint32_t>(std::atoi(argv[i] + 6));
+    if (std::strncmp(argv[i], "+sigmoid_table=", 15) == 0) table = argv[i] + 15;
+  }
+  if (!load_sigmoid(table)) {
+    std::printf("FAIL: cannot read the sigmoid table %s\n", table.c_str());
+    return 1;
+  }
 
   Bench bench(seed, context.get());
   bench.reset();
   bench.fill_spad();
 
   const Settings phases[] = {
-      {"full rate", 100, 100, 150, 20, 4},
-      {"slow grants", 40, 100, 150, 20, 4},
-      {"slow sink", 100, 30, 150, 20, 4},
-      {"both random", 60, 60, 200, 24, 5},
-      {"single channel rows", 70, 80, 150, 3, 2},
-      {"many channels", 80, 90, 40, 70, 2},
+      {"full rate", 100, 100, 150, 20, 4, false},
+      {"slow grants", 40, 100, 150, 20, 4, false},
+      {"slow sink", 100, 30, 150, 20, 4, false},
+      {"both random", 60, 60, 200, 24, 5, false},
+      {"single channel rows", 70, 80, 150, 3, 2, false},
+      {"many channels", 80, 90, 40, 70, 2, false},
+      {"new ops full rate", 100, 100, 150, 12, 6, true},
+      {"new ops random", 60, 50, 150, 12, 6, true},
   };
   const int exps[] = {0, 16, -126, 127, -3, 40};
 
@@ -635,9 +954,13 @@ int main(int argc, char **argv) {
   if (ok && bench.errors == 0) {
     bench.grant_pct = 100;
     bench.ready_pct = 100;
-    const uint8_t ops[] = {ADD, ADD, SCALE, BIAS_ADD, BIAS_GRAD};
-    const int fmts[] = {1, 0, 1, 0, 0};
-    for (int k = 0; k < 5; k++) {
+    // SIGMOID shares one multiplier and adder per lane over six loop trips, so its rate is
+    // three groups per loop of QN_FMUL_LAT + QN_FADD_LAT = 7 cycles times six trips.
+    const uint8_t ops[] = {ADD, ADD, SCALE, BIAS_ADD, BIAS_GRAD, MAXPOOL, AVGPOOL, MAXPOOL_BWD,
+                           AVGPOOL_BWD, SIGMOID, SIGMOID_BWD};
+    const int fmts[] = {1, 0, 1, 0, 0, 0, 1, 0, 1, 1, 0};
+    const double floors[] = {0.45, 0.45, 0.45, 0.45, 0.45, 0.45, 0.45, 0.45, 0.45, 0.068, 0.068};
+    for (int k = 0; k < 11; k++) {
       Cmd c{};
       c.op = ops[k];
       c.a_fmt = c.b_fmt = c.c_fmt = fmts[k];
@@ -651,18 +974,43 @@ int main(int argc, char **argv) {
         ok = false;
         break;
       }
-      double groups = 8.0 * 16 * 4;
+      double groups = 8.0 * (is_pool_fwd(ops[k]) ? 8 : 16) * 4;
       double cycles = static_cast<double>(bench.cycle - start_cycle - 20);
       double rate = groups / cycles;
       std::printf("throughput op %02x fmt %s: %.0f groups in %.0f cycles, %.3f groups/cycle\n",
                   ops[k], fmts[k] ? "fp32" : "bf16", groups, cycles, rate);
-      if (rate < 0.45) {
-        std::printf("FAIL: throughput below one group per two cycles\n");
+      if (rate < floors[k]) {
+        std::printf("FAIL: throughput below %.3f groups per cycle\n", floors[k]);
         ok = false;
       }
     }
   }
 
+  // sigmoid accuracy over [-16, 16] in steps of 2^-12
+  const double targets[] = {1e-6, 2e-6};
+  for (int backward = 0; backward < 2 && ok && bench.errors == 0; backward++) {
+    Sweep sweep;
+    if (!run_sweep(bench, backward, 0, (32 << 12) + 1, sweep)) {
+      ok = false;
+      break;
+    }
+    std::printf("accuracy %s: max error %.3e at x = %.9g over %llu points (target %.0e)\n",
+                backward ? "SIGMOID_BWD" : "SIGMOID", sweep.worst, sweep.worst_x,
+                static_cast<unsigned long long>(sweep.points), targets[backward]);
+    if (!(sweep.worst <= targets[backward])) {
+      std::printf("FAIL: sigmoid accuracy target missed\n");
+      ok = false;
+    }
+  }
+
+  std::printf("pooling: %llu windows with ties, %llu with NaN, %llu upper-half groups, %llu mask "
+              "hits; sigmoid: %llu saturated, %llu negative arguments\n",
+              static_cast<unsigned long long>(bench.ref.seen_tie),
+              static_cast<unsigned long long>(bench.ref.seen_nan_window),
+              static_cast<unsigned long long>(bench.ref.seen_pool_upper),
+              static_cast<unsigned long long>(bench.ref.seen_mask_hit),
+              static_cast<unsigned long long>(bench.ref.seen_sig_sat),
+              static_cast<unsigned long long>(bench.ref.seen_sig_neg));
   std::printf("results: %llu NaN, %llu inf, %llu subnormal, %llu -0; commands: %llu W not a "
               "multiple of 16, %llu CH not a multiple of 8, %llu in place\n",
               static_cast<unsigned long long>(bench.ref.seen_nan),
