@@ -11,7 +11,7 @@ TOP_F      := rtl/qn_top.f
 SVA_F      := dv/sva/qn_sva.f
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint elab test test-unit test-top test-model tools clean
+.PHONY: ci lint elab test test-unit test-top test-model tools synth pnr clean
 
 ci: tools lint elab test
 
@@ -52,6 +52,24 @@ test-unit:
 
 test-top:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)
+
+# OpenROAD flow, one unit at a time (outside CI): make pnr UNIT=qn_upd, make synth UNIT=qn_top
+UNIT       ?= qn_top
+ARRAY_DIM  ?= 16
+UNIT_F     := $(if $(filter qn_top,$(UNIT)),$(TOP_F),rtl/$(patsubst qn_%,%,$(UNIT)).f)
+UNIT_FILES  = $(addprefix $(ROOT)/,$(shell grep -v '^+' $(UNIT_F)))
+UNIT_PARAMS = $(if $(filter qn_top,$(UNIT)),ARRAY_DIM $(ARRAY_DIM),$(if $(filter qn_array qn_dist qn_wb,$(UNIT)),N $(ARRAY_DIM)))
+FLOW_ARGS   = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk QN_ROOT=$(ROOT) \
+  UNIT=$(UNIT) ARRAY_DIM=$(ARRAY_DIM) UNIT_FILES="$(UNIT_FILES)" UNIT_PARAMS="$(UNIT_PARAMS)" \
+  NUM_CORES=$(JOBS) WORK_HOME=$(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) $(FLOW_ARGS) synth
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) $(FLOW_ARGS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/regs/qn_regs.v

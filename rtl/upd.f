@@ -1,0 +1,9 @@
++incdir+rtl/include
++incdir+rtl/upd
+rtl/common/qn_fifo.v
+rtl/common/qn_fp_add.v
+rtl/common/qn_fp_mul.v
+rtl/common/qn_f32_to_bf16.v
+rtl/upd/qn_upd_norm.v
+rtl/upd/qn_upd_pass.v
+rtl/upd/qn_upd.v
