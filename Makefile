@@ -47,8 +47,11 @@ test-model:
 	@$(MAKE) -s -C dv/model run BUILD=$(BUILD)/model
 
 test-unit:
+	@mkdir -p $(BUILD)/unit
 	@$(MAKE) -s -f dv/unit/array/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/array run
-	@$(MAKE) -s -f dv/unit/spad/spad.mk ROOT=$(ROOT) BUILD=$(BUILD)/unit/spad run
+	@$(MAKE) -s -f dv/unit/spad/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/spad run
+	@$(MAKE) -s -f dv/unit/wb/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/wb run
+	@$(MAKE) -s -C dv/unit/vec run BUILD=$(BUILD)/unit/vec
 
 test-top:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)
