@@ -517,7 +517,7 @@ lanes 0 to 7 and the second lanes 8 to 15. Memory is little-endian and a scratch
 byte order of a beat, so lane k of a BF16 word is bytes 2k and 2k+1.
 
 LOAD copies bits unchanged. LOAD_CVT rounds each FP32 value to BF16 (see Numerics). STORE_CVT widens
-each BF16 value to FP32. Where a command names one scratchpad word or one memory location more than
+each BF16 value to FP32, and a NaN becomes the canonical FP32 NaN. Where a command names one scratchpad word or one memory location more than
 once as a destination, that destination ends up holding one of the values written to it, and which
 one is not specified.
 

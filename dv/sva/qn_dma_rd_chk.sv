@@ -1,0 +1,40 @@
+// Bound checker for qn_dma_rd
+module qn_dma_rd_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        write_s2,
+    input logic        land_push_ready,
+    input logic        burst_fire,
+    input logic [ 4:0] free_slot,
+    input logic [31:0] rd_slot_busy,
+    input logic        load_beat_s1,
+    input logic [ 5:0] r_id_s0,
+    input logic        dma_cmd_fetch_valid,
+    input logic        fetch_busy,
+    input logic [ 3:0] entry_count
+);
+
+  // verilator lint_off SYNCASYNCNET
+  // The checker samples rst_n synchronously while the engine resets asynchronously.
+  a_land_room :
+  assert property (@(posedge clk) disable iff (!rst_n) write_s2 |-> land_push_ready)
+  else $error("qn_dma_rd: landing FIFO overflow, RREADY margin too small");
+
+  a_slot_free_on_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_fire |-> !rd_slot_busy[free_slot])
+  else $error("qn_dma_rd: burst issued on busy slot %0d", free_slot);
+
+  a_beat_slot_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) load_beat_s1 |-> rd_slot_busy[r_id_s0[4:0]])
+  else $error("qn_dma_rd: load beat for idle slot %0d", r_id_s0);
+
+  a_fetch_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_fetch_valid |-> $past(fetch_busy));
+
+  a_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_count <= 4'd8);
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind qn_dma_rd qn_dma_rd_chk u_chk (.*);

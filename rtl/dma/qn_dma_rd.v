@@ -1,0 +1,530 @@
+// DMA read engine for loads and ring fetches
+//
+// Load bursts from the address generator each take one of 32 slots, and the slot number is the
+// ARID, so an R beat finds its slot state by direct index and lands at that slot's next scratchpad
+// word. LOAD_CVT beats are rounded to BF16 and the first half of each word waits in a small
+// per-slot RAM until its partner beat arrives. Words go through a landing FIFO to the scratchpad
+// write port, and every load entry counts its words still to be written so loads complete in order.
+module qn_dma_rd (
+    input  wire         clk,
+    input  wire         rst_n,
+    // load commands
+    input  wire         ld_valid,
+    output wire         ld_ready,
+    input  wire [127:0] ld_cmd,
+    input  wire [  2:0] ld_tag,
+    output reg          dma_cmd_rd_done,
+    output reg  [  2:0] dma_cmd_rd_tag,
+    output reg  [  1:0] dma_cmd_rd_err,
+    // ring fetch
+    input  wire         cmd_dma_fetch_valid,
+    output reg          dma_cmd_fetch_ready,
+    input  wire [ 39:0] cmd_dma_fetch_addr,
+    input  wire [  3:0] cmd_dma_fetch_beats,
+    output reg          dma_cmd_fetch_valid,
+    output reg  [255:0] dma_cmd_fetch_data,
+    output reg  [  1:0] dma_cmd_fetch_resp,
+    output reg          dma_cmd_fetch_last,
+    // AXI read
+    output reg  [  5:0] axi_arid,
+    output reg  [ 39:0] axi_araddr,
+    output reg  [  7:0] axi_arlen,
+    output reg  [  2:0] axi_arsize,
+    output reg  [  1:0] axi_arburst,
+    output reg          axi_arvalid,
+    input  wire         axi_arready,
+    input  wire [  5:0] axi_rid,
+    input  wire [255:0] axi_rdata,
+    input  wire [  1:0] axi_rresp,
+    input  wire         axi_rlast,
+    input  wire         axi_rvalid,
+    output reg          axi_rready,
+    // scratchpad write port
+    output reg          dma_spad_wr_req,
+    output reg  [ 12:0] dma_spad_wr_addr,
+    output reg  [255:0] dma_spad_wr_data,
+    input  wire         spad_dma_wr_gnt,
+    // screening
+    output reg          dma_upd_scr_word,
+    output reg  [  4:0] dma_upd_scr_nonfinite,
+    // status
+    output reg  [ 31:0] rd_slot_busy,
+    output wire         rd_busy
+);
+
+  // shared headers carry more constants than one module uses
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qn_params.vh"
+  `include "qn_isa.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ENTRIES = 8;
+  localparam integer ENTRY_W = 3;
+  localparam integer COUNT_W = 4;
+  localparam integer PEND_W = 10;
+  localparam integer SLOT_W = 5;
+  localparam integer BEAT_W = 4;
+  localparam integer UNIT_LSB = 5;
+  localparam integer HALF_W = QN_WORD_W / 2;
+  localparam integer FP32_LANES = 8;
+  localparam integer BF16_LANES = 16;
+  localparam integer NF_W = 5;
+  localparam integer LAND_DEPTH = 16;
+  localparam integer LAND_CNT_W = 5;
+  // Beats that can still reach the landing FIFO after RREADY is computed: the next R handshake,
+  // the one after it, and one each in s0, s1 and s2.
+  localparam integer LAND_MARGIN = 5;
+  localparam [31:0] LAND_OPEN_U = LAND_DEPTH - LAND_MARGIN;
+  localparam [LAND_CNT_W-1:0] LAND_OPEN = LAND_OPEN_U[LAND_CNT_W-1:0];
+  localparam integer LAND_W = ENTRY_W + QN_SPAD_AW + 1 + NF_W + QN_WORD_W;
+  localparam integer START_W = QN_CMD_W + ENTRY_W;
+  localparam [2:0] SIZE_32B = 3'd5;
+  localparam [1:0] BURST_INCR = 2'd1;
+  localparam [5:0] FETCH_ID = QN_FETCH_ID[5:0];
+  localparam [31:0] ENTRIES_U = ENTRIES;
+  localparam [COUNT_W-1:0] ENTRIES_FULL = ENTRIES_U[COUNT_W-1:0];
+
+  // load entries
+  reg  [           2:0] entry_tag                              [    0:ENTRIES-1];
+  reg                   entry_cvt                              [    0:ENTRIES-1];
+  reg  [           1:0] entry_fmt                              [    0:ENTRIES-1];
+  reg  [           1:0] entry_err                              [    0:ENTRIES-1];
+  reg  [    PEND_W-1:0] entry_pending                          [    0:ENTRIES-1];
+  reg                   entry_issued                           [    0:ENTRIES-1];
+  reg  [   ENTRY_W-1:0] entry_head;
+  reg  [   ENTRY_W-1:0] entry_tail;
+  reg  [   COUNT_W-1:0] entry_count;
+
+  // slots
+  reg  [QN_SPAD_AW-1:0] slot_spad                              [0:QN_RD_SLOTS-1];
+  reg  [   ENTRY_W-1:0] slot_entry                             [0:QN_RD_SLOTS-1];
+  reg                   slot_cvt                               [0:QN_RD_SLOTS-1];
+  reg                   slot_screen                            [0:QN_RD_SLOTS-1];
+  reg                   slot_fp32                              [0:QN_RD_SLOTS-1];
+  reg                   slot_odd                               [0:QN_RD_SLOTS-1];
+  reg                   slot_bad                               [0:QN_RD_SLOTS-1];
+
+  // fetch
+  reg                   fetch_busy;
+  reg                   fetch_pend;
+  reg  [          39:0] fetch_addr;
+  reg  [    BEAT_W-1:0] fetch_beats;
+
+  // command intake
+  wire                  start_push_ready;
+  wire                  start_valid;
+  wire [   START_W-1:0] start_data;
+  wire                  start_ready;
+  // The intake FIFO is only gated by push_ready, so its count is left open.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [           1:0] start_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [           7:0] ld_op = ld_cmd[QN_F_OP_LSB+:QN_F_OP_W];
+  assign ld_ready = (entry_count != ENTRIES_FULL) && start_push_ready;
+  wire ld_fire = ld_valid && ld_ready;
+
+  qn_fifo #(
+      .WIDTH(START_W),
+      .DEPTH(2)
+  ) u_start_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(ld_fire),
+      .push_ready(start_push_ready),
+      .push_data ({entry_tail, ld_cmd}),
+      .pop_valid (start_valid),
+      .pop_ready (start_ready),
+      .pop_data  (start_data),
+      .count     (start_count)
+  );
+
+  // address generator and AR issue
+  wire                  agen_active;
+  wire [   ENTRY_W-1:0] agen_index;
+  wire                  burst_valid;
+  wire                  burst_ready;
+  wire [          34:0] burst_addr;
+  wire [    BEAT_W-1:0] burst_beats;
+  wire [    BEAT_W-1:0] burst_words;
+  wire [QN_SPAD_AW-1:0] burst_spad;
+  wire                  burst_last;
+
+  wire                  agen_abort = agen_active && (entry_err[agen_index] != 2'b00);
+
+  qn_dma_agen u_agen (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_valid (start_valid),
+      .start_ready (start_ready),
+      .start_cmd   (start_data[QN_CMD_W-1:0]),
+      .start_index (start_data[QN_CMD_W+:ENTRY_W]),
+      .abort       (agen_abort),
+      .active      (agen_active),
+      .active_index(agen_index),
+      .burst_valid (burst_valid),
+      .burst_ready (burst_ready),
+      .burst_addr  (burst_addr),
+      .burst_beats (burst_beats),
+      .burst_words (burst_words),
+      .burst_spad  (burst_spad),
+      .burst_last  (burst_last)
+  );
+
+  // lowest free slot
+  reg [SLOT_W-1:0] free_slot;
+  integer i;
+  always @(*) begin
+    free_slot = {SLOT_W{1'b0}};
+    for (i = QN_RD_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (!rd_slot_busy[i]) free_slot = i[SLOT_W-1:0];
+    end
+  end
+  wire        free_any = !(&rd_slot_busy);
+
+  // AR issue does not wait for ARREADY. An issued request goes to the AR register or, while
+  // that one is stalled, to a skid register, so ARREADY only steers those two.
+  reg         ar_skid_valid;
+  reg  [ 5:0] ar_skid_id;
+  reg  [39:0] ar_skid_addr;
+  reg  [ 7:0] ar_skid_len;
+
+  wire        ar_open = !axi_arvalid || axi_arready;
+  wire        fetch_issue = !ar_skid_valid && fetch_pend;
+  assign burst_ready = !ar_skid_valid && !fetch_pend && free_any && !agen_abort;
+  wire              burst_fire = burst_valid && burst_ready;
+  wire              ar_issue = fetch_issue || burst_fire;
+  wire [       5:0] issue_id = fetch_issue ? FETCH_ID : {1'b0, free_slot};
+  wire [      39:0] issue_addr = fetch_issue ? fetch_addr : {burst_addr, {UNIT_LSB{1'b0}}};
+  wire [BEAT_W-1:0] issue_beats = fetch_issue ? fetch_beats : burst_beats;
+  wire [       7:0] issue_len = {4'd0, issue_beats - 1'b1};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_arvalid   <= 1'b0;
+      ar_skid_valid <= 1'b0;
+      axi_arsize    <= SIZE_32B;
+      axi_arburst   <= BURST_INCR;
+    end else begin
+      if (ar_open) axi_arvalid <= ar_skid_valid || ar_issue;
+      if (ar_open) ar_skid_valid <= 1'b0;
+      else if (ar_issue) ar_skid_valid <= 1'b1;
+      axi_arsize  <= SIZE_32B;
+      axi_arburst <= BURST_INCR;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_open && ar_skid_valid) begin
+      axi_arid   <= ar_skid_id;
+      axi_araddr <= ar_skid_addr;
+      axi_arlen  <= ar_skid_len;
+    end else if (ar_open && ar_issue) begin
+      axi_arid   <= issue_id;
+      axi_araddr <= issue_addr;
+      axi_arlen  <= issue_len;
+    end
+    if (!ar_open && ar_issue) begin
+      ar_skid_id   <= issue_id;
+      ar_skid_addr <= issue_addr;
+      ar_skid_len  <= issue_len;
+    end
+  end
+
+  // R intake (s0)
+  reg                   r_valid_s0;
+  reg  [           5:0] r_id_s0;
+  reg  [ QN_WORD_W-1:0] r_data_s0;
+  reg  [           1:0] r_resp_s0;
+  reg                   r_last_s0;
+  wire [LAND_CNT_W-1:0] land_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_rready <= 1'b0;
+      r_valid_s0 <= 1'b0;
+    end else begin
+      axi_rready <= (land_count <= LAND_OPEN);
+      r_valid_s0 <= axi_rvalid && axi_rready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (axi_rvalid && axi_rready) begin
+      r_id_s0   <= axi_rid;
+      r_data_s0 <= axi_rdata;
+      r_resp_s0 <= axi_rresp;
+      r_last_s0 <= axi_rlast;
+    end
+  end
+
+  // slot lookup and conversion (s1)
+  wire                  fetch_beat_s1 = r_valid_s0 && (r_id_s0 == FETCH_ID);
+  wire                  load_beat_s1 = r_valid_s0 && (r_id_s0 != FETCH_ID);
+  wire [    SLOT_W-1:0] slot_s1 = r_id_s0[SLOT_W-1:0];
+  wire [QN_SPAD_AW-1:0] spad_s1 = slot_spad[slot_s1];
+  wire [   ENTRY_W-1:0] entry_s1 = slot_entry[slot_s1];
+  wire                  cvt_s1 = slot_cvt[slot_s1];
+  wire                  odd_s1 = slot_odd[slot_s1];
+  wire                  error_s1 = r_resp_s0[1];
+  wire                  word_s1 = load_beat_s1 && (!cvt_s1 || odd_s1);
+  wire                  write_s1 = word_s1 && !error_s1 && !(cvt_s1 && slot_bad[slot_s1]);
+  wire                  drop_s1 = word_s1 && !write_s1;
+
+  wire [    HALF_W-1:0] rounded_s1;
+  genvar lane;
+  generate
+    for (lane = 0; lane < FP32_LANES; lane = lane + 1) begin : g_round
+      qn_f32_to_bf16 u_round (
+          .in_value (r_data_s0[32*lane+:32]),
+          .out_value(rounded_s1[16*lane+:16])
+      );
+    end
+  endgenerate
+
+  // First halves of LOAD_CVT words wait here, one entry per slot. The partner beat arrives at
+  // least one cycle later on the same ID, so its read always sees the write.
+  wire [HALF_W-1:0] half_rdata;
+  qn_ram_sp #(
+      .AW(SLOT_W),
+      .DW(HALF_W)
+  ) u_half_ram (
+      .clk  (clk),
+      .ce   (load_beat_s1 && cvt_s1),
+      .we   (!odd_s1),
+      .addr (slot_s1),
+      .wdata(rounded_s1),
+      .rdata(half_rdata)
+  );
+
+  // fetch beats go straight back
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dma_cmd_fetch_valid <= 1'b0;
+    else dma_cmd_fetch_valid <= fetch_beat_s1;
+  end
+
+  always @(posedge clk) begin
+    if (fetch_beat_s1) begin
+      dma_cmd_fetch_data <= r_data_s0;
+      dma_cmd_fetch_resp <= r_resp_s0;
+      dma_cmd_fetch_last <= r_last_s0;
+    end
+  end
+
+  // word assembly and screening (s2)
+  reg                  write_s2;
+  reg [QN_SPAD_AW-1:0] spad_s2;
+  reg [   ENTRY_W-1:0] entry_s2;
+  reg                  cvt_s2;
+  reg                  screen_s2;
+  reg                  fp32_s2;
+  reg [ QN_WORD_W-1:0] data_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_s2 <= 1'b0;
+    else write_s2 <= write_s1;
+  end
+
+  always @(posedge clk) begin
+    if (write_s1) begin
+      spad_s2                     <= spad_s1;
+      entry_s2                    <= entry_s1;
+      cvt_s2                      <= cvt_s1;
+      screen_s2                   <= slot_screen[slot_s1];
+      fp32_s2                     <= slot_fp32[slot_s1];
+      data_s2[HALF_W-1:0]         <= r_data_s0[HALF_W-1:0];
+      data_s2[QN_WORD_W-1:HALF_W] <= cvt_s1 ? rounded_s1 : r_data_s0[QN_WORD_W-1:HALF_W];
+    end
+  end
+
+  wire [QN_WORD_W-1:0] word_s2 = cvt_s2 ? {data_s2[QN_WORD_W-1:HALF_W], half_rdata} : data_s2;
+
+  // values with an all-ones exponent
+  reg [NF_W-1:0] nonfinite_s2;
+  integer k;
+  always @(*) begin
+    nonfinite_s2 = {NF_W{1'b0}};
+    if (fp32_s2) begin
+      for (k = 0; k < FP32_LANES; k = k + 1)
+      nonfinite_s2 = nonfinite_s2 + {{(NF_W - 1) {1'b0}}, &word_s2[32*k+23+:8]};
+    end else begin
+      for (k = 0; k < BF16_LANES; k = k + 1)
+      nonfinite_s2 = nonfinite_s2 + {{(NF_W - 1) {1'b0}}, &word_s2[16*k+7+:8]};
+    end
+  end
+
+  // landing FIFO and scratchpad write port
+  wire              land_valid;
+  wire              land_ready;
+  wire [LAND_W-1:0] land_data;
+  // The RREADY margin keeps the landing FIFO from filling, so push_ready is not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              land_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qn_fifo #(
+      .WIDTH(LAND_W),
+      .DEPTH(LAND_DEPTH)
+  ) u_land_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(write_s2),
+      .push_ready(land_push_ready),
+      .push_data ({entry_s2, spad_s2, screen_s2, nonfinite_s2, word_s2}),
+      .pop_valid (land_valid),
+      .pop_ready (land_ready),
+      .pop_data  (land_data),
+      .count     (land_count)
+  );
+
+  reg  [ENTRY_W-1:0] wr_entry;
+  reg                retire_s1;
+  reg  [ENTRY_W-1:0] retire_entry_s1;
+  reg                wr_screen;
+  reg  [   NF_W-1:0] wr_nonfinite;
+
+  wire               wr_grant = dma_spad_wr_req && spad_dma_wr_gnt;
+  assign land_ready = !dma_spad_wr_req || spad_dma_wr_gnt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_spad_wr_req       <= 1'b0;
+      retire_s1             <= 1'b0;
+      dma_upd_scr_word      <= 1'b0;
+      dma_upd_scr_nonfinite <= {NF_W{1'b0}};
+    end else begin
+      if (land_ready) dma_spad_wr_req <= land_valid;
+      retire_s1             <= wr_grant;
+      dma_upd_scr_word      <= wr_grant && wr_screen;
+      dma_upd_scr_nonfinite <= (wr_grant && wr_screen) ? wr_nonfinite : {NF_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_grant) retire_entry_s1 <= wr_entry;
+    if (land_ready && land_valid) begin
+      {wr_entry, dma_spad_wr_addr, wr_screen, wr_nonfinite, dma_spad_wr_data} <= land_data;
+    end
+  end
+
+  // slot and entry state
+  wire fetch_take = cmd_dma_fetch_valid && dma_cmd_fetch_ready;
+  wire fetch_end = fetch_beat_s1 && r_last_s0;
+  wire       done_now = (entry_count != 0) && entry_issued[entry_head] &&
+                        (entry_pending[entry_head] == {PEND_W{1'b0}});
+
+  wire [1:0] issue_fmt = entry_fmt[agen_index];
+  wire issue_cvt = entry_cvt[agen_index];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_slot_busy <= {QN_RD_SLOTS{1'b0}};
+    end else begin
+      if (load_beat_s1 && r_last_s0) rd_slot_busy[slot_s1] <= 1'b0;
+      if (burst_fire) rd_slot_busy[free_slot] <= 1'b1;
+    end
+  end
+
+  // slot state
+  always @(posedge clk) begin
+    if (burst_fire) begin
+      slot_spad[free_slot]   <= burst_spad;
+      slot_entry[free_slot]  <= agen_index;
+      slot_cvt[free_slot]    <= issue_cvt;
+      slot_screen[free_slot] <= (issue_fmt != QN_FMT_RAW);
+      slot_fp32[free_slot]   <= (issue_fmt == QN_FMT_FP32) && !issue_cvt;
+      slot_odd[free_slot]    <= 1'b0;
+      slot_bad[free_slot]    <= 1'b0;
+    end
+    if (load_beat_s1) begin
+      if (word_s1) slot_spad[slot_s1] <= spad_s1 + 1'b1;
+      if (cvt_s1) begin
+        slot_odd[slot_s1] <= !odd_s1;
+        slot_bad[slot_s1] <= !odd_s1 && error_s1;
+      end
+    end
+  end
+
+  // entry fields
+  always @(posedge clk) begin
+    if (ld_fire) begin
+      entry_tag[entry_tail] <= ld_tag;
+      entry_cvt[entry_tail] <= (ld_op == QN_OP_LOAD_CVT);
+      entry_fmt[entry_tail] <= ld_cmd[QN_F_DMA_FMT_LSB+:QN_F_DMA_FMT_W];
+    end
+  end
+
+  // entry counters and flags
+  integer e;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        entry_err[e]     <= 2'b00;
+        entry_pending[e] <= {PEND_W{1'b0}};
+        entry_issued[e]  <= 1'b0;
+      end
+    end else begin
+      for (e = 0; e < ENTRIES; e = e + 1) begin
+        entry_pending[e] <= entry_pending[e]
+            + ((burst_fire && agen_index == e[ENTRY_W-1:0]) ? {{(PEND_W - BEAT_W) {1'b0}}, burst_words} : {PEND_W{1'b0}})
+            - {{(PEND_W - 1) {1'b0}}, drop_s1 && (entry_s1 == e[ENTRY_W-1:0])}
+            - {{(PEND_W - 1) {1'b0}}, retire_s1 && (retire_entry_s1 == e[ENTRY_W-1:0])};
+      end
+      if (load_beat_s1 && error_s1 && (entry_err[entry_s1] == 2'b00))
+        entry_err[entry_s1] <= r_resp_s0;
+      if ((burst_fire && burst_last) || agen_abort) entry_issued[agen_index] <= 1'b1;
+      if (ld_fire) begin
+        entry_err[entry_tail]     <= 2'b00;
+        entry_pending[entry_tail] <= {PEND_W{1'b0}};
+        entry_issued[entry_tail]  <= 1'b0;
+      end
+    end
+  end
+
+  // completion in order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_head      <= {ENTRY_W{1'b0}};
+      entry_tail      <= {ENTRY_W{1'b0}};
+      entry_count     <= {COUNT_W{1'b0}};
+      dma_cmd_rd_done <= 1'b0;
+      dma_cmd_rd_tag  <= 3'd0;
+      dma_cmd_rd_err  <= 2'b00;
+    end else begin
+      dma_cmd_rd_done <= done_now;
+      if (done_now) begin
+        dma_cmd_rd_tag <= entry_tag[entry_head];
+        dma_cmd_rd_err <= entry_err[entry_head];
+        entry_head     <= entry_head + 1'b1;
+      end
+      if (ld_fire) entry_tail <= entry_tail + 1'b1;
+      entry_count <= entry_count + {{(COUNT_W - 1) {1'b0}}, ld_fire}
+                     - {{(COUNT_W - 1) {1'b0}}, done_now};
+    end
+  end
+
+  // fetch request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_busy          <= 1'b0;
+      fetch_pend          <= 1'b0;
+      dma_cmd_fetch_ready <= 1'b0;
+    end else begin
+      if (fetch_take) fetch_busy <= 1'b1;
+      else if (fetch_end) fetch_busy <= 1'b0;
+      if (fetch_take) fetch_pend <= 1'b1;
+      else if (fetch_issue) fetch_pend <= 1'b0;
+      dma_cmd_fetch_ready <= !fetch_take && !(fetch_busy && !fetch_end);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_take) begin
+      fetch_addr  <= cmd_dma_fetch_addr;
+      fetch_beats <= cmd_dma_fetch_beats;
+    end
+  end
+
+  assign rd_busy = (entry_count != 0) || fetch_busy;
+
+endmodule
