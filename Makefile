@@ -52,6 +52,8 @@ test-unit:
 	@$(MAKE) -s -f dv/unit/spad/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/spad run
 	@$(MAKE) -s -f dv/unit/wb/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/wb run
 	@$(MAKE) -s -C dv/unit/vec run BUILD=$(BUILD)/unit/vec
+	@$(MAKE) -s -f dv/unit/dma/Makefile run BUILD=$(BUILD)/unit/dma
+	@$(MAKE) -s -f dv/unit/cmd/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/cmd run
 
 test-top:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)

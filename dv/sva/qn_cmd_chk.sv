@@ -1,0 +1,118 @@
+// Bound checker for qn_cmd
+module qn_cmd_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  4:0] regs_cmd_ring_log2,
+    input logic         regs_cmd_tail_wr,
+    input logic         flush,
+    input logic         stop,
+    input logic         cand_valid,
+    input logic         cand_retire,
+    input logic [ 15:0] cand_index,
+    input logic         cand_marker,
+    input logic         sb_empty,
+    input logic         cmd_dma_valid,
+    input logic         dma_cmd_ready,
+    input logic [127:0] cmd_dma_cmd,
+    input logic [  2:0] cmd_dma_tag,
+    input logic         cmd_dist_valid,
+    input logic         dist_cmd_ready,
+    input logic [127:0] cmd_dist_cmd,
+    input logic [  2:0] cmd_dist_tag,
+    input logic         cmd_vseq_valid,
+    input logic         vseq_cmd_ready,
+    input logic [127:0] cmd_vseq_cmd,
+    input logic [  2:0] cmd_vseq_tag,
+    input logic         cmd_upd_valid,
+    input logic         upd_cmd_ready,
+    input logic [127:0] cmd_upd_cmd,
+    input logic [  2:0] cmd_upd_tag,
+    input logic         cmd_upd_skip,
+    input logic         cmd_regs_err_valid,
+    input logic         cmd_upd_fault,
+    input logic         cmd_regs_busy,
+    input logic         cmd_regs_tail_load,
+    input logic         cmd_regs_soft_reset_done,
+    input logic         cmd_regs_soft_reset_busy,
+    input logic         cmd_upd_set_pending
+);
+
+  logic [15:0] ring_mask;
+  logic        expect_valid;
+  logic [15:0] expect_index;
+
+  assign ring_mask = ~(16'hFFFF << regs_cmd_ring_log2);
+
+  // verilator lint_off SYNCASYNCNET
+  // The checker samples rst_n synchronously while the design resets asynchronously.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || regs_cmd_tail_wr) begin
+      expect_valid <= 1'b0;
+    end else if (cand_retire) begin
+      expect_valid <= 1'b1;
+      expect_index <= cand_marker ? cand_index : (cand_index + 16'd1) & ring_mask;
+    end
+  end
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_retire && expect_valid |-> cand_index == expect_index)
+  else $error("qn_cmd: command retired out of ring order");
+
+  a_no_retire_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) stop && !flush |-> !cand_retire);
+
+  a_dma_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_dma_valid && !dma_cmd_ready |=>
+      cmd_dma_valid && $stable(
+      cmd_dma_cmd
+  ) && $stable(
+      cmd_dma_tag
+  ));
+
+  a_dist_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_dist_valid && !dist_cmd_ready |=>
+      cmd_dist_valid && $stable(
+      cmd_dist_cmd
+  ) && $stable(
+      cmd_dist_tag
+  ));
+
+  a_vseq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_vseq_valid && !vseq_cmd_ready |=>
+      cmd_vseq_valid && $stable(
+      cmd_vseq_cmd
+  ) && $stable(
+      cmd_vseq_tag
+  ));
+
+  a_upd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_upd_valid && !upd_cmd_ready |=>
+      cmd_upd_valid && $stable(
+      cmd_upd_cmd
+  ) && $stable(
+      cmd_upd_tag
+  ) && $stable(
+      cmd_upd_skip
+  ));
+
+  a_fault_with_record :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_upd_fault == cmd_regs_err_valid);
+
+  a_busy_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) !sb_empty |=> cmd_regs_busy);
+
+  a_soft_reset_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_regs_tail_load |=> cmd_regs_soft_reset_done && cmd_regs_soft_reset_busy);
+
+  a_pending_with_load :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_upd_set_pending |-> cmd_regs_tail_load);
+
+  a_drained_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_regs_tail_load |-> sb_empty && !cand_valid);
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind qn_cmd qn_cmd_chk u_chk (.*);

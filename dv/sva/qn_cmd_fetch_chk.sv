@@ -1,0 +1,78 @@
+// Bound checker for qn_cmd_fetch
+module qn_cmd_fetch_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 5:0] queue_count,
+    input logic [ 5:0] reserved,
+    input logic [ 5:0] room,
+    input logic [ 1:0] push_count,
+    input logic        plan_fire,
+    input logic [ 4:0] next_size,
+    input logic        fetch_valid,
+    input logic        fetch_ready,
+    input logic [39:0] fetch_addr,
+    input logic [ 3:0] fetch_beats,
+    input logic        beat_valid,
+    input logic        beat_accept,
+    input logic        beat_ok,
+    input logic [ 1:0] want,
+    input logic [15:0] tail,
+    input logic [15:0] head_masked,
+    input logic [15:0] ring_mask,
+    input logic        halted,
+    input logic [ 2:0] desc_count,
+    input logic [15:0] start_q,
+    input logic [15:0] next_start,
+    input logic [ 4:0] avail_q,
+    input logic [ 4:0] avail_clamped
+);
+
+  logic [15:0] unfetched;
+  assign unfetched = (head_masked - tail) & ring_mask;
+
+  // verilator lint_off SYNCASYNCNET
+  // The checker samples rst_n synchronously while the fetcher resets asynchronously.
+  a_room_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 7'(queue_count) + 7'(reserved) <= 7'd32)
+  else $error("qn_cmd_fetch: queue and reservations exceed 32 entries");
+
+  a_plan_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_fire |-> next_size != 5'd0 && 6'(next_size) <= room && !halted)
+  else $error("qn_cmd_fetch: burst planned without reserved queue room");
+
+  a_push_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) 6'(push_count) <= reserved)
+  else $error("qn_cmd_fetch: push into an entry that was not reserved");
+
+  a_beat_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> desc_count != 3'd0 && want != 2'd0);
+
+  a_tail_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_accept && beat_ok |-> 16'(want) <= unfetched)
+  else $error("qn_cmd_fetch: tail passes the head");
+
+  a_plan_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_fire |-> start_q == next_start && avail_q <= avail_clamped)
+  else $error("qn_cmd_fetch: burst planned from stale pointers");
+
+  a_burst_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |->
+      fetch_beats >= 4'd1 && fetch_beats <= 4'd8 && fetch_addr[4:0] == 5'd0 &&
+      9'(fetch_addr[7:0]) + 9'(fetch_beats) * 9'd32 <= 9'd256)
+  else $error("qn_cmd_fetch: burst shape");
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && !fetch_ready |=>
+      fetch_valid && $stable(
+      fetch_addr
+  ) && $stable(
+      fetch_beats
+  ));
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind qn_cmd_fetch qn_cmd_fetch_chk u_chk (.*);

@@ -1,0 +1,1254 @@
+// Unit testbench for qn_cmd
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vqn_cmd.h"
+#include "verilated.h"
+
+namespace {
+
+// command bits and opcodes, written from doc/interface.rst
+enum : int {
+  OP_NOP = 0x00,
+  OP_LOAD = 0x01,
+  OP_LOAD_CVT = 0x02,
+  OP_STORE = 0x03,
+  OP_STORE_CVT = 0x04,
+  OP_CONV_FWD = 0x10,
+  OP_CONV_BWD = 0x11,
+  OP_CONV_WGRAD = 0x12,
+  OP_FC_FWD = 0x18,
+  OP_FC_BWD = 0x19,
+  OP_OUTER = 0x1A,
+  OP_BIAS_ADD = 0x20,
+  OP_BIAS_GRAD = 0x21,
+  OP_RELU = 0x22,
+  OP_RELU_BWD = 0x23,
+  OP_SIGMOID = 0x24,
+  OP_SIGMOID_BWD = 0x25,
+  OP_MAXPOOL = 0x26,
+  OP_MAXPOOL_BWD = 0x27,
+  OP_AVGPOOL = 0x28,
+  OP_AVGPOOL_BWD = 0x29,
+  OP_MSE_GRAD = 0x2A,
+  OP_SCALE = 0x2B,
+  OP_CVT = 0x2C,
+  OP_ADD = 0x2D,
+  OP_STEP_BEGIN = 0x30,
+  OP_COMMIT = 0x31,
+};
+
+enum : int {
+  C_NONE = 0x00,
+  C_OPCODE = 0x01,
+  C_SPAD_EXTENT = 0x02,
+  C_MEM_EXTENT = 0x03,
+  C_KERNEL = 0x04,
+  C_ALIGN = 0x05,
+  C_MASTER_WRITE = 0x06,
+  C_FIELD = 0x07,
+  C_STEP_NESTED = 0x08,
+  C_COMMIT_NOSTEP = 0x09,
+  C_AXI_SLVERR = 0x10,
+  C_AXI_DECERR = 0x11,
+  C_FETCH_SLVERR = 0x12,
+  C_FETCH_DECERR = 0x13,
+  C_ABORT = 0x18,
+};
+
+enum Unit { U_DMA = 0, U_ARR = 1, U_VEC = 2, U_UPD = 3, U_NONE = 4 };
+const char* kUnitName[] = {"dma", "dist", "vseq", "upd", "none"};
+
+constexpr int64_t kDataLast = 6143;
+constexpr int64_t kMasterFirst = 6144;
+constexpr int64_t kMasterLast = 8191;
+
+struct Cmd {
+  uint32_t w[4] = {0, 0, 0, 0};
+  uint64_t get(int lsb, int width) const {
+    uint64_t v = 0;
+    for (int i = 0; i < width; i++) {
+      int b = lsb + i;
+      v |= (uint64_t)((w[b / 32] >> (b % 32)) & 1u) << i;
+    }
+    return v;
+  }
+  void set(int lsb, int width, uint64_t v) {
+    for (int i = 0; i < width; i++) {
+      int b = lsb + i;
+      w[b / 32] &= ~(1u << (b % 32));
+      w[b / 32] |= (uint32_t)((v >> i) & 1u) << (b % 32);
+    }
+  }
+  int op() const { return (int)get(0, 8); }
+  bool operator==(const Cmd& o) const { return memcmp(w, o.w, sizeof w) == 0; }
+};
+
+struct Hull {
+  int64_t lo, hi;
+  bool write;
+};
+
+// static judgement of a command, step rules added by the caller
+struct Judge {
+  int unit = U_NONE;
+  bool nop = false, step = false, commit = false, master_load = false;
+  bool opcode = false, spad = false, mem = false, kernel = false, align = false, field = false;
+  std::vector<Hull> hulls;
+  int cause(bool in_step) const {
+    if (opcode) return C_OPCODE;
+    if (spad) return C_SPAD_EXTENT;
+    if (mem) return C_MEM_EXTENT;
+    if (kernel) return C_KERNEL;
+    if (align) return C_ALIGN;
+    if (master_load && in_step) return C_MASTER_WRITE;
+    if (field) return C_FIELD;
+    if (step && in_step) return C_STEP_NESTED;
+    if (commit && !in_step) return C_COMMIT_NOSTEP;
+    return C_NONE;
+  }
+};
+
+int64_t ceil_div(int64_t a, int64_t b) { return (a + b - 1) / b; }
+
+Judge judge(const Cmd& c) {
+  Judge j;
+  int op = c.op();
+  auto range = [&](int64_t base, int64_t words, bool write, int64_t limit) {
+    if (words <= 0) return;
+    Hull h{base, base + words - 1, write};
+    if (h.hi > limit) j.spad = true;
+    j.hulls.push_back(h);
+  };
+  switch (op) {
+    case OP_NOP:
+      j.nop = true;
+      return j;
+    case OP_LOAD:
+    case OP_LOAD_CVT:
+    case OP_STORE:
+    case OP_STORE_CVT: {
+      j.unit = U_DMA;
+      bool load = op == OP_LOAD || op == OP_LOAD_CVT;
+      bool cvt = op == OP_LOAD_CVT || op == OP_STORE_CVT;
+      int64_t fmt = c.get(8, 2), len0 = c.get(10, 6), spad = c.get(16, 13);
+      int64_t mem = c.get(32, 35), len1 = c.get(67, 6), len2 = c.get(73, 6);
+      int64_t mstr1 = c.get(79, 16), mstr2 = c.get(95, 16);
+      int64_t sstr1 = c.get(111, 8), sstr2 = c.get(119, 9);
+      // hull over every word w of row r of plane p
+      int64_t last = spad + len2 * sstr2 + len1 * sstr1 + len0;
+      bool master = spad >= kMasterFirst;
+      int64_t limit = master ? kMasterLast : kDataLast;
+      if (last > limit) j.spad = true;
+      j.hulls.push_back(Hull{spad, last, load});
+      // last byte of memory
+      int64_t last_byte = mem * 32 + (len2 * mstr2 + len1 * mstr1) * 32 +
+                          (cvt ? len0 * 64 + 63 : len0 * 32 + 31);
+      if (last_byte > ((int64_t)1 << 40) - 1) j.mem = true;
+      if (cvt && ((mem & 1) || (mstr1 & 1) || (mstr2 & 1))) j.align = true;
+      if (load) {
+        if (fmt == 3) j.field = true;
+        if (op == OP_LOAD_CVT && fmt != 0) j.field = true;
+        if (master && (fmt != 1 || op == OP_LOAD_CVT)) j.field = true;
+        j.master_load = master;
+      }
+      return j;
+    }
+    case OP_CONV_FWD:
+    case OP_CONV_BWD:
+    case OP_CONV_WGRAD: {
+      j.unit = U_ARR;
+      int64_t edge = c.get(8, 4), p = c.get(12, 3);
+      bool fp32 = c.get(15, 1);
+      int64_t a = c.get(16, 13), b = c.get(29, 13), cc = c.get(42, 13);
+      int64_t cin = c.get(56, 6) + 1, cout = c.get(62, 6) + 1;
+      int64_t h = c.get(68, 6) + 1, w = c.get(74, 6) + 1, k = c.get(80, 4) + 1;
+      int64_t pt = (edge & 1) ? p : 0, pb = (edge & 2) ? p : 0;
+      int64_t pl = (edge & 4) ? p : 0, pr = (edge & 8) ? p : 0;
+      int64_t oh = h + pt + pb - k + 1, ow = w + pl + pr - k + 1;
+      if (k > h + pt + pb || k > w + pl + pr) j.kernel = true;
+      if (p > k - 1 || oh > 64 || ow > 64) j.field = true;
+      if (op == OP_CONV_BWD && k > 4) j.field = true;
+      auto map = [&](int64_t ch, int64_t rows, int64_t cols, int64_t lanes) {
+        if (rows <= 0 || cols <= 0) return (int64_t)0;
+        return ch * rows * ceil_div(cols, lanes);
+      };
+      // kernel: base + ((co div 16 * CIN + ci) * K + ky) * K + kx
+      int64_t kern_last = 0, grad_last = 0;
+      for (int64_t co = 0; co < cout; co++) {
+        int64_t pos = ((co / 16 * cin + cin - 1) * k + k - 1) * k + k - 1;
+        kern_last = std::max(kern_last, pos);
+        grad_last = std::max(grad_last, 2 * pos + (co % 16) / 8);
+      }
+      int64_t out_lanes = fp32 ? 8 : 16;
+      if (op == OP_CONV_FWD) {
+        range(a, map(cin, h, w, 16), false, kDataLast);
+        range(b, kern_last + 1, false, kDataLast);
+        range(cc, map(cout, oh, ow, out_lanes), true, kDataLast);
+      } else if (op == OP_CONV_BWD) {
+        range(a, map(cout, h, w, 16), false, kDataLast);
+        range(b, kern_last + 1, false, kDataLast);
+        range(cc, map(cin, oh, ow, out_lanes), true, kDataLast);
+      } else {
+        range(a, map(cin, h, w, 16), false, kDataLast);
+        range(b, map(cout, oh, ow, 16), false, kDataLast);
+        range(cc, grad_last + 1, true, kDataLast);
+      }
+      return j;
+    }
+    case OP_FC_FWD:
+    case OP_FC_BWD:
+    case OP_OUTER: {
+      j.unit = U_ARR;
+      bool fp32 = c.get(15, 1), acc = c.get(55, 1);
+      int64_t a = c.get(16, 13), b = c.get(29, 13), cc = c.get(42, 13);
+      int64_t img = c.get(56, 4) + 1, in = c.get(60, 10) + 1, out = c.get(70, 10) + 1;
+      int64_t lanes = fp32 ? 8 : 16;
+      if (op == OP_FC_FWD) {
+        range(a, out * ceil_div(in, 16), false, kDataLast);
+        range(b, img * ceil_div(in, 16), false, kDataLast);
+        range(cc, img * ceil_div(out, lanes), true, kDataLast);
+      } else if (op == OP_FC_BWD) {
+        range(a, out * ceil_div(in, 16), false, kDataLast);
+        range(b, img * ceil_div(out, 16), false, kDataLast);
+        range(cc, img * ceil_div(in, lanes), true, kDataLast);
+        if (out > 16) j.field = true;
+      } else {
+        range(a, img * ceil_div(out, 16), false, kDataLast);
+        range(b, img * ceil_div(in, 16), false, kDataLast);
+        range(cc, out * ceil_div(in, 8), true, kDataLast);
+      }
+      if (op != OP_OUTER && acc && !fp32) j.field = true;
+      return j;
+    }
+    case OP_STEP_BEGIN:
+      j.unit = U_UPD;
+      j.step = true;
+      return j;
+    case OP_COMMIT: {
+      j.unit = U_UPD;
+      j.commit = true;
+      int64_t table = c.get(16, 13), entries = c.get(32, 8) + 1;
+      range(table, entries, false, kDataLast);
+      return j;
+    }
+    default:
+      break;
+  }
+  if (op >= OP_BIAS_ADD && op <= OP_ADD) {
+    j.unit = U_VEC;
+    int64_t la = c.get(8, 1) ? 8 : 16, lb = c.get(9, 1) ? 8 : 16, lc = c.get(10, 1) ? 8 : 16;
+    int64_t a = c.get(16, 13), b = c.get(29, 13), cc = c.get(42, 13);
+    int64_t ch = c.get(56, 8) + 1, h = c.get(64, 6) + 1, w = c.get(70, 6) + 1;
+    // pooled shape rounds up, so an odd (malformed) size still covers every window
+    int64_t ph = (h + 1) / 2, pw = (w + 1) / 2;
+    auto map = [&](int64_t lanes) { return ch * h * ceil_div(w, lanes); };
+    auto pooled = [&](int64_t lanes) { return ch * ph * ceil_div(pw, lanes); };
+    auto vec = [&](int64_t lanes) { return ceil_div(ch, lanes); };
+    switch (op) {
+      case OP_BIAS_ADD:
+        range(a, map(la), false, kDataLast);
+        range(b, vec(lb), false, kDataLast);
+        range(cc, map(lc), true, kDataLast);
+        break;
+      case OP_BIAS_GRAD:
+        range(a, map(la), false, kDataLast);
+        range(b, vec(lb), false, kDataLast);
+        range(cc, vec(lc), true, kDataLast);
+        break;
+      case OP_RELU_BWD:
+      case OP_SIGMOID_BWD:
+      case OP_MSE_GRAD:
+      case OP_ADD:
+        range(a, map(la), false, kDataLast);
+        range(b, map(lb), false, kDataLast);
+        range(cc, map(lc), true, kDataLast);
+        break;
+      case OP_MAXPOOL:
+        range(a, map(la), false, kDataLast);
+        range(cc, pooled(lc), true, kDataLast);
+        range(b, pooled(16), true, kDataLast);
+        break;
+      case OP_MAXPOOL_BWD:
+        range(a, pooled(la), false, kDataLast);
+        range(b, pooled(16), false, kDataLast);
+        range(cc, map(lc), true, kDataLast);
+        break;
+      case OP_AVGPOOL:
+        range(a, map(la), false, kDataLast);
+        range(cc, pooled(lc), true, kDataLast);
+        break;
+      case OP_AVGPOOL_BWD:
+        range(a, pooled(la), false, kDataLast);
+        range(cc, map(lc), true, kDataLast);
+        break;
+      default:
+        range(a, map(la), false, kDataLast);
+        range(cc, map(lc), true, kDataLast);
+        break;
+    }
+    if (op >= OP_MAXPOOL && op <= OP_AVGPOOL_BWD && ((h & 1) || (w & 1))) j.field = true;
+    return j;
+  }
+  j.opcode = true;
+  j.hulls.clear();
+  return j;
+}
+
+bool hulls_conflict(const std::vector<Hull>& young, const std::vector<Hull>& old) {
+  for (const Hull& y : young)
+    for (const Hull& o : old)
+      if ((y.write || o.write) && y.lo <= o.hi && o.lo <= y.hi) return true;
+  return false;
+}
+
+// ---------------------------------------------------------------------------------------------
+// command generator
+
+struct GenConfig {
+  int bad_percent = 10;    // commands built to break one rule
+  int step_percent = 30;   // chance to open a step at a command boundary
+  int window = 768;        // scratchpad window for operand bases
+};
+
+class Generator {
+ public:
+  Generator(uint32_t seed, GenConfig cfg) : rng_(seed), cfg_(cfg) {}
+
+  std::vector<Cmd> program(int count) {
+    std::vector<Cmd> prog;
+    bool in_step = false;
+    int step_left = 0;
+    while ((int)prog.size() < count) {
+      if (!in_step && pct(cfg_.step_percent)) {
+        prog.push_back(simple(OP_STEP_BEGIN));
+        in_step = true;
+        step_left = range(2, 14);
+        continue;
+      }
+      if (in_step && step_left-- <= 0) {
+        prog.push_back(commit());
+        in_step = false;
+        continue;
+      }
+      if (pct(2)) {
+        prog.push_back(simple(OP_STEP_BEGIN));  // nested when in a step
+        if (!in_step) {
+          in_step = true;
+          step_left = range(2, 10);
+        }
+        continue;
+      }
+      if (pct(2)) {
+        prog.push_back(commit());  // COMMIT_NOSTEP outside a step
+        in_step = false;
+        continue;
+      }
+      prog.push_back(random_cmd(in_step));
+    }
+    if (in_step) prog.push_back(commit());
+    return prog;
+  }
+
+ private:
+  std::mt19937 rng_;
+  GenConfig cfg_;
+
+  int range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  bool pct(int p) { return range(0, 99) < p; }
+  int64_t base() { return pct(5) ? range(0, 8191) : range(0, cfg_.window); }
+
+  Cmd simple(int op) {
+    Cmd c;
+    c.set(0, 8, op);
+    if (pct(20)) c.set(64, 32, rng_());  // reserved bits are ignored
+    return c;
+  }
+
+  Cmd commit() {
+    Cmd c;
+    c.set(0, 8, OP_COMMIT);
+    c.set(16, 13, pct(3) ? range(6100, 8191) : range(0, cfg_.window));
+    c.set(32, 8, range(0, 20));
+    return c;
+  }
+
+  Cmd random_cmd(bool in_step) {
+    bool bad = pct(cfg_.bad_percent);
+    int kind = range(0, 99);
+    if (kind < 4) return simple(OP_NOP);
+    if (kind < 6 || (bad && pct(10))) {
+      int op;
+      do op = range(0, 255);
+      while (op <= 4 || (op >= 0x10 && op <= 0x12) || (op >= 0x18 && op <= 0x1A) ||
+             (op >= 0x20 && op <= 0x2D) || op == 0x30 || op == 0x31);
+      Cmd c;
+      c.set(0, 8, op);
+      c.set(8, 32, rng_());
+      return c;
+    }
+    if (kind < 38) return dma(bad, in_step);
+    if (kind < 52) return conv(bad);
+    if (kind < 64) return fc(bad);
+    return vec(bad);
+  }
+
+  Cmd dma(bool bad, bool in_step) {
+    Cmd c;
+    int op = range(OP_LOAD, OP_STORE_CVT);
+    bool load = op <= OP_LOAD_CVT;
+    bool cvt = op == OP_LOAD_CVT || op == OP_STORE_CVT;
+    c.set(0, 8, op);
+    int64_t spad = base();
+    bool master = load ? pct(in_step ? 8 : 15) : pct(5);
+    if (master) spad = range(6144, 6144 + 400);
+    c.set(8, 2, master ? 1 : (cvt ? 0 : range(0, 2)));
+    c.set(10, 6, range(0, 7));
+    c.set(16, 13, spad);
+    uint64_t mem = ((uint64_t)rng_() << 3) & ((1ull << 30) - 1);
+    if (cvt) mem &= ~1ull;
+    c.set(32, 35, mem);
+    c.set(67, 6, range(0, 3));
+    c.set(73, 6, range(0, 2));
+    c.set(79, 16, (range(0, 64) & (cvt ? ~1 : ~0)));
+    c.set(95, 16, (range(0, 512) & (cvt ? ~1 : ~0)));
+    c.set(111, 8, range(0, 16));
+    c.set(119, 9, range(0, 64));
+    if (bad) {
+      switch (range(0, 5)) {
+        case 0:  // leaves its region
+          c.set(16, 13, master ? range(8100, 8191) : range(6050, 6143));
+          c.set(10, 6, 63);
+          break;
+        case 1:  // passes 2^40
+          c.set(32, 35, ((1ull << 35) - 1) - range(0, 40));
+          break;
+        case 2:  // misaligned FP32 side
+          if (cvt) c.set(pct(50) ? 32 : (pct(50) ? 79 : 95), 1, 1);
+          else c.set(8, 2, 3);
+          break;
+        case 3:  // wrong format
+          c.set(8, 2, range(0, 3));
+          break;
+        default:  // master region
+          if (load) {
+            c.set(16, 13, range(6144, 6500));
+            c.set(8, 2, pct(50) ? 1 : range(0, 3));
+          }
+          break;
+      }
+    }
+    return c;
+  }
+
+  Cmd conv(bool bad) {
+    Cmd c;
+    int op = range(OP_CONV_FWD, OP_CONV_WGRAD);
+    c.set(0, 8, op);
+    int k = range(1, op == OP_CONV_BWD ? 4 : 5);
+    int p = range(0, k - 1);
+    c.set(8, 4, range(0, 15));
+    c.set(12, 3, p);
+    c.set(15, 1, range(0, 1));
+    c.set(16, 13, base());
+    c.set(29, 13, base());
+    c.set(42, 13, base());
+    c.set(55, 1, range(0, 1));
+    c.set(56, 6, range(0, 3));
+    c.set(62, 6, pct(30) ? range(0, 40) : range(0, 7));
+    c.set(68, 6, range(k - 1, k + 8));
+    c.set(74, 6, range(k - 1, k + 20));
+    c.set(80, 4, k - 1);
+    if (bad) {
+      switch (range(0, 4)) {
+        case 0:  // kernel larger than the padded map
+          c.set(80, 4, range(8, 15));
+          c.set(68, 6, range(0, 5));
+          break;
+        case 1:  // padding too wide
+          c.set(12, 3, range(k, 7));
+          break;
+        case 2:  // output map too large
+          c.set(68, 6, 63);
+          c.set(74, 6, 63);
+          c.set(8, 4, 15);
+          c.set(12, 3, range(1, 7));
+          c.set(80, 4, range(1, 7));
+          break;
+        case 3:  // CONV_BWD with a big kernel
+          c.set(0, 8, OP_CONV_BWD);
+          c.set(80, 4, range(4, 8));
+          c.set(68, 6, 20);
+          c.set(74, 6, 20);
+          break;
+        default:  // out of the data region
+          c.set(42, 13, range(6000, 8191));
+          break;
+      }
+    }
+    return c;
+  }
+
+  Cmd fc(bool bad) {
+    Cmd c;
+    int op = range(OP_FC_FWD, OP_OUTER);
+    c.set(0, 8, op);
+    bool fp32 = pct(50);
+    c.set(15, 1, fp32);
+    c.set(16, 13, base());
+    c.set(29, 13, base());
+    c.set(42, 13, base());
+    c.set(55, 1, fp32 ? range(0, 1) : 0);
+    c.set(56, 4, range(0, 15));
+    c.set(60, 10, pct(20) ? range(0, 1023) : range(0, 100));
+    c.set(70, 10, op == OP_FC_BWD ? range(0, 15) : range(0, 100));
+    if (bad) {
+      switch (range(0, 2)) {
+        case 0:
+          c.set(55, 1, 1);
+          c.set(15, 1, 0);
+          if (op == OP_OUTER) c.set(0, 8, OP_FC_FWD);
+          break;
+        case 1:
+          c.set(0, 8, OP_FC_BWD);
+          c.set(70, 10, range(16, 1023));
+          break;
+        default:
+          c.set(16, 13, range(6000, 8191));
+          break;
+      }
+    }
+    return c;
+  }
+
+  Cmd vec(bool bad) {
+    Cmd c;
+    int op = range(OP_BIAS_ADD, OP_ADD);
+    c.set(0, 8, op);
+    c.set(8, 3, range(0, 7));
+    c.set(16, 13, base());
+    c.set(29, 13, base());
+    c.set(42, 13, base());
+    c.set(56, 8, pct(10) ? range(0, 255) : range(0, 7));
+    bool pool = op >= OP_MAXPOOL && op <= OP_AVGPOOL_BWD;
+    int h = range(0, 15), w = range(0, 40);
+    if (pool) {
+      h |= 1;
+      w |= 1;
+    }
+    c.set(64, 6, h);
+    c.set(70, 6, w);
+    c.set(96, 32, rng_());
+    if (bad) {
+      if (pool && pct(70)) c.set(pct(50) ? 64 : 70, 1, 0);
+      else c.set(42, 13, range(5800, 8191));
+    }
+    return c;
+  }
+};
+
+// ---------------------------------------------------------------------------------------------
+// testbench
+
+struct Scenario {
+  const char* name;
+  uint32_t seed;
+  int commands;
+  int ring_log2;
+  GenConfig gen;
+  int fetch_err_permille = 0;
+  int axi_err_percent = 0;
+  int abort_permille = 0;
+  int soft_reset_permille = 0;
+  int enable_toggle_permille = 0;
+  int ready_percent = 60;
+  int max_latency = 30;
+};
+
+struct Running {
+  int64_t abs;
+  int unit;
+  int tag;
+  bool store;
+  uint64_t due;
+  int err;
+  int held;
+};
+
+struct InFlight {
+  int64_t abs;
+  int unit;
+  bool barrier;
+  std::vector<Hull> hulls;
+  uint64_t seen_cycle;
+  uint64_t seq;
+};
+
+struct Burst {
+  uint64_t addr;
+  int beats;
+  int sent;
+  uint64_t ready_at;
+  int error_beat;
+  int error_resp;
+};
+
+class Bench {
+ public:
+  Bench(const Scenario& s, VerilatedContext* ctx)
+      : sc_(s), ctx_(ctx), rng_(s.seed * 7919u + 17u), gen_(s.seed, s.gen) {
+    dut_ = std::make_unique<Vqn_cmd>(ctx_);
+    size_ = 1 << s.ring_log2;
+    ring_.resize(size_);
+    base_ = ((uint64_t)(rng_() & 0xFFFFFF) << 8) | ((uint64_t)(rng_() & 0x3F) << 32);
+    prog_ = gen_.program(s.commands);
+  }
+
+  int run();
+
+ private:
+  Scenario sc_;
+  VerilatedContext* ctx_;
+  std::mt19937 rng_;
+  Generator gen_;
+  std::unique_ptr<Vqn_cmd> dut_;
+
+  int size_ = 16;
+  uint64_t base_ = 0;
+  std::vector<Cmd> ring_;
+  std::vector<Cmd> prog_;
+
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+
+  // firmware and register model
+  int64_t head_abs_ = 0;
+  int64_t tail_abs_ = 0;
+  bool enable_ = false;
+  int enable_off_left_ = 0;
+  int halt_clear_in_ = -1;
+  bool halted_seen_ = false;
+
+  // reference state
+  int64_t ref_p_ = 0;
+  bool ref_in_step_ = false;
+  bool ref_discard_ = false;
+  int64_t malformed_commit_ = -1;
+  int aborts_pending_ = 0;
+  uint64_t last_abort_cycle_ = ~0ull;
+  struct ExpectedFault {
+    int64_t abs;
+    int cause;
+  };
+  std::vector<ExpectedFault> axi_expected_;
+  std::deque<ExpectedFault> fetch_expected_;
+
+  // unit and fetch models
+  std::deque<Burst> bursts_;
+  int last_beat_resp_ = 0;
+  int64_t last_beat_pair_ = -1;
+  bool beat_driven_ = false;
+  bool seen_[4] = {false, false, false, false};
+  std::vector<Running> running_;
+  std::map<int, InFlight> inflight_;  // by tag
+  uint64_t dispatch_seq_ = 0;
+
+  // soft reset
+  bool sr_active_ = false;
+  uint64_t sr_cycle_ = 0;
+  bool sr_loaded_ = false;
+  int64_t sr_tail_abs_ = 0;
+
+  // coverage
+  std::map<int, int> causes_;
+  int dispatches_ = 0, discarded_ = 0, skipped_commits_ = 0, fetch_halts_ = 0, soft_resets_ = 0;
+  int error_pairs_ = 0;
+
+  int rnd(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+  bool pct(int p) { return rnd(0, 99) < p; }
+  bool permille(int p) { return rnd(0, 999) < p; }
+
+  void fail(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  int64_t to_abs(int index, int64_t from) const {
+    int64_t diff = ((int64_t)index - from) & (size_ - 1);
+    return from + diff;
+  }
+  int ring_index(int64_t abs) const { return (int)(abs & (size_ - 1)); }
+  Cmd prog_at(int64_t abs) const {
+    return abs < (int64_t)prog_.size() ? prog_[abs] : Cmd{};
+  }
+
+  void tick();
+  void reset_dut();
+  void skip_silent(int64_t to, const char* why);
+  void on_error(int index, int cause);
+  void on_dispatch(int unit, const Cmd& bits, int tag, int index, bool skip);
+  void sample();
+  void drive();
+  void check_fetch_request();
+  void clear_inputs();
+  int64_t firmware_limit();
+};
+
+void Bench::fail(const char* fmt, ...) {
+  char buf[512];
+  va_list ap;
+  va_start(ap, fmt);
+  vsnprintf(buf, sizeof buf, fmt, ap);
+  va_end(ap);
+  if (errors_ < 10) printf("  [%s seed %u] cycle %llu: %s\n", sc_.name, sc_.seed,
+                           (unsigned long long)cycle_, buf);
+  errors_++;
+}
+
+void Bench::tick() {
+  dut_->clk = 1;
+  dut_->eval();
+  dut_->clk = 0;
+  dut_->eval();
+  cycle_++;
+}
+
+void Bench::reset_dut() {
+  dut_->rst_n = 0;
+  dut_->eval();
+  for (int i = 0; i < 4; i++) tick();
+  dut_->rst_n = 1;
+  dut_->eval();
+}
+
+// commands the engine retires without any visible event
+void Bench::skip_silent(int64_t to, const char* why) {
+  for (; ref_p_ < to; ref_p_++) {
+    Cmd c = prog_at(ref_p_);
+    Judge j = judge(c);
+    if (j.nop) continue;
+    if (ref_discard_ && !j.commit) {
+      discarded_++;
+      continue;
+    }
+    fail("command %lld (op %02x, cause %02x) retired without an event before %s %lld",
+         (long long)ref_p_, c.op(), j.cause(ref_in_step_), why, (long long)to);
+    return;
+  }
+}
+
+void Bench::on_error(int index, int cause) {
+  causes_[cause]++;
+  if (cause == C_AXI_SLVERR || cause == C_AXI_DECERR) {
+    bool found = false;
+    for (size_t i = 0; i < axi_expected_.size(); i++) {
+      if (ring_index(axi_expected_[i].abs) == index && axi_expected_[i].cause == cause) {
+        axi_expected_.erase(axi_expected_.begin() + i);
+        found = true;
+        break;
+      }
+    }
+    if (!found) fail("unexpected AXI error record index %d cause %02x", index, cause);
+    if (ref_in_step_) ref_discard_ = true;
+    return;
+  }
+  int64_t abs = to_abs(index, ref_p_);
+  if (cause == C_ABORT) {
+    // an abort written while another waits for the dispatch point joins it
+    if (aborts_pending_ <= 0) fail("ABORT record without an abort");
+    aborts_pending_ = (last_abort_cycle_ + 1 == cycle_) ? 1 : 0;
+    skip_silent(abs, "abort at");
+    if (ref_in_step_) ref_discard_ = true;
+    return;
+  }
+  if (cause == C_FETCH_SLVERR || cause == C_FETCH_DECERR) {
+    if (fetch_expected_.empty()) {
+      fail("fetch error record without a fetch error");
+    } else {
+      ExpectedFault want = fetch_expected_.front();
+      fetch_expected_.pop_front();
+      if (abs != want.abs || cause != want.cause)
+        fail("fetch error record index %lld cause %02x, expected %lld cause %02x",
+             (long long)abs, cause, (long long)want.abs, want.cause);
+    }
+    skip_silent(abs, "fetch error at");
+    if (ref_in_step_) ref_discard_ = true;
+    return;
+  }
+  skip_silent(abs, "error record");
+  Cmd c = prog_at(abs);
+  Judge j = judge(c);
+  int want = j.cause(ref_in_step_);
+  if (ref_discard_) fail("error record for command %lld inside a discarded step", (long long)abs);
+  if (want != cause)
+    fail("command %lld op %02x: error cause %02x, reference %02x", (long long)abs, c.op(), cause,
+         want);
+  if (j.commit && ref_in_step_) {
+    malformed_commit_ = abs;  // the COMMIT still goes out with skip
+    return;
+  }
+  ref_p_ = abs + 1;
+  if (ref_in_step_) ref_discard_ = true;
+}
+
+void Bench::on_dispatch(int unit, const Cmd& bits, int tag, int index, bool skip) {
+  dispatches_++;
+  if (sr_active_ && cycle_ >= sr_cycle_ + 2) fail("dispatch during soft reset");
+  int64_t abs = to_abs(index, ref_p_);
+  if (malformed_commit_ >= 0) {
+    if (abs != malformed_commit_ || unit != U_UPD || !skip)
+      fail("malformed COMMIT %lld not dispatched with skip", (long long)malformed_commit_);
+    malformed_commit_ = -1;
+  } else {
+    skip_silent(abs, "dispatch of");
+  }
+  Cmd c = prog_at(abs);
+  Judge j = judge(c);
+  if (!(c == bits)) fail("dispatched bits of command %lld differ from the ring", (long long)abs);
+  if (j.unit != unit)
+    fail("command %lld op %02x went to %s, expected %s", (long long)abs, c.op(), kUnitName[unit],
+         kUnitName[j.unit]);
+  bool want_skip = false;
+  if (ref_discard_) {
+    if (!j.commit) fail("command %lld dispatched inside a discarded step", (long long)abs);
+    want_skip = true;
+  } else {
+    int cause = j.cause(ref_in_step_);
+    if (cause != C_NONE && !(j.commit && ref_in_step_))
+      fail("malformed command %lld (cause %02x) dispatched", (long long)abs, cause);
+    want_skip = j.commit && cause != C_NONE;
+  }
+  if (unit == U_UPD && skip != want_skip)
+    fail("COMMIT %lld skip %d, expected %d", (long long)abs, skip, want_skip);
+  if (unit == U_UPD && skip) skipped_commits_++;
+  if (unit == U_UPD && (int)dut_->cmd_upd_index != index)
+    fail("cmd_upd_index %d, expected %d", (int)dut_->cmd_upd_index, index);
+  if (j.step) ref_in_step_ = true;
+  if (j.commit) {
+    ref_in_step_ = false;
+    ref_discard_ = false;
+  }
+  ref_p_ = abs + 1;
+
+  // ordering against every older command still in flight
+  bool barrier = j.step || j.commit;
+  for (auto& kv : inflight_) {
+    if (kv.second.barrier)
+      fail("command %lld dispatched while barrier %lld in flight", (long long)abs,
+           (long long)kv.second.abs);
+    if (barrier)
+      fail("barrier %lld dispatched with %lld in flight", (long long)abs, (long long)kv.second.abs);
+    if (hulls_conflict(j.hulls, kv.second.hulls))
+      fail("command %lld overlaps in-flight command %lld", (long long)abs,
+           (long long)kv.second.abs);
+  }
+  if (inflight_.count(tag)) fail("tag %d reused while in flight", tag);
+  inflight_[tag] = InFlight{abs, unit, barrier, j.hulls, cycle_, dispatch_seq_++};
+}
+
+// registered outputs at the start of the cycle
+void Bench::sample() {
+  Vqn_cmd* d = dut_.get();
+
+  if (d->cmd_regs_err_valid) on_error(d->cmd_regs_err_index, d->cmd_regs_err_cause);
+
+  int news = 0;
+  const bool valid[4] = {(bool)d->cmd_dma_valid, (bool)d->cmd_dist_valid,
+                         (bool)d->cmd_vseq_valid, (bool)d->cmd_upd_valid};
+  for (int u = 0; u < 4; u++) {
+    if (!valid[u] || seen_[u]) continue;
+    seen_[u] = true;
+    news++;
+    Cmd bits;
+    int tag = 0;
+    const uint32_t* src = nullptr;
+    switch (u) {
+      case U_DMA: src = d->cmd_dma_cmd.data(); tag = d->cmd_dma_tag; break;
+      case U_ARR: src = d->cmd_dist_cmd.data(); tag = d->cmd_dist_tag; break;
+      case U_VEC: src = d->cmd_vseq_cmd.data(); tag = d->cmd_vseq_tag; break;
+      default: src = d->cmd_upd_cmd.data(); tag = d->cmd_upd_tag; break;
+    }
+    for (int i = 0; i < 4; i++) bits.w[i] = src[i];
+    int index = -1;
+    // the ring index comes from the reference stream: the next command that matches
+    int64_t abs = ref_p_;
+    if (malformed_commit_ >= 0) abs = malformed_commit_;
+    while (abs < (int64_t)prog_.size() && !(prog_at(abs) == bits)) abs++;
+    index = ring_index(abs);
+    if (u == U_UPD) index = d->cmd_upd_index;
+    on_dispatch(u, bits, tag, index, u == U_UPD ? (bool)d->cmd_upd_skip : false);
+  }
+  if (news > 1) fail("%d dispatches in one cycle", news);
+
+  // tail moves forward only, up to the head
+  int64_t tail_abs = to_abs(d->cmd_regs_tail, tail_abs_);
+  if (tail_abs != tail_abs_ && !sr_active_) {
+    if (tail_abs > head_abs_) fail("tail passed the head");
+    tail_abs_ = tail_abs;
+  }
+
+  if (d->cmd_regs_fetch_halt) {
+    fetch_halts_++;
+    if (!beat_driven_ || last_beat_resp_ < 2) fail("fetch halt without an error beat");
+    if (!d->cmd_regs_halted) fail("halted not set with the halt pulse");
+    int64_t lost = to_abs(d->cmd_regs_tail, tail_abs_);
+    if (last_beat_pair_ >= 0 && (ring_index(lost) >> 1) != (last_beat_pair_ >> 1))
+      fail("lost command %lld is not in the failing beat", (long long)lost);
+    fetch_expected_.push_back(
+        ExpectedFault{lost, last_beat_resp_ == 2 ? C_FETCH_SLVERR : C_FETCH_DECERR});
+    halt_clear_in_ = pct(30) ? rnd(1, 3) : rnd(5, 200);
+  }
+
+  // soft reset handshake, qn_regs side
+  if (d->cmd_regs_enable_clear) {
+    if (!sr_active_) fail("enable clear without a soft reset");
+    enable_ = false;
+  }
+  if (sr_active_ && !d->cmd_regs_soft_reset_busy && cycle_ >= sr_cycle_ + 1)
+    fail("soft reset busy fell before done");
+  if (d->cmd_regs_tail_load) {
+    if (!sr_active_) fail("tail load without a soft reset");
+    sr_loaded_ = true;
+    sr_tail_abs_ = to_abs(d->cmd_regs_tail_value, ref_p_);
+    if (sr_tail_abs_ > head_abs_) fail("soft reset tail past the head");
+    skip_silent(sr_tail_abs_, "soft reset tail");
+    if (!inflight_.empty()) fail("soft reset drained with commands in flight");
+    if (!axi_expected_.empty()) fail("soft reset drained with an AXI error not recorded");
+  }
+  if (d->cmd_upd_set_pending) {
+    if (!sr_loaded_ || !ref_in_step_) fail("set_pending without an open step");
+    ref_in_step_ = false;  // the step is abandoned
+  }
+  if (d->cmd_regs_soft_reset_done) {
+    if (!sr_loaded_) fail("soft reset done without a tail load");
+    if (ref_in_step_) fail("step open at soft reset without set_pending");
+    soft_resets_++;
+    // the top resets the units, and qn_regs hands the tail back
+    clear_inputs();
+    reset_dut();
+    for (int u = 0; u < 4; u++) seen_[u] = false;
+    bursts_.clear();
+    running_.clear();
+    inflight_.clear();
+    aborts_pending_ = 0;
+    fetch_expected_.clear();
+    halt_clear_in_ = -1;
+    ref_p_ = sr_tail_abs_;
+    ref_discard_ = false;
+    ref_in_step_ = false;
+    malformed_commit_ = -1;
+    tail_abs_ = sr_tail_abs_;
+    dut_->regs_cmd_tail_wr = 1;
+    dut_->regs_cmd_tail_wdata = ring_index(sr_tail_abs_);
+    tick();
+    dut_->regs_cmd_tail_wr = 0;
+    sr_active_ = false;
+    sr_loaded_ = false;
+    enable_ = true;
+  }
+
+  // busy covers every command in flight
+  if (!d->cmd_regs_busy) {
+    for (auto& kv : inflight_)
+      if (cycle_ > kv.second.seen_cycle + 3)
+        fail("busy low with command %lld in flight", (long long)kv.second.abs);
+  }
+}
+
+void Bench::clear_inputs() {
+  Vqn_cmd* d = dut_.get();
+  d->regs_cmd_tail_wr = 0;
+  d->regs_cmd_abort = 0;
+  d->regs_cmd_halt_clear = 0;
+  d->regs_cmd_soft_reset = 0;
+  d->dma_cmd_fetch_valid = 0;
+  d->dma_cmd_fetch_last = 0;
+  d->dma_cmd_fetch_resp = 0;
+  d->dma_cmd_fetch_ready = 0;
+  d->dma_cmd_ready = d->dist_cmd_ready = d->vseq_cmd_ready = d->upd_cmd_ready = 0;
+  d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
+  d->wb_cmd_vec_done = d->upd_cmd_done = 0;
+  d->dma_cmd_rd_err = d->dma_cmd_wr_err = 0;
+  d->dma_idle = 1;
+  d->upd_idle = 1;
+}
+
+// Firmware may only reuse ring slots the engine can no longer read again. Without soft reset that
+// is everything below the tail that retires silently (NOP, or discarded in the current step).
+// With soft reset the tail can move back, so only commands the reference has matched count.
+int64_t Bench::firmware_limit() {
+  int64_t e = malformed_commit_ >= 0 ? malformed_commit_ : ref_p_;
+  if (sc_.soft_reset_permille == 0 && malformed_commit_ < 0) {
+    while (e < tail_abs_) {
+      Judge j = judge(prog_at(e));
+      if (!(j.nop || (ref_discard_ && !j.commit))) break;
+      e++;
+    }
+  }
+  return std::min(e, tail_abs_);
+}
+
+void Bench::check_fetch_request() {
+  Vqn_cmd* d = dut_.get();
+  uint64_t addr = d->cmd_dma_fetch_addr;
+  int beats = d->cmd_dma_fetch_beats;
+  uint64_t off = addr - base_;
+  if (addr < base_ || off >= (uint64_t)size_ * 16) fail("fetch outside the ring");
+  if (addr % 32) fail("fetch not beat aligned");
+  if (beats < 1 || beats > 8) fail("fetch of %d beats", beats);
+  if ((addr % 256) + beats * 32 > 256) fail("fetch crosses a 256-byte boundary");
+  Burst b{addr, beats, 0, cycle_ + rnd(2, 25), -1, 0};
+  if (permille(sc_.fetch_err_permille * beats)) {
+    b.error_beat = rnd(0, beats - 1);
+    b.error_resp = rnd(2, 3);
+  }
+  bursts_.push_back(b);
+}
+
+void Bench::drive() {
+  Vqn_cmd* d = dut_.get();
+
+  // firmware writes commands and rings the doorbell
+  if (head_abs_ < (int64_t)prog_.size() && pct(60)) {
+    if (head_abs_ - firmware_limit() < size_ - 1) {
+      ring_[ring_index(head_abs_)] = prog_[head_abs_];
+      head_abs_++;
+    }
+  }
+  d->regs_cmd_head = ring_index(head_abs_);
+
+  // enable toggling while no soft reset is running
+  if (!sr_active_) {
+    if (enable_off_left_ > 0) {
+      if (--enable_off_left_ == 0) enable_ = true;
+    } else if (permille(sc_.enable_toggle_permille)) {
+      enable_ = false;
+      enable_off_left_ = rnd(1, 60);
+    }
+  }
+  d->regs_cmd_enable = enable_;
+
+  // halt clear some time after a fetch halt
+  d->regs_cmd_halt_clear = 0;
+  if (halt_clear_in_ > 0 && --halt_clear_in_ == 0) {
+    d->regs_cmd_halt_clear = 1;
+    halt_clear_in_ = -1;
+  }
+
+  // abort and soft reset pulses
+  d->regs_cmd_abort = 0;
+  d->regs_cmd_soft_reset = 0;
+  bool winding_down = head_abs_ == (int64_t)prog_.size();
+  if (!sr_active_ && head_abs_ > 0 && !winding_down && permille(sc_.soft_reset_permille)) {
+    d->regs_cmd_soft_reset = 1;
+    sr_active_ = true;
+    sr_cycle_ = cycle_;
+  } else if (!sr_active_ && !winding_down && permille(sc_.abort_permille)) {
+    d->regs_cmd_abort = 1;
+    aborts_pending_ = 1;
+    last_abort_cycle_ = cycle_;
+  }
+
+  // fetch beats, in order, with gaps
+  beat_driven_ = false;
+  d->dma_cmd_fetch_valid = 0;
+  d->dma_cmd_fetch_last = 0;
+  d->dma_cmd_fetch_resp = 0;
+  if (!bursts_.empty() && bursts_.front().ready_at <= cycle_ && pct(80)) {
+    Burst& b = bursts_.front();
+    uint64_t addr = b.addr + 32 * b.sent;
+    int first = (int)((addr - base_) / 16);
+    for (int half = 0; half < 2; half++)
+      for (int i = 0; i < 4; i++) d->dma_cmd_fetch_data[half * 4 + i] = ring_[first + half].w[i];
+    int resp = (b.sent == b.error_beat) ? b.error_resp : 0;
+    d->dma_cmd_fetch_valid = 1;
+    d->dma_cmd_fetch_resp = resp;
+    d->dma_cmd_fetch_last = (b.sent == b.beats - 1);
+    beat_driven_ = true;
+    last_beat_resp_ = resp;
+    last_beat_pair_ = first;
+    if (++b.sent == b.beats) bursts_.pop_front();
+  }
+  d->dma_cmd_fetch_ready = pct(70);
+
+  // unit readies
+  d->dma_cmd_ready = pct(sc_.ready_percent);
+  d->dist_cmd_ready = pct(sc_.ready_percent);
+  d->vseq_cmd_ready = pct(sc_.ready_percent);
+  d->upd_cmd_ready = pct(sc_.ready_percent);
+
+  // completions, one per port, random order among the due ones
+  d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
+  d->wb_cmd_vec_done = d->upd_cmd_done = 0;
+  d->dma_cmd_rd_err = d->dma_cmd_wr_err = 0;
+  int port_used[5] = {0, 0, 0, 0, 0};
+  std::vector<Running> errs_now;
+  // an error completion may wait a little for one on the other DMA port, so both land together
+  bool error_due[2] = {false, false};
+  for (auto& r : running_)
+    if (r.unit == U_DMA && r.err && r.due <= cycle_) error_due[r.store ? 1 : 0] = true;
+  for (size_t i = 0; i < running_.size();) {
+    Running& r = running_[i];
+    int port = r.unit == U_DMA ? (r.store ? 1 : 0) : r.unit + 1;
+    bool pair_now = r.unit == U_DMA && r.err && error_due[port ^ 1];
+    bool wait_pair = r.unit == U_DMA && r.err && !pair_now && r.held < 12 && pct(50);
+    if (wait_pair) r.held++;
+    if (r.due > cycle_ || port_used[port] || wait_pair || (!pair_now && pct(30))) {
+      i++;
+      continue;
+    }
+    port_used[port] = 1;
+    switch (port) {
+      case 0:
+        d->dma_cmd_rd_done = 1;
+        d->dma_cmd_rd_tag = r.tag;
+        d->dma_cmd_rd_err = r.err;
+        break;
+      case 1:
+        d->dma_cmd_wr_done = 1;
+        d->dma_cmd_wr_tag = r.tag;
+        d->dma_cmd_wr_err = r.err;
+        break;
+      case 2:
+        d->wb_cmd_arr_done = 1;
+        d->wb_cmd_arr_tag = r.tag;
+        break;
+      case 3:
+        d->wb_cmd_vec_done = 1;
+        d->wb_cmd_vec_tag = r.tag;
+        break;
+      default:
+        d->upd_cmd_done = 1;
+        d->upd_cmd_tag = r.tag;
+        break;
+    }
+    if (r.err >= 2) errs_now.push_back(r);
+    inflight_.erase(r.tag);
+    running_.erase(running_.begin() + i);
+  }
+  // two error completions in one cycle record the older command only
+  if (errs_now.size() == 2 && errs_now[1].abs < errs_now[0].abs) std::swap(errs_now[0], errs_now[1]);
+  if (!errs_now.empty())
+    axi_expected_.push_back(
+        ExpectedFault{errs_now[0].abs, errs_now[0].err == 2 ? C_AXI_SLVERR : C_AXI_DECERR});
+  if (errs_now.size() == 2) error_pairs_++;
+
+  int busy_units = 0;
+  for (auto& r : running_) busy_units |= 1 << r.unit;
+  d->dma_idle = !(busy_units & 1) && bursts_.empty() && !d->cmd_dma_fetch_valid;
+  d->upd_idle = !(busy_units & 8);
+
+  d->eval();
+
+  // handshakes of this cycle
+  if (d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready) check_fetch_request();
+  const bool valid[4] = {(bool)d->cmd_dma_valid, (bool)d->cmd_dist_valid,
+                         (bool)d->cmd_vseq_valid, (bool)d->cmd_upd_valid};
+  const bool ready[4] = {(bool)d->dma_cmd_ready, (bool)d->dist_cmd_ready,
+                         (bool)d->vseq_cmd_ready, (bool)d->upd_cmd_ready};
+  const int tags[4] = {d->cmd_dma_tag, d->cmd_dist_tag, d->cmd_vseq_tag, d->cmd_upd_tag};
+  for (int u = 0; u < 4; u++) {
+    if (!valid[u] || !ready[u]) continue;
+    seen_[u] = false;
+    auto it = inflight_.find(tags[u]);
+    if (it == inflight_.end()) {
+      fail("accepted %s command with unknown tag %d", kUnitName[u], tags[u]);
+      continue;
+    }
+    Running r{it->second.abs, u, tags[u], false, cycle_ + rnd(1, sc_.max_latency), 0, 0};
+    if (u == U_DMA) {
+      int op = dut_->cmd_dma_cmd[0] & 0xFF;
+      r.store = (op == OP_STORE || op == OP_STORE_CVT);
+      if (pct(sc_.axi_err_percent)) r.err = rnd(2, 3);
+    }
+    running_.push_back(r);
+  }
+}
+
+int Bench::run() {
+  Vqn_cmd* d = dut_.get();
+  d->clk = 0;
+  d->regs_cmd_ring_base = (uint32_t)(base_ >> 8);
+  d->regs_cmd_ring_log2 = sc_.ring_log2;
+  d->regs_cmd_head = 0;
+  d->regs_cmd_tail_wr = 0;
+  d->regs_cmd_enable = 0;
+  clear_inputs();
+  reset_dut();
+  enable_ = true;
+
+  const uint64_t limit = 400000 + (uint64_t)sc_.commands * 400;
+  int quiet = 0;
+  while (true) {
+    sample();
+    drive();
+    tick();
+    bool done = head_abs_ == (int64_t)prog_.size() && tail_abs_ == head_abs_ &&
+                inflight_.empty() && !sr_active_ && halt_clear_in_ < 0 && enable_ &&
+                !d->cmd_regs_busy && bursts_.empty() && aborts_pending_ == 0 &&
+                fetch_expected_.empty();
+    quiet = done ? quiet + 1 : 0;
+    if (quiet > 40) break;
+    if (cycle_ > limit) {
+      fail("watchdog: no progress (ref at %lld of %zu, head %lld, tail %lld, in flight %zu)",
+           (long long)ref_p_, prog_.size(), (long long)head_abs_, (long long)tail_abs_,
+           inflight_.size());
+      break;
+    }
+    if (errors_ >= 10) break;
+  }
+  skip_silent((int64_t)prog_.size(), "end of program");
+  if (malformed_commit_ >= 0) fail("malformed COMMIT never dispatched");
+  if (!axi_expected_.empty()) fail("%zu AXI errors never recorded", axi_expected_.size());
+  d->final();
+
+  printf("%-10s seed %2u: %s  cycles %7llu  commands %5zu  dispatched %5d  discarded %4d  "
+         "skip-commits %3d  fetch halts %2d  soft resets %2d  AXI error pairs %d  causes",
+         sc_.name, sc_.seed, errors_ ? "FAIL" : "PASS", (unsigned long long)cycle_, prog_.size(),
+         dispatches_, discarded_, skipped_commits_, fetch_halts_, soft_resets_, error_pairs_);
+  for (auto& kv : causes_) printf(" %02x:%d", kv.first, kv.second);
+  printf("\n");
+  return errors_;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+
+  GenConfig clean{0, 25, 768};
+  GenConfig faulty{18, 35, 768};
+  GenConfig tight{8, 30, 96};
+  GenConfig wide{0, 0, 4000};
+
+  std::vector<Scenario> list;
+  for (uint32_t seed = 1; seed <= 3; seed++) {
+    list.push_back(Scenario{"basic", seed, 1500, 6, clean});
+    list.push_back(Scenario{"tight", seed, 1500, 5, tight, 0, 0, 0, 0, 0, 40, 60});
+    list.push_back(Scenario{"faults", seed, 2000, 6, faulty, 0, 6});
+    list.push_back(Scenario{"fetch", seed, 1500, 4, faulty, 6, 2});
+    list.push_back(Scenario{"axi", seed, 1500, 6, faulty, 0, 35, 0, 0, 0, 80, 8});
+    list.push_back(Scenario{"axipairs", seed, 1500, 6, wide, 0, 50, 0, 0, 0, 90, 10});
+    list.push_back(Scenario{"abort", seed, 1500, 6, faulty, 0, 2, 3});
+    list.push_back(Scenario{"softreset", seed, 1500, 6, faulty, 2, 3, 1, 2});
+    list.push_back(Scenario{"enable", seed, 1500, 7, faulty, 2, 3, 1, 0, 5});
+  }
+
+  int failed = 0;
+  for (const Scenario& s : list) {
+    Bench bench(s, ctx.get());
+    if (bench.run()) failed++;
+  }
+  if (failed) {
+    printf("FAIL: %d of %zu runs failed\n", failed, list.size());
+    return 1;
+  }
+  printf("PASS: %zu runs\n", list.size());
+  return 0;
+}

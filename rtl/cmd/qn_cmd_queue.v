@@ -1,0 +1,61 @@
+// Command queue in flops, two pushes and one pop a cycle
+module qn_cmd_queue (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         flush,
+    input  wire [  1:0] push_count,
+    input  wire [145:0] push_data_first,
+    input  wire [145:0] push_data_second,
+    output wire         pop_valid,
+    input  wire         pop_ready,
+    output wire [145:0] pop_data,
+    output reg  [  5:0] count
+);
+
+  `include "qn_params.vh"
+
+  localparam integer ENTRY_W = QN_CMD_W + QN_RING_IDX_W + 2;
+  localparam integer PTR_W = $clog2(QN_CMDQ_DEPTH);
+  localparam [PTR_W-1:0] PTR_ONE = 1;
+
+  reg     [ENTRY_W-1:0] storage        [0:QN_CMDQ_DEPTH-1];
+  reg     [  PTR_W-1:0] write_ptr;
+  reg     [  PTR_W-1:0] read_ptr;
+
+  wire    [  PTR_W-1:0] write_ptr_next;
+  wire                  pop_fire;
+
+  integer               i;
+
+  assign write_ptr_next = write_ptr + PTR_ONE;
+  assign pop_valid = (count != 6'd0);
+  assign pop_data = storage[read_ptr];
+  assign pop_fire = pop_valid && pop_ready && !flush;
+
+  // storage
+  always @(posedge clk) begin
+    for (i = 0; i < QN_CMDQ_DEPTH; i = i + 1) begin
+      if (!flush && (push_count != 2'd0) && (write_ptr == i[PTR_W-1:0]))
+        storage[i] <= push_data_first;
+      else if (!flush && (push_count == 2'd2) && (write_ptr_next == i[PTR_W-1:0]))
+        storage[i] <= push_data_second;
+    end
+  end
+
+  // pointers and count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr <= {PTR_W{1'b0}};
+      read_ptr  <= {PTR_W{1'b0}};
+      count     <= 6'd0;
+    end else if (flush) begin
+      read_ptr <= write_ptr;
+      count    <= 6'd0;
+    end else begin
+      write_ptr <= write_ptr + {{(PTR_W - 2) {1'b0}}, push_count};
+      if (pop_fire) read_ptr <= read_ptr + PTR_ONE;
+      count <= count + {4'd0, push_count} - {5'd0, pop_fire};
+    end
+  end
+
+endmodule
