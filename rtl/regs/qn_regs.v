@@ -38,8 +38,10 @@ module qn_regs #(
     input  wire             cmd_regs_halted,
     input  wire             cmd_regs_busy,
     input  wire             cmd_regs_soft_reset_busy,
-    input  wire             cmd_regs_soft_reset_done,
+    input  wire             cmd_regs_tail_load,
+    input  wire [     15:0] cmd_regs_tail_value,
     input  wire             cmd_regs_enable_clear,
+    input  wire             unit_rst_n,
 
     // update unit
     output reg              regs_upd_exp_held,
@@ -99,6 +101,16 @@ module qn_regs #(
   reg  [31:0] perf_high;
   reg         busy_seen;
 
+  // the tail lives in the command processor, which a soft reset clears, so we keep it here and
+  // write it back once the unit reset is over
+  localparam [1:0] RESTORE_IDLE = 2'd0;
+  localparam [1:0] RESTORE_ASSERT = 2'd1;
+  localparam [1:0] RESTORE_RELEASE = 2'd2;
+  localparam [1:0] RESTORE_WRITE = 2'd3;
+  reg  [ 1:0] restore_state;
+  reg  [15:0] kept_tail;
+  wire        restoring = (restore_state != RESTORE_IDLE);
+
   assign regs_cmd_ring_base = ring_base;
   assign regs_upd_rec_base  = rec_base;
 
@@ -120,7 +132,7 @@ module qn_regs #(
         read_value[QN_STAT_BUSY]         = cmd_regs_busy;
         read_value[QN_STAT_IN_STEP]      = upd_regs_in_step;
         read_value[QN_STAT_HALTED]       = cmd_regs_halted;
-        read_value[QN_STAT_SOFT_RESET]   = cmd_regs_soft_reset_busy;
+        read_value[QN_STAT_SOFT_RESET]   = cmd_regs_soft_reset_busy || restoring;
         read_value[QN_STAT_PENDING]      = upd_regs_pending;
         read_value[QN_STAT_STEP_FAULTED] = upd_regs_step_faulted;
         read_value[QN_STAT_COMMITTING]   = upd_regs_committing;
@@ -129,7 +141,7 @@ module qn_regs #(
       QN_REG_RING_BASE_HI: read_value = {24'd0, ring_base[39:32]};
       QN_REG_RING_LOG2:    read_value = {27'd0, regs_cmd_ring_log2};
       QN_REG_RING_HEAD:    read_value = {16'd0, regs_cmd_head};
-      QN_REG_RING_TAIL:    read_value = {16'd0, cmd_regs_tail};
+      QN_REG_RING_TAIL:    read_value = {16'd0, restoring ? kept_tail : cmd_regs_tail};
       QN_REG_ERR_INDEX:    read_value = {16'd0, err_index};
       QN_REG_ERR_CAUSE:    read_value = {24'd0, err_cause};
       QN_REG_IRQ_STATUS:   read_value = {{(32 - QN_IRQ_W) {1'b0}}, irq_status};
@@ -172,7 +184,7 @@ module qn_regs #(
   assign irq_events[QN_IRQ_ERROR]        = cmd_regs_err_valid || upd_regs_err_valid;
   assign irq_events[QN_IRQ_FETCH_HALT]   = cmd_regs_fetch_halt;
   assign irq_events[QN_IRQ_IDLE]         = busy_seen && !cmd_regs_busy;
-  assign irq_events[QN_IRQ_SOFT_RESET]   = cmd_regs_soft_reset_done;
+  assign irq_events[QN_IRQ_SOFT_RESET]   = (restore_state == RESTORE_WRITE);
 
   wire [4:0] ring_log2_write = apb_pwdata[4:0];
   wire       ring_log2_legal = (ring_log2_write >= RING_LOG2_MIN) &&
@@ -216,6 +228,8 @@ module qn_regs #(
       perf_macs           <= 64'd0;
       perf_high           <= 32'd0;
       busy_seen           <= 1'b0;
+      restore_state       <= RESTORE_IDLE;
+      kept_tail           <= 16'd0;
     end else begin
       apb_pready          <= 1'b1;
       irq                 <= |(irq_status & irq_enable);
@@ -266,6 +280,31 @@ module qn_regs #(
           end
         endcase
       end
+
+      // tail kept over the unit reset
+      case (restore_state)
+        RESTORE_IDLE: begin
+          if (cmd_regs_tail_load) begin
+            kept_tail     <= cmd_regs_tail_value;
+            restore_state <= RESTORE_ASSERT;
+          end
+        end
+        RESTORE_ASSERT: begin
+          if (!unit_rst_n) begin
+            restore_state <= RESTORE_RELEASE;
+          end
+        end
+        RESTORE_RELEASE: begin
+          if (unit_rst_n) begin
+            restore_state <= RESTORE_WRITE;
+          end
+        end
+        default: begin
+          regs_cmd_tail_wr    <= 1'b1;
+          regs_cmd_tail_wdata <= kept_tail;
+          restore_state       <= RESTORE_IDLE;
+        end
+      endcase
 
       // soft reset clears ENABLE even against a write in the same cycle
       if (cmd_regs_enable_clear) begin
