@@ -28,6 +28,7 @@ rtl/spad/qn_spad.v
 rtl/dist/qn_dist_conv.v
 rtl/dist/qn_dist_rows.v
 rtl/dist/qn_dist_ktrans.v
+rtl/dist/qn_dist_pre.v
 rtl/dist/qn_dist_issue.v
 rtl/dist/qn_dist.v
 rtl/array/qn_pe.v

@@ -92,6 +92,7 @@ module qn_upd (
   `include "qn_causes.vh"
 
   localparam signed [7:0] EXP_FLOOR = -8'sd126;
+  localparam [2:0] SETTLE_CYCLES = 3'd4;
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_BEGIN = 4'd1;
@@ -138,6 +139,7 @@ module qn_upd (
   reg         [ 2:0] tag;
   reg         [15:0] ring_index;
   reg                skip_request;
+  reg         [ 2:0] settle;
   reg         [12:0] table_addr;
   reg         [ 7:0] table_last;
 
@@ -158,12 +160,22 @@ module qn_upd (
   wire        [31:0] norm_value;
   wire        [31:0] norm_clip;
 
+  // screening reports and faults are registered first, because they arrive late from the ports
+  reg         [ 1:0] scr_words_q;
+  reg         [ 5:0] scr_wb_nonfinite_q;
+  reg                scr_overflow_q;
+  reg                scr_dma_word_q;
+  reg         [ 4:0] scr_dma_nonfinite_q;
+  reg                fault_q;
+  reg                set_pending_q;
+  reg                pend_clear_q;
+
   wire        [ 7:0] opcode = cmd_upd_cmd[QN_F_OP_LSB+:QN_F_OP_W];
   wire               any_flag = flag_nonfinite || flag_overflow || flag_fault || flag_pending ||
                                 flag_table || flag_grad_read;
   wire               skip_decided = in_step && any_flag;
   wire               screening = in_step && !decided;
-  wire               fault_in_step = cmd_upd_fault && in_step && !decided;
+  wire               fault_in_step = fault_q && in_step && !decided;
 
   assign upd_cmd_ready         = (state == ST_IDLE);
   assign upd_idle              = (state == ST_IDLE) && !cmd_upd_valid;
@@ -194,10 +206,10 @@ module qn_upd (
   wire               grow = (clean_next >= {1'b0, interval});
 
   // screening counts
-  wire        [ 6:0] screened_nonfinite = {1'b0, wb_upd_scr_nonfinite} +
-                                          {2'b00, dma_upd_scr_nonfinite};
+  wire        [ 6:0] screened_nonfinite = {1'b0, scr_wb_nonfinite_q} +
+                                          {2'b00, scr_dma_nonfinite_q};
   wire        [32:0] count_sum = {1'b0, nonfinite_count} + {26'd0, screened_nonfinite};
-  wire               screened_any = (wb_upd_scr_words != 2'd0) || dma_upd_scr_word;
+  wire               screened_any = (scr_words_q != 2'd0) || scr_dma_word_q;
 
   // record slot
   wire        [11:0] record_mask = ~(12'hFFF << regs_upd_rec_log2);
@@ -255,6 +267,35 @@ module qn_upd (
       .norm_clip          (norm_clip)
   );
 
+  // input registers
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      scr_words_q         <= 2'd0;
+      scr_wb_nonfinite_q  <= 6'd0;
+      scr_overflow_q      <= 1'b0;
+      scr_dma_word_q      <= 1'b0;
+      scr_dma_nonfinite_q <= 5'd0;
+    end else begin
+      scr_words_q         <= wb_upd_scr_words;
+      scr_wb_nonfinite_q  <= wb_upd_scr_nonfinite;
+      scr_overflow_q      <= wb_upd_scr_overflow;
+      scr_dma_word_q      <= dma_upd_scr_word;
+      scr_dma_nonfinite_q <= dma_upd_scr_nonfinite;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_q       <= 1'b0;
+      set_pending_q <= 1'b0;
+      pend_clear_q  <= 1'b0;
+    end else begin
+      fault_q       <= cmd_upd_fault;
+      set_pending_q <= cmd_upd_set_pending;
+      pend_clear_q  <= regs_upd_pend_clear;
+    end
+  end
+
   // persistent state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -263,7 +304,7 @@ module qn_upd (
       step_count  <= 32'd0;
       pending     <= 1'b0;
     end else begin
-      if (state == ST_BEGIN) begin
+      if (state == ST_BEGIN && settle == 3'd0) begin
         step_count <= step_count + 32'd1;
         if (regs_upd_exp_held) begin
           ls_exp <= written_exp;
@@ -285,10 +326,10 @@ module qn_upd (
       end
 
       // a set in the cycle of a clear wins
-      if (regs_upd_pend_clear) begin
+      if (pend_clear_q) begin
         pending <= 1'b0;
       end
-      if ((cmd_upd_fault && !(in_step && !decided)) || cmd_upd_set_pending ||
+      if ((fault_q && !(in_step && !decided)) || set_pending_q ||
           (state == ST_RECORD_WAIT && dma_upd_rec_done && dma_upd_rec_err != 2'b00)) begin
         pending <= 1'b1;
       end
@@ -322,6 +363,7 @@ module qn_upd (
       tag                   <= 3'd0;
       ring_index            <= 16'd0;
       skip_request          <= 1'b0;
+      settle                <= 3'd0;
       table_addr            <= 13'd0;
       table_last            <= 8'd0;
       check_start           <= 1'b0;
@@ -361,7 +403,7 @@ module qn_upd (
           flag_nonfinite <= 1'b1;
         end
       end
-      if (screening && wb_upd_scr_overflow) begin
+      if (screening && scr_overflow_q) begin
         flag_overflow <= 1'b1;
       end
       if (fault_in_step) begin
@@ -390,11 +432,15 @@ module qn_upd (
             skip_request <= cmd_upd_skip;
             table_addr   <= cmd_upd_cmd[QN_F_COMMIT_TAB_LSB+:QN_SPAD_AW];
             table_last   <= cmd_upd_cmd[QN_F_COMMIT_CNT_LSB+:QN_F_COMMIT_CNT_W];
+            settle       <= SETTLE_CYCLES;
             state        <= (opcode == QN_OP_STEP_BEGIN) ? ST_BEGIN : ST_COMMIT;
           end
         end
 
-        ST_BEGIN: begin
+        // screening reports of the last writes before the barrier are still in flight
+        ST_BEGIN: if (settle != 3'd0) begin
+          settle <= settle - 3'd1;
+        end else begin
           in_step            <= 1'b1;
           decided            <= 1'b0;
           skip_reported      <= 1'b0;
@@ -419,7 +465,10 @@ module qn_upd (
           state              <= ST_IDLE;
         end
 
-        ST_COMMIT: begin
+        ST_COMMIT: if (settle != 3'd0) begin
+          settle     <= settle - 3'd1;
+          committing <= 1'b1;
+        end else begin
           committing <= 1'b1;
           if (skip_request) begin
             flag_fault <= 1'b1;

@@ -1,0 +1,188 @@
+// Bound checker for qn_dist
+module qn_dist_chk #(
+    parameter integer N = 16,
+    parameter integer AW = 13,
+    parameter integer TAG_W = 3
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     cmd_dist_valid,
+    input logic                     dist_cmd_ready,
+    input logic [              1:0] dist_spad_rd_req,
+    input logic [         2*AW-1:0] dist_spad_rd_addr,
+    input logic [              1:0] spad_dist_rd_gnt,
+    input logic                     dist_arr_valid,
+    input logic                     dist_arr_mode,
+    input logic                     dist_arr_last,
+    input logic [            N-1:0] dist_arr_row_act,
+    input logic [            N-1:0] dist_arr_col_act,
+    input logic                     dist_arr_pre_valid,
+    input logic [            N-1:0] dist_arr_pre_full,
+    input logic                     arr_dist_pre_ready,
+    input logic                     arr_dist_chain_credit,
+    input logic                     dist_wb_desc_valid,
+    input logic                     wb_dist_desc_ready,
+    input logic [           AW-1:0] dist_wb_desc_base,
+    input logic [              4:0] dist_wb_desc_rows,
+    input logic [              2:0] dist_wb_desc_phases,
+    input logic [              4:0] dist_wb_desc_cols,
+    input logic                     dist_wb_desc_last,
+    input logic [        TAG_W-1:0] dist_wb_desc_tag,
+    input logic [$clog2(N*N+1)-1:0] dist_regs_macs,
+    input logic                     dist_regs_busy,
+    input logic [              1:0] slot_phase,
+    input logic                     chain_credit,
+    input logic                     conv_busy,
+    input logic                     rows_idle,
+    input logic                     ktrans_idle,
+    input logic                     issue_idle,
+    input logic                     kq_push_ready,
+    input logic                     rows_kern_push,
+    input logic                     tr_kern_push
+);
+
+  logic first_last;
+  logic desc_new;
+  logic work_idle;
+
+  assign first_last = dist_arr_last && (slot_phase == 2'd0);
+  assign work_idle  = !conv_busy && rows_idle && ktrans_idle && issue_idle;
+
+  // a descriptor is new when the register was empty or handed over in the previous cycle
+  logic desc_held;
+  logic armed;  // $past needs one sampled cycle out of reset
+  // verilator lint_off SYNCASYNCNET
+  // The checker samples rst_n synchronously while the design resets asynchronously.
+  always_ff @(posedge clk) begin
+    armed <= rst_n;
+    if (!rst_n) desc_held <= 1'b0;
+    else desc_held <= dist_wb_desc_valid && !wb_dist_desc_ready;
+  end
+  assign desc_new = dist_wb_desc_valid && !desc_held;
+
+  // phase rotation
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) slot_phase == $past(
+      slot_phase
+  ) + 2'd1)
+  else $error("qn_dist: slot phase rotation broken");
+
+  a_quad_head :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      dist_arr_valid && slot_phase != 2'd0 |-> $past(
+      dist_arr_valid
+  ))
+  else $error("qn_dist: operation slots do not start at phase 0");
+
+  a_quad_tail :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      dist_arr_valid && slot_phase != 2'd3 |=> dist_arr_valid)
+  else $error("qn_dist: operation slots stop before phase 3");
+
+  // block ends
+  a_last_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) dist_arr_last |-> dist_arr_valid);
+
+  a_last_four :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      first_last |=> dist_arr_last ##1 dist_arr_last ##1 dist_arr_last ##1 !dist_arr_last)
+  else $error("qn_dist: last slots not in exactly four consecutive slots");
+
+  a_last_start :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      dist_arr_last && slot_phase != 2'd0 |-> $past(
+      dist_arr_last
+  ))
+  else $error("qn_dist: last group does not start at phase 0");
+
+  a_credit_spent :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) first_last |-> $past(chain_credit))
+  else $error("qn_dist: block end without the chain credit");
+
+  a_credit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) arr_dist_chain_credit |-> !chain_credit)
+  else $error("qn_dist: chain credit returned while held");
+
+  // scratchpad requests
+  genvar q;
+  generate
+    for (q = 0; q < 2; q = q + 1) begin : g_port
+      a_req_hold :
+      assert property (@(posedge clk) disable iff (!rst_n || !armed)
+          dist_spad_rd_req[q] && !spad_dist_rd_gnt[q] |=>
+          dist_spad_rd_req[q] && $stable(
+          dist_spad_rd_addr[q*AW+:AW]
+      ))
+      else $error("qn_dist: read request changed before its grant");
+    end
+  endgenerate
+
+  // descriptors
+  a_desc_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) desc_new == first_last)
+  else $error("qn_dist: descriptor not pushed exactly once per block end");
+
+  a_desc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      dist_wb_desc_valid && !wb_dist_desc_ready |=> dist_wb_desc_valid &&
+      $stable(
+      {dist_wb_desc_base, dist_wb_desc_rows, dist_wb_desc_phases, dist_wb_desc_cols,
+               dist_wb_desc_last, dist_wb_desc_tag}
+  ));
+
+  // preloads
+  a_pre_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      dist_arr_pre_valid && !arr_dist_pre_ready |=> dist_arr_pre_valid);
+
+  a_pre_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      dist_arr_pre_valid && !arr_dist_pre_ready |=> $stable(dist_arr_pre_full));
+
+  // mode switch only with nothing in flight
+  a_mode_switch :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $changed(
+      dist_arr_mode
+  ) |-> !$past(
+      dist_arr_valid
+  ) && $past(
+      chain_credit
+  ) && $past(
+      work_idle
+  ))
+  else $error("qn_dist: mode switch with work in flight");
+
+  // kernel queue and command handshake
+  a_kq_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (rows_kern_push || tr_kern_push) |-> kq_push_ready && !(rows_kern_push && tr_kern_push))
+  else $error("qn_dist: kernel queue overrun");
+
+  a_cmd_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) dist_cmd_ready |-> !dist_regs_busy);
+
+  a_idle_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !dist_regs_busy && !cmd_dist_valid && !$past(
+      dist_regs_busy
+  ) |-> !dist_arr_valid);
+
+  // active MACs of the slot on the outputs
+  a_macs :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      int'(dist_regs_macs) ==
+      (dist_arr_valid ? $countones(
+      dist_arr_row_act
+  ) * $countones(
+      dist_arr_col_act
+  ) : 0))
+  else $error("qn_dist: dist_regs_macs differs from the slot");
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind qn_dist qn_dist_chk #(
+    .N    (N),
+    .AW   (AW),
+    .TAG_W(TAG_W)
+) u_chk (.*);

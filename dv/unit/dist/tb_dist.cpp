@@ -1,0 +1,787 @@
+// Unit testbench of qn_dist with scratchpad, array and writeback models
+#include "Vqn_dist.h"
+#include "verilated.h"
+
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+static const int N = 16;
+static const int WORDS = 8192;
+static const int DATA_WORDS = 6144;
+static const int RD_LAT = 4;
+static const uint32_t FP32_QNAN = 0x7FC00000u;
+static const uint16_t BF16_QNAN = 0x7FC0;
+
+static std::mt19937 rng(12345);
+static int urand(int lo, int hi) { return lo + (int)(rng() % (uint32_t)(hi - lo + 1)); }
+static bool chance(double p) { return (rng() % 1000000) < p * 1000000.0; }
+
+// numerics
+static float f_of(uint32_t b) { float f; memcpy(&f, &b, 4); return f; }
+static uint32_t b_of(float f) { uint32_t b; memcpy(&b, &f, 4); return b; }
+static uint32_t canon(float f) { return std::isnan(f) ? FP32_QNAN : b_of(f); }
+static float bf16_to_f(uint16_t h) { return f_of((uint32_t)h << 16); }
+static uint16_t f_to_bf16(uint32_t b) {
+  if ((b & 0x7F800000u) == 0x7F800000u && (b & 0x7FFFFFu)) return BF16_QNAN;
+  uint32_t r = b + 0x7FFFu + ((b >> 16) & 1u);
+  return (uint16_t)(r >> 16);
+}
+static uint32_t mul_bf16(uint16_t a, uint16_t b) { return canon(bf16_to_f(a) * bf16_to_f(b)); }
+static uint32_t add_f32(uint32_t a, uint32_t b) { return canon(f_of(a) + f_of(b)); }
+
+// scratchpad image, 16 lanes of 16 bits per word
+struct Word { uint16_t lane[16]; };
+static std::vector<Word> spad(WORDS);
+
+static uint16_t rand_bf16(bool specials) {
+  if (specials) {
+    int s = urand(0, 19);
+    if (s == 0) return 0x0000;
+    if (s == 1) return 0x8000;
+    if (s == 2) return 0x7F80;
+    if (s == 3) return 0xFF80;
+    if (s == 4) return 0x7FC1;
+    if (s == 5) return (uint16_t)(urand(0, 1) << 15 | urand(1, 127));
+    if (s == 6) return (uint16_t)(urand(0, 1) << 15 | (urand(240, 253) << 7) | urand(0, 127));
+  } else if (urand(0, 15) == 0) {
+    return urand(0, 1) ? 0x8000 : 0x0000;
+  }
+  int e = 127 + urand(-10, 10);
+  return (uint16_t)((urand(0, 1) << 15) | (e << 7) | urand(0, 127));
+}
+
+// one convolution command
+struct Conv {
+  bool bwd = false, fp32 = false, outer = false, acc = false;
+  int img = 1, nin = 1, nout = 1, rs = 1, rx = 1, rc = 1;
+  int cin = 1, cout = 1, h = 1, w = 1, k = 1, pad = 0, edge = 0;
+  int a = 0, b = 0, c = 0, tag = 0;
+  bool specials = false;
+  // derived
+  int pt, pb, pl, pr, oh, ow, rin, rout, cr, co;
+  std::vector<Word> expect;
+  void derive() {
+    pt = (edge & 1) ? pad : 0;
+    pb = (edge & 2) ? pad : 0;
+    pl = (edge & 4) ? pad : 0;
+    pr = (edge & 8) ? pad : 0;
+    oh = h + pt + pb - k + 1;
+    ow = w + pl + pr - k + 1;
+    rin = (w + 15) / 16;
+    rout = fp32 ? (ow + 7) / 8 : (ow + 15) / 16;
+    cr = bwd ? cout : cin;
+    co = bwd ? cin : cout;
+    if (outer) {
+      fp32 = true;
+      rs = (nout + 15) / 16;
+      rx = (nin + 15) / 16;
+      rc = (nin + 7) / 8;
+    }
+  }
+  int in_words() const { return outer ? img * rx : cr * h * rin; }
+  int kern_words() const { return outer ? img * rs : ((cout + 15) / 16) * cin * k * k; }
+  int out_words() const { return outer ? nout * rc : co * oh * rout; }
+  // lanes of the A and B regions that hold values, the rest are pad lanes
+  bool a_lane(int word, int lane) const {
+    return outer ? (word % rx) * 16 + lane < nin : (word % rin) * 16 + lane < w;
+  }
+  bool b_lane(int word, int lane) const { return outer ? (word % rs) * 16 + lane < nout : true; }
+  std::string name() const {
+    char s[200];
+    if (outer) {
+      snprintf(s, sizeof s, "OUTER img=%d in=%d out=%d%s", img, nin, nout, acc ? " acc" : "");
+      return s;
+    }
+    snprintf(s, sizeof s, "%s cin=%d cout=%d h=%d w=%d k=%d p=%d edge=%x %s", bwd ? "CONV_BWD" : "CONV_FWD",
+             cin, cout, h, w, k, pad, edge, fp32 ? "fp32" : "bf16");
+    return s;
+  }
+  void encode(uint32_t* words) const {
+    unsigned __int128 v = 0;
+    auto put = [&](int lsb, int width, uint64_t val) {
+      v |= ((unsigned __int128)(val & ((1ull << width) - 1))) << lsb;
+    };
+    if (outer) {
+      put(0, 8, 0x1A);
+      put(15, 1, 1);
+      put(55, 1, acc);
+      put(16, 13, b + 0);
+      put(29, 13, a);
+      put(42, 13, c);
+      put(56, 4, img - 1);
+      put(60, 10, nin - 1);
+      put(70, 10, nout - 1);
+      for (int i = 0; i < 4; i++) words[i] = (uint32_t)(v >> (32 * i));
+      return;
+    }
+    put(0, 8, bwd ? 0x11 : 0x10);
+    put(8, 4, edge);
+    put(12, 3, pad);
+    put(15, 1, fp32);
+    put(16, 13, a);
+    put(29, 13, b);
+    put(42, 13, c);
+    put(56, 6, cin - 1);
+    put(62, 6, cout - 1);
+    put(68, 6, h - 1);
+    put(74, 6, w - 1);
+    put(80, 4, k - 1);
+    for (int i = 0; i < 4; i++) words[i] = (uint32_t)(v >> (32 * i));
+  }
+  uint16_t kern(int o, int i, int y, int x) const {
+    int addr = b + (((o / 16) * cin + i) * k + y) * k + x;
+    return spad[addr].lane[o % 16];
+  }
+  uint16_t in(int ch, int y, int x) const { return spad[a + (ch * h + y) * rin + x / 16].lane[x % 16]; }
+  // outer product, x is placed in the first region and s in the second
+  void reference_outer() {
+    expect.assign(out_words(), Word{});
+    for (auto& wd : expect) memset(wd.lane, 0, sizeof wd.lane);
+    for (int o = 0; o < nout; o++)
+      for (int i = 0; i < nin; i++) {
+        const Word& old = spad[c + o * rc + i / 8];
+        uint32_t sum = (uint32_t)old.lane[2 * (i % 8)] | ((uint32_t)old.lane[2 * (i % 8) + 1] << 16);
+        for (int n = 0; n < img; n++) {
+          uint16_t sv = spad[b + n * rs + o / 16].lane[o % 16];
+          uint16_t xv = spad[a + n * rx + i / 16].lane[i % 16];
+          uint32_t t = mul_bf16(sv, xv);
+          sum = (n || acc) ? add_f32(sum, t) : t;
+        }
+        uint32_t acc = sum;
+        Word& wd = expect[o * rc + i / 8];
+        wd.lane[2 * (i % 8)] = (uint16_t)acc;
+        wd.lane[2 * (i % 8) + 1] = (uint16_t)(acc >> 16);
+      }
+  }
+  // direct evaluation of the interface formulas
+  void reference() {
+    if (outer) {
+      reference_outer();
+      return;
+    }
+    expect.assign(out_words(), Word{});
+    for (auto& wd : expect) memset(wd.lane, 0, sizeof wd.lane);
+    for (int o = 0; o < co; o++)
+      for (int oy = 0; oy < oh; oy++)
+        for (int ox = 0; ox < ow; ox++) {
+          bool full = false;
+          uint32_t acc = 0;
+          for (int r = 0; r < cr; r++)
+            for (int ky = 0; ky < k; ky++)
+              for (int kx = 0; kx < k; kx++) {
+                int iy = oy + ky - pt, ix = ox + kx - pl;
+                if (iy < 0 || iy >= h || ix < 0 || ix >= w) continue;
+                uint16_t wt = bwd ? kern(r, o, k - 1 - ky, k - 1 - kx) : kern(o, r, ky, kx);
+                uint32_t t = mul_bf16(wt, in(r, iy, ix));
+                acc = full ? add_f32(acc, t) : t;
+                full = true;
+              }
+          if (!full) acc = 0;
+          int word = (o * oh + oy) * rout;
+          if (fp32) {
+            Word& wd = expect[word + ox / 8];
+            wd.lane[2 * (ox % 8)] = (uint16_t)acc;
+            wd.lane[2 * (ox % 8) + 1] = (uint16_t)(acc >> 16);
+          } else {
+            expect[word + ox / 16].lane[ox % 16] = f_to_bf16(acc);
+          }
+        }
+  }
+};
+
+// array model state
+struct Acc { bool full; uint32_t v; };
+struct Drain { int tag; bool last; std::vector<std::vector<Acc>> vec; };
+
+struct Desc {
+  int base, row_stride, phase_stride, fp32, words, rows, phases, cols, combine, transpose, discard, grad,
+      last, tag;
+};
+
+struct Bench {
+  Vqn_dist* top;
+  uint64_t cycle = 0;
+  int errors = 0;
+  double p_grant = 0.7, p_desc = 0.5, p_wb = 0.7;
+  int credit_delay_max = 8;
+
+  Acc acc[4][N][N];
+  Acc shadow[4][N][N];
+  Acc chain_pre[4][N][N];
+  // chain: after the four swaps it holds 4N results
+  std::vector<std::vector<Acc>> chain;
+  bool chain_busy = false;
+  int chain_shifts = 0;
+  int credit_timer = -1;
+  int swaps_seen = 0;
+  int last_phase_mask = 0;
+  uint64_t last_slot_cycle = 0;
+  std::deque<std::vector<std::vector<Acc>>> results;
+  std::deque<Desc> descs;
+  int pre_stalls = 0;
+  uint64_t macs_total = 0;
+  uint64_t blocks = 0;
+  std::vector<int> written;
+
+  // scratchpad port model
+  struct Pending { uint64_t due; int addr; };
+  std::deque<Pending> rd_pipe[2];
+  bool req_prev[2] = {false, false};
+  uint32_t addr_prev[2] = {0, 0};
+
+  // command stream
+  std::vector<Conv>* cmds = nullptr;
+  size_t next_cmd = 0;
+  size_t desc_cmd = 0;
+  int desc_count = 0;
+  uint64_t first_accept = 0, busy_cycles = 0;
+
+  static int blocks_of(const Conv& c) {
+    if (c.outer) return c.rs * ((c.nin / 16 + 3) / 4 + (c.nin % 16 ? 1 : 0));
+    return ((c.co + N - 1) / N) * ((c.oh + 3) / 4) * ((c.ow + N - 1) / N);
+  }
+
+  explicit Bench(Vqn_dist* t) : top(t) {
+    for (int p = 0; p < 4; p++)
+      for (int r = 0; r < N; r++)
+        for (int c = 0; c < N; c++) acc[p][r][c] = chain_pre[p][r][c] = {false, 0};
+    written.assign(WORDS, 0);
+  }
+
+  static uint16_t lane16(const uint32_t* w, int lane) { return (uint16_t)(w[lane / 2] >> (16 * (lane % 2))); }
+
+  void fail(const char* what) {
+    if (errors < 20) printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what);
+    errors++;
+  }
+
+  void reset() {
+    top->clk = 0;
+    top->rst_n = 0;
+    top->cmd_dist_valid = 0;
+    top->spad_dist_rd_gnt = 0;
+    top->spad_dist_rd_valid = 0;
+    top->arr_dist_pre_ready = 0;
+    top->arr_dist_chain_credit = 0;
+    top->wb_dist_desc_ready = 0;
+    top->eval();
+    for (int i = 0; i < 3; i++) {
+      top->clk = 1;
+      top->eval();
+      top->clk = 0;
+      top->eval();
+    }
+    top->rst_n = 1;
+    top->eval();
+    cycle = 0;
+  }
+
+  void write_result(const Desc& d, int row, int phase, const std::vector<Acc>& v) {
+    if (d.discard) return;
+    if (d.combine || d.transpose) {
+      fail("descriptor mode not expected for convolution");
+      return;
+    }
+    if (row >= d.rows || phase >= d.phases) return;
+    int addr = (d.base + row * d.row_stride + phase * d.phase_stride) & (WORDS - 1);
+    if (d.fp32) {
+      for (int wdi = 0; wdi < d.words; wdi++) {
+        Word& wd = spad[(addr + wdi) & (WORDS - 1)];
+        for (int l = 0; l < 8; l++) {
+          int col = wdi * 8 + l;
+          uint32_t val = (col < d.cols && v[col].full) ? v[col].v : 0;
+          wd.lane[2 * l] = (uint16_t)val;
+          wd.lane[2 * l + 1] = (uint16_t)(val >> 16);
+        }
+        written[(addr + wdi) & (WORDS - 1)]++;
+      }
+    } else {
+      Word& wd = spad[addr];
+      for (int col = 0; col < 16; col++) {
+        uint32_t val = (col < d.cols && v[col].full) ? v[col].v : 0;
+        wd.lane[col] = f_to_bf16(val);
+      }
+      written[addr]++;
+    }
+  }
+
+  // one clock cycle
+  void step() {
+    // scratchpad grants and returns
+    uint32_t gnt = 0;
+    for (int q = 0; q < 2; q++) {
+      bool req = (top->dist_spad_rd_req >> q) & 1;
+      uint32_t addr = (top->dist_spad_rd_addr >> (13 * q)) & 0x1FFF;
+      if (req_prev[q] && (!req || addr != addr_prev[q])) fail("read request dropped or changed before grant");
+      if (req && chance(p_grant)) {
+        gnt |= 1u << q;
+        if (addr >= (uint32_t)DATA_WORDS) fail("read outside the data region");
+        rd_pipe[q].push_back({cycle + RD_LAT, (int)addr});
+      }
+      req_prev[q] = req && !((gnt >> q) & 1);
+      addr_prev[q] = addr;
+    }
+    top->spad_dist_rd_gnt = gnt;
+    uint32_t vld = 0;
+    for (int q = 0; q < 2; q++) {
+      if (!rd_pipe[q].empty() && rd_pipe[q].front().due == cycle) {
+        vld |= 1u << q;
+        const Word& wd = spad[rd_pipe[q].front().addr];
+        for (int i = 0; i < 8; i++)
+          top->spad_dist_rd_data[q * 8 + i] = (uint32_t)wd.lane[2 * i] | ((uint32_t)wd.lane[2 * i + 1] << 16);
+        rd_pipe[q].pop_front();
+      }
+    }
+    top->spad_dist_rd_valid = vld;
+
+    // chain and writeback
+    bool want_shift = !chain.empty() && !descs.empty() && chance(p_wb);
+    top->arr_dist_pre_ready = want_shift;
+    top->wb_dist_desc_ready = chance(p_desc);
+    top->arr_dist_chain_credit = 0;
+    if (credit_timer == 0) {
+      top->arr_dist_chain_credit = 1;
+      chain_busy = false;
+    }
+    if (credit_timer >= 0) credit_timer--;
+    bool offer = cmds && next_cmd < cmds->size();
+    top->cmd_dist_valid = offer;
+    if (offer) {
+      uint32_t wds[4];
+      (*cmds)[next_cmd].encode(wds);
+      for (int i = 0; i < 4; i++) top->cmd_dist_cmd[i] = wds[i];
+      top->cmd_dist_tag = (*cmds)[next_cmd].tag;
+    }
+    top->eval();
+    if (offer && top->dist_cmd_ready) {
+      if (next_cmd == 0) first_accept = cycle;
+      next_cmd++;
+    }
+    if (top->dist_regs_busy) busy_cycles++;
+
+    // preloads land where the result of the same shift leaves
+    if (want_shift) {
+      if (!top->dist_arr_pre_valid) {
+        pre_stalls++;
+      } else {
+        int k = chain_shifts;
+        int row = N - 1 - k / 4, phase = 3 - k % 4;
+        const uint32_t* pd = top->dist_arr_pre_data.data();
+        for (int c = 0; c < N; c++)
+          chain_pre[phase][row][c] = {(bool)((top->dist_arr_pre_full >> c) & 1), pd[c]};
+        write_result(descs.front(), row, phase, chain.front());
+        chain.erase(chain.begin());
+        chain_shifts++;
+        if (chain.empty()) {
+          if (chain_shifts != 4 * N) fail("chain length");
+          descs.pop_front();
+          credit_timer = urand(0, credit_delay_max);
+        }
+      }
+    }
+
+    // descriptors
+    if (top->dist_wb_desc_valid && top->wb_dist_desc_ready) {
+      Desc d{(int)top->dist_wb_desc_base,     (int)top->dist_wb_desc_row_stride, (int)top->dist_wb_desc_phase_stride,
+             (int)top->dist_wb_desc_fp32,     (int)top->dist_wb_desc_words,      (int)top->dist_wb_desc_rows,
+             (int)top->dist_wb_desc_phases,   (int)top->dist_wb_desc_cols,       (int)top->dist_wb_desc_combine,
+             (int)top->dist_wb_desc_transpose, (int)top->dist_wb_desc_discard,   (int)top->dist_wb_desc_grad,
+             (int)top->dist_wb_desc_last,     (int)top->dist_wb_desc_tag};
+      descs.push_back(d);
+      if (!cmds || desc_cmd >= cmds->size()) {
+        fail("descriptor without a command");
+      } else if (d.discard) {
+        if (d.tag != (*cmds)[desc_cmd].tag || d.last || !(*cmds)[desc_cmd].acc) fail("discard descriptor");
+      } else {
+        const Conv& c = (*cmds)[desc_cmd];
+        desc_count++;
+        bool last = desc_count == blocks_of(c);
+        if (d.tag != c.tag || d.last != (int)last || d.grad != (int)(c.bwd || c.outer) || d.fp32 != (int)c.fp32)
+          fail("descriptor tag, last, grad or fp32");
+        if (last) {
+          desc_cmd++;
+          desc_count = 0;
+        }
+      }
+    }
+
+    // array slot
+    int phase = (int)(cycle % 4);
+    if (top->dist_arr_mode || top->dist_arr_stat_load) fail("mode B or stationary load in a convolution");
+    int rows_on = 0, cols_on = 0;
+    if (top->dist_arr_valid) {
+      const uint32_t* rd = top->dist_arr_row_data.data();
+      const uint32_t* cd = top->dist_arr_col_data.data();
+      for (int r = 0; r < N; r++) rows_on += (top->dist_arr_row_act >> r) & 1;
+      for (int c = 0; c < N; c++) cols_on += (top->dist_arr_col_act >> c) & 1;
+      for (int r = 0; r < N; r++) {
+        if (!((top->dist_arr_row_act >> r) & 1)) continue;
+        for (int c = 0; c < N; c++) {
+          if (!((top->dist_arr_col_act >> c) & 1)) continue;
+          uint32_t t = mul_bf16(lane16(rd, r), lane16(cd, c));
+          Acc& a = acc[phase][r][c];
+          a.v = a.full ? add_f32(a.v, t) : t;
+          a.full = true;
+        }
+      }
+      if (top->dist_arr_last) {
+        if (swaps_seen == 0) {
+          if (chain_busy) fail("block end without the chain credit");
+          last_phase_mask = 0;
+        } else if (last_slot_cycle + 1 != cycle) {
+          fail("last slots not consecutive");
+        }
+        last_phase_mask |= 1 << phase;
+        last_slot_cycle = cycle;
+        swaps_seen++;
+        for (int r = 0; r < N; r++)
+          for (int c = 0; c < N; c++) {
+            shadow[phase][r][c] = acc[phase][r][c];
+            acc[phase][r][c] = chain_pre[phase][r][c];
+            chain_pre[phase][r][c] = {false, 0};
+          }
+        if (swaps_seen == 4) {
+          if (last_phase_mask != 0xF) fail("last slots do not cover the four phases");
+          swaps_seen = 0;
+          chain.clear();
+          for (int k = 0; k < 4 * N; k++) {
+            int row = N - 1 - k / 4, ph = 3 - k % 4;
+            chain.push_back(std::vector<Acc>(shadow[ph][row], shadow[ph][row] + N));
+          }
+          chain_busy = true;
+          chain_shifts = 0;
+          blocks++;
+        }
+      }
+    } else if (top->dist_arr_last) {
+      fail("last on an idle slot");
+    }
+    if (!top->dist_arr_valid && swaps_seen > 0 && swaps_seen < 4) fail("idle slot inside the last group");
+    if (top->dist_regs_macs != (uint32_t)(top->dist_arr_valid ? rows_on * cols_on : 0)) fail("dist_regs_macs");
+    macs_total += top->dist_regs_macs;
+
+    top->clk = 1;
+    top->eval();
+    top->clk = 0;
+    top->eval();
+    cycle++;
+  }
+};
+
+static long long term_count(const Conv& c) {
+  if (c.outer) return (long long)c.img * c.nin * c.nout;
+  long long n = 0;
+  for (int oy = 0; oy < c.oh; oy++)
+    for (int ox = 0; ox < c.ow; ox++)
+      for (int ky = 0; ky < c.k; ky++)
+        for (int kx = 0; kx < c.k; kx++) {
+          int iy = oy + ky - c.pt, ix = ox + kx - c.pl;
+          if (iy >= 0 && iy < c.h && ix >= 0 && ix < c.w) n++;
+        }
+  return n * c.co * c.cr;
+}
+
+// place, fill, run and check a batch of commands issued back to back
+static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, double* util = nullptr) {
+  int ptr = 0;
+  for (size_t i = 0; i < cmds.size(); i++) {
+    Conv& c = cmds[i];
+    c.derive();
+    c.tag = (int)(i % 8);
+    c.a = ptr;
+    ptr += c.in_words();
+    c.b = ptr;
+    ptr += c.kern_words();
+    c.c = ptr;
+    ptr += c.out_words();
+  }
+  if (ptr > DATA_WORDS) {
+    printf("batch %s does not fit\n", label);
+    tb.fail("test placement");
+    return false;
+  }
+  for (auto& wd : spad)
+    for (int l = 0; l < 16; l++) wd.lane[l] = (uint16_t)(0xDEAD + l);
+  bool any_acc = false;
+  for (auto& c : cmds) {
+    if (c.acc) {
+      any_acc = true;
+      for (int i = 0; i < c.out_words(); i++)
+        for (int l = 0; l < 8; l++) {
+          uint16_t hi = rand_bf16(c.specials);
+          uint16_t lo = ((hi & 0x7F80) == 0x7F80) ? 0 : (uint16_t)rng();
+          spad[c.c + i].lane[2 * l] = lo;
+          spad[c.c + i].lane[2 * l + 1] = hi;
+        }
+    }
+    for (int i = 0; i < c.in_words(); i++)
+      for (int l = 0; l < 16; l++) spad[c.a + i].lane[l] = c.a_lane(i, l) ? rand_bf16(c.specials) : 0;
+    for (int i = 0; i < c.kern_words(); i++)
+      for (int l = 0; l < 16; l++) spad[c.b + i].lane[l] = c.b_lane(i, l) ? rand_bf16(c.specials) : 0;
+  }
+  long long terms = 0;
+  for (auto& c : cmds) {
+    c.reference();
+    terms += term_count(c);
+  }
+
+  int err0 = tb.errors;
+  tb.written.assign(WORDS, 0);
+  tb.cmds = &cmds;
+  tb.next_cmd = 0;
+  tb.desc_cmd = 0;
+  tb.desc_count = 0;
+  tb.macs_total = 0;
+  tb.busy_cycles = 0;
+  tb.pre_stalls = 0;
+  uint64_t start = tb.cycle, limit = 400000;
+  while (true) {
+    tb.step();
+    bool done = tb.next_cmd == cmds.size() && !tb.top->dist_regs_busy && tb.chain.empty() && !tb.chain_busy &&
+                tb.descs.empty() && tb.swaps_seen == 0 && !tb.top->dist_wb_desc_valid;
+    if (done) break;
+    if (tb.cycle - start > limit) {
+      printf("  watchdog: accepted %zu/%zu busy %d chain %zu credit_busy %d descs %zu swaps %d desc_valid %d macs %llu\n",
+             tb.next_cmd, cmds.size(), tb.top->dist_regs_busy, tb.chain.size(), tb.chain_busy, tb.descs.size(),
+             tb.swaps_seen, tb.top->dist_wb_desc_valid, (unsigned long long)tb.macs_total);
+      tb.fail("watchdog");
+      break;
+    }
+  }
+  tb.cmds = nullptr;
+  if (tb.desc_cmd != cmds.size()) tb.fail("missing descriptors");
+  if ((long long)tb.macs_total != terms) {
+    char m[120];
+    snprintf(m, sizeof m, "dist_regs_macs total %llu, expected %lld", (unsigned long long)tb.macs_total, terms);
+    tb.fail(m);
+  }
+  if (tb.pre_stalls && !any_acc) tb.fail("chain waited for a preload");
+
+  // output words, each written once and bit-exact
+  int bad = 0;
+  for (auto& c : cmds) {
+    for (int i = 0; i < c.out_words(); i++) {
+      const Word& got = spad[c.c + i];
+      const Word& exp = c.expect[i];
+      if (tb.written[c.c + i] != 1 || memcmp(got.lane, exp.lane, sizeof got.lane)) {
+        if (bad < 5) {
+          printf("  mismatch %s word %d (written %d):\n   got", c.name().c_str(), i, tb.written[c.c + i]);
+          for (int l = 0; l < 16; l++) printf(" %04x", got.lane[l]);
+          printf("\n   exp");
+          for (int l = 0; l < 16; l++) printf(" %04x", exp.lane[l]);
+          printf("\n");
+        }
+        bad++;
+      }
+      tb.written[c.c + i] = 0;
+    }
+  }
+  for (int i = 0; i < WORDS; i++)
+    if (tb.written[i]) {
+      bad++;
+      if (bad < 5) printf("  stray write at word %d\n", i);
+    }
+  if (bad) tb.fail("output mismatch");
+  double u = tb.busy_cycles ? (double)tb.macs_total / (256.0 * tb.busy_cycles) : 0.0;
+  if (util) *util = u;
+  printf("%-5s %-62s cycles %7llu busy %7llu util %5.1f%%\n", tb.errors == err0 ? "PASS" : "FAIL", label,
+         (unsigned long long)(tb.cycle - start), (unsigned long long)tb.busy_cycles, 100.0 * u);
+  return tb.errors == err0;
+}
+
+static Conv conv(bool bwd, int cin, int cout, int h, int w, int k, int pad, int edge, bool fp32) {
+  Conv c;
+  c.bwd = bwd;
+  c.cin = cin;
+  c.cout = cout;
+  c.h = h;
+  c.w = w;
+  c.k = k;
+  c.pad = pad;
+  c.edge = edge;
+  c.fp32 = fp32;
+  return c;
+}
+
+static bool run_one(Bench& tb, const Conv& c, double* util = nullptr) {
+  std::vector<Conv> v{c};
+  return run_batch(tb, v, c.name().c_str(), util);
+}
+
+static Conv outer(int img, int nin, int nout) {
+  Conv c;
+  c.outer = true;
+  c.img = img;
+  c.nin = nin;
+  c.nout = nout;
+  return c;
+}
+
+static Conv random_conv(bool bwd) {
+  if (urand(0, 5) == 0) {
+    while (true) {
+      Conv c = outer(urand(1, 16), urand(1, 90), urand(1, 40));
+      c.acc = urand(0, 1);
+      c.derive();
+      if (c.in_words() + c.kern_words() + c.out_words() <= 1500) return c;
+    }
+  }
+  while (true) {
+    Conv c;
+    c.bwd = bwd;
+    c.k = bwd ? urand(1, 4) : urand(1, 6);
+    c.pad = urand(0, c.k - 1);
+    c.edge = urand(0, 15);
+    c.cin = urand(1, 40);
+    c.cout = urand(1, 40);
+    c.h = urand(1, 24);
+    c.w = urand(1, 50);
+    c.fp32 = urand(0, 1);
+    c.derive();
+    if (c.oh < 1 || c.ow < 1 || c.oh > 64 || c.ow > 64) continue;
+    if (c.in_words() + c.kern_words() + c.out_words() > 1500) continue;
+    return c;
+  }
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Vqn_dist* top = new Vqn_dist;
+  Bench tb(top);
+  tb.reset();
+  bool only_util = argc > 1 && std::string(argv[argc - 1]) == "util";
+  for (int i = 1; i < argc; i++) {
+    unsigned seed;
+    if (sscanf(argv[i], "seed=%u", &seed) == 1) rng.seed(seed);
+  }
+  for (int i = 1; i < argc; i++) {
+    int v[9];
+    if (sscanf(argv[i], "cfg=%d,%d,%d,%d,%d,%d,%d,%x,%d", &v[0], &v[1], &v[2], &v[3], &v[4], &v[5], &v[6], &v[7],
+               &v[8]) == 9) {
+      run_one(tb, conv(v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7], v[8]));
+      printf("%s errors=%d\n", tb.errors ? "FAIL" : "PASS", tb.errors);
+      return tb.errors ? 1 : 0;
+    }
+  }
+
+  // utilization of the 16->16 3x3 32x32 forward layer
+  double util_full = 0, util_stall = 0;
+  tb.p_grant = 1.0;
+  tb.p_wb = 1.0;
+  tb.p_desc = 1.0;
+  run_one(tb, conv(false, 16, 16, 32, 32, 3, 1, 0xF, false), &util_full);
+  tb.p_grant = 0.8;
+  tb.p_wb = 0.7;
+  tb.p_desc = 0.5;
+  run_one(tb, conv(false, 16, 16, 32, 32, 3, 1, 0xF, false), &util_stall);
+  double util_bwd = 0, util_bwd32 = 0;
+  run_one(tb, conv(true, 16, 16, 32, 32, 3, 1, 0xF, false), &util_bwd);
+  run_one(tb, conv(true, 16, 32, 32, 32, 3, 1, 0xF, false), &util_bwd32);
+  // a 32x32 map in four bands of 8 output rows, issued back to back
+  double util_bands = 0, util_bands_bwd = 0;
+  {
+    std::vector<Conv> bands{conv(false, 16, 16, 9, 32, 3, 1, 0xD, false), conv(false, 16, 16, 10, 32, 3, 1, 0xC, false),
+                            conv(false, 16, 16, 10, 32, 3, 1, 0xC, false), conv(false, 16, 16, 9, 32, 3, 1, 0xE, false)};
+    run_batch(tb, bands, "CONV_FWD 16->16 3x3 32x32 in four bands", &util_bands);
+    for (auto& c : bands) c.bwd = true;
+    run_batch(tb, bands, "CONV_BWD 16->16 3x3 32x32 in four bands", &util_bands_bwd);
+  }
+  if (!only_util) {
+    // directed forward cases
+    run_one(tb, conv(false, 3, 20, 17, 17, 3, 1, 0xF, true));
+    run_one(tb, conv(false, 5, 7, 12, 40, 5, 2, 0x5, false));
+    run_one(tb, conv(false, 4, 18, 10, 20, 3, 1, 0xC, false));
+    run_one(tb, conv(false, 4, 18, 9, 20, 3, 1, 0xD, true));
+    run_one(tb, conv(false, 4, 18, 9, 20, 3, 1, 0xE, false));
+    run_one(tb, conv(false, 2, 33, 5, 5, 5, 0, 0x0, false));
+    run_one(tb, conv(false, 20, 16, 8, 8, 1, 0, 0x0, false));
+    run_one(tb, conv(false, 2, 4, 6, 64, 2, 1, 0xA, true));
+    run_one(tb, conv(false, 3, 5, 7, 7, 7, 3, 0xF, false));
+    run_one(tb, conv(false, 1, 1, 1, 1, 1, 0, 0x0, false));
+    run_one(tb, conv(false, 2, 3, 16, 16, 16, 7, 0x5, true));
+    run_one(tb, conv(false, 1, 16, 16, 64, 1, 0, 0x0, false));
+    run_one(tb, conv(false, 2, 40, 20, 48, 2, 1, 0x3, true));
+    {
+      Conv c = conv(false, 6, 9, 9, 19, 3, 1, 0xF, false);
+      c.specials = true;
+      run_one(tb, c);
+      c.fp32 = true;
+      run_one(tb, c);
+    }
+
+    // directed backward cases
+    run_one(tb, conv(true, 20, 40, 9, 9, 3, 2, 0xF, true));
+    run_one(tb, conv(true, 5, 50, 7, 18, 2, 1, 0x9, false));
+    run_one(tb, conv(true, 17, 8, 6, 6, 4, 3, 0xF, false));
+    run_one(tb, conv(true, 3, 64, 3, 33, 1, 0, 0x0, false));
+    run_one(tb, conv(true, 33, 3, 4, 4, 4, 0, 0x0, true));
+    {
+      Conv c = conv(true, 7, 5, 8, 21, 3, 1, 0xF, true);
+      c.specials = true;
+      run_one(tb, c);
+    }
+
+    // outer products
+    run_one(tb, outer(16, 64, 16));
+    run_one(tb, outer(1, 1, 1));
+    run_one(tb, outer(5, 40, 20));
+    run_one(tb, outer(16, 100, 33));
+    run_one(tb, outer(3, 16, 17));
+    run_one(tb, outer(7, 9, 50));
+    {
+      Conv c = outer(9, 23, 19);
+      c.specials = true;
+      run_one(tb, c);
+      c.acc = true;
+      run_one(tb, c);
+    }
+    for (auto c : {outer(16, 64, 16), outer(1, 1, 1), outer(5, 40, 20), outer(16, 100, 33), outer(3, 7, 40)}) {
+      c.acc = true;
+      run_one(tb, c);
+    }
+
+    // slow scratchpad and writeback
+    tb.p_grant = 0.25;
+    tb.p_wb = 0.3;
+    tb.p_desc = 0.2;
+    tb.credit_delay_max = 40;
+    run_one(tb, conv(false, 5, 17, 11, 35, 3, 1, 0x6, false));
+    run_one(tb, conv(true, 18, 20, 7, 19, 3, 1, 0xF, true));
+    run_one(tb, conv(false, 1, 16, 8, 64, 1, 0, 0x0, true));
+    run_one(tb, outer(11, 70, 21));
+    tb.p_grant = 0.7;
+    tb.p_wb = 0.7;
+    tb.p_desc = 0.5;
+    tb.credit_delay_max = 8;
+
+    // random batches, back to back
+    for (int bi = 0; bi < 40; bi++) {
+      std::vector<Conv> v;
+      for (int i = 0; i < 3; i++) v.push_back(random_conv(urand(0, 1)));
+      char label[64];
+      auto kind = [](const Conv& c) { return c.outer ? "outer" : c.bwd ? "bwd" : "fwd"; };
+      snprintf(label, sizeof label, "random batch %d (%s, %s, %s)", bi, kind(v[0]), kind(v[1]), kind(v[2]));
+      if (!run_batch(tb, v, label)) {
+        for (auto& c : v) printf("    %s\n", c.name().c_str());
+      }
+    }
+  }
+
+  printf("utilization 16->16 3x3 32x32 CONV_FWD: %.1f%% without stalls, %.1f%% with random stalls\n",
+         100.0 * util_full, 100.0 * util_stall);
+  printf("utilization 3x3 32x32 CONV_BWD with random stalls: %.1f%% (CIN 16, COUT 16), %.1f%% (CIN 16, COUT 32)\n",
+         100.0 * util_bwd, 100.0 * util_bwd32);
+  printf("utilization 16->16 3x3 32x32 in four row bands with random stalls: CONV_FWD %.1f%%, CONV_BWD %.1f%%\n",
+         100.0 * util_bands, 100.0 * util_bands_bwd);
+  printf("%s errors=%d cycles=%llu\n", tb.errors ? "FAIL" : "PASS", tb.errors, (unsigned long long)tb.cycle);
+  top->final();
+  delete top;
+  return tb.errors ? 1 : 0;
+}

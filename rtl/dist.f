@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/common/qn_fifo.v
+rtl/common/qn_ram_sp.v
+rtl/dist/qn_dist_conv.v
+rtl/dist/qn_dist_rows.v
+rtl/dist/qn_dist_ktrans.v
+rtl/dist/qn_dist_pre.v
+rtl/dist/qn_dist_issue.v
+rtl/dist/qn_dist.v

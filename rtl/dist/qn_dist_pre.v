@@ -1,0 +1,261 @@
+// Preload stream for accumulating outer products.
+// For every block we read the FP32 target values of its 4N accumulators from the scratchpad and
+// hand them out as preload vectors in the order the chain takes them, (row N-1, phase 3) first.
+// Rows and phases outside the block give empty vectors without a read. All reads use port 0, so
+// the words come back in order and a vector takes one or two of them.
+module qn_dist_pre #(
+    parameter integer N = 16,
+    parameter integer AW = 13,
+    parameter integer WORD_W = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire          start,
+    input wire [AW-1:0] cst_target,
+    input wire [   7:0] cst_rc,
+    input wire [  10:0] cst_nout,
+    input wire [   6:0] cst_otiles,
+    input wire [   6:0] cst_full,
+    input wire [   3:0] cst_rem,
+
+    // scratchpad reads
+    output wire              pre_req,
+    output wire [    AW-1:0] pre_addr,
+    input  wire              pre_take,
+    input  wire              pre_ret_valid,
+    input  wire [WORD_W-1:0] pre_ret_data,
+
+    // preload vectors
+    output reg             vec_valid,
+    output reg  [N*32-1:0] vec_data,
+    output reg  [   N-1:0] vec_full,
+    input  wire            vec_pop,
+
+    output wire stream_left
+);
+
+  `include "qn_params.vh"
+
+  localparam integer NW = $clog2(N);
+  localparam integer Q_DEPTH = 8;
+  localparam integer Q_CNT_W = $clog2(Q_DEPTH + 1);
+  localparam [Q_CNT_W-1:0] Q_FULL = Q_DEPTH[Q_CNT_W-1:0];
+  localparam [Q_CNT_W-1:0] TWO_WORDS = 2;
+  localparam [NW-1:0] ROW_LAST = N[NW-1:0] - 1'b1;
+  localparam [10:0] N_NEURONS = N[10:0];
+  localparam [4:0] N_ROWS = N[4:0];
+  localparam [6:0] PHASE_CNT = QN_PHASES[6:0];
+  localparam integer DESC_W = N + 2;
+
+  // block walk
+  reg gen;
+  reg [6:0] ot;
+  reg [6:0] it0;
+  reg in_partial;
+  reg [AW-1:0] o_base;
+  reg [4:0] b_rows;
+  reg [2:0] b_phases;
+  reg [4:0] b_cols;
+  reg b_ready;
+
+  // vector walk
+  reg [NW-1:0] vrow;
+  reg [1:0] vphase;
+  reg [AW-1:0] row_addr;
+  reg second;
+
+  wire [6:0] it_next4 = it0 + 7'd4;
+  wire last_itile = in_partial || (it_next4 >= cst_full && cst_rem == 4'd0);
+  wire last_ot = (ot == cst_otiles - 7'd1);
+  wire [10:0] o0 = {4'd0, ot} << NW;
+  wire [10:0] rem_neurons = cst_nout - o0;
+  wire [6:0] rem_tiles = cst_full - it0;
+  wire [AW-1:0] rc_ext = {{(AW - 8) {1'b0}}, cst_rc};
+  wire [AW-1:0] rc_rows = rc_ext << NW;
+
+  wire row_ok = ({{(5 - NW) {1'b0}}, vrow} < b_rows);
+  wire phase_ok = ({1'b0, vphase} < b_phases);
+  wire need0 = row_ok && phase_ok;
+  wire need1 = need0 && (b_cols > 5'd8);
+  wire [N-1:0] col_therm;
+  wire [    AW-1:0] word_addr = row_addr + {{(AW - 3) {1'b0}}, vphase, 1'b0} +
+      {{(AW - 1) {1'b0}}, second};
+  wire vec_last = (vrow == {NW{1'b0}}) && (vphase == 2'd0);
+
+  genvar gc;
+  generate
+    for (gc = 0; gc < N; gc = gc + 1) begin : g_cols
+      assign col_therm[gc] = (gc < b_cols);
+    end
+  endgenerate
+
+  // word credit and descriptor room
+  reg  [Q_CNT_W-1:0] credit;
+  wire               desc_ready;
+  wire               word_valid;
+  wire               word_pop;
+  wire [ WORD_W-1:0] word_data;
+  wire [Q_CNT_W-1:0] word_count;
+  wire               word_push_ready;
+  wire               desc_valid;
+  wire               desc_pop;
+  wire [ DESC_W-1:0] desc_head;
+  wire [Q_CNT_W-1:0] desc_count;
+
+  wire               room = (credit >= TWO_WORDS) && desc_ready;
+  wire               walking = gen && b_ready;
+  wire               first_take = walking && !second && room && need0 && pre_take;
+  assign pre_req  = walking && (second || (room && need0));
+  assign pre_addr = word_addr;
+  wire vec_done = walking && (second ? pre_take : (room && (!need0 || (pre_take && !need1))));
+  wire desc_push = vec_done;
+  wire [DESC_W-1:0] desc_in = {need1, need0, (need0 ? col_therm : {N{1'b0}})};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit <= Q_FULL;
+    else
+      credit <= credit - (first_take ? {{(Q_CNT_W - 2) {1'b0}}, need1, !need1} : {Q_CNT_W{1'b0}}) +
+          {{(Q_CNT_W - 1) {1'b0}}, word_pop};
+  end
+
+  // walk control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen <= 1'b0;
+      b_ready <= 1'b0;
+      second <= 1'b0;
+    end else begin
+      if (start) begin
+        gen <= 1'b1;
+        b_ready <= 1'b0;
+        second <= 1'b0;
+      end else if (gen && !b_ready) begin
+        b_ready <= 1'b1;
+      end else if (vec_done && vec_last) begin
+        b_ready <= 1'b0;
+        if (last_ot && last_itile) gen <= 1'b0;
+      end
+      if (vec_done) second <= 1'b0;
+      else if (first_take && need1) second <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      ot <= 7'd0;
+      it0 <= 7'd0;
+      in_partial <= (cst_full == 7'd0);
+      o_base <= cst_target;
+    end else if (gen && !b_ready) begin
+      b_rows <= (rem_neurons >= N_NEURONS) ? N_ROWS : rem_neurons[4:0];
+      b_phases <= in_partial ? 3'd1 : (rem_tiles >= PHASE_CNT) ? PHASE_CNT[2:0] : rem_tiles[2:0];
+      b_cols <= in_partial ? {1'b0, cst_rem} : N_ROWS;
+      vrow <= ROW_LAST;
+      vphase <= 2'd3;
+      row_addr <= o_base + rc_rows - rc_ext + {{(AW - 8) {1'b0}}, it0, 1'b0};
+    end else if (vec_done) begin
+      vphase <= vphase - 2'd1;
+      if (vphase == 2'd0) begin
+        vrow <= vrow - 1'b1;
+        row_addr <= row_addr - rc_ext;
+      end
+      if (vec_last) begin
+        if (last_itile) begin
+          ot <= ot + 7'd1;
+          it0 <= 7'd0;
+          in_partial <= (cst_full == 7'd0);
+          o_base <= o_base + rc_rows;
+        end else if (!in_partial && it_next4 < cst_full) begin
+          it0 <= it_next4;
+        end else begin
+          it0 <= cst_full;
+          in_partial <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // returned words and vector descriptors
+  qn_fifo #(
+      .WIDTH(WORD_W),
+      .DEPTH(Q_DEPTH)
+  ) u_words (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(pre_ret_valid),
+      .push_ready(word_push_ready),
+      .push_data (pre_ret_data),
+      .pop_valid (word_valid),
+      .pop_ready (word_pop),
+      .pop_data  (word_data),
+      .count     (word_count)
+  );
+
+  qn_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(Q_DEPTH)
+  ) u_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(desc_push),
+      .push_ready(desc_ready),
+      .push_data (desc_in),
+      .pop_valid (desc_valid),
+      .pop_ready (desc_pop),
+      .pop_data  (desc_head),
+      .count     (desc_count)
+  );
+
+  // vector assembly, low word first
+  reg               high;
+  reg  [WORD_W-1:0] low_word;
+  wire              d_need1 = desc_head[N+1];
+  wire              d_need0 = desc_head[N];
+  wire [     N-1:0] d_full = desc_head[N-1:0];
+  wire              out_free = !vec_valid || vec_pop;
+  wire              emit_empty = !high && desc_valid && out_free && !d_need0;
+  wire              emit_low = !high && desc_valid && out_free && d_need0 && !d_need1 && word_valid;
+  wire              take_low = !high && desc_valid && d_need0 && d_need1 && word_valid;
+  wire              emit_high = high && desc_valid && out_free && word_valid;
+  wire [  N*32-1:0] pair;
+
+  generate
+    if (N * 32 == 2 * WORD_W) begin : g_two_words
+      assign pair = emit_high ? {word_data, low_word} : {{WORD_W{1'b0}}, word_data};
+    end else begin : g_one_word
+      // a narrow array takes its lanes from the low word only
+      wire unused_high = ^{word_data[WORD_W-1:N*32], low_word};
+      assign pair = word_data[N*32-1:0];
+    end
+  endgenerate
+
+  assign word_pop = emit_low || take_low || emit_high;
+  assign desc_pop = emit_empty || emit_low || emit_high;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high <= 1'b0;
+      vec_valid <= 1'b0;
+    end else begin
+      if (take_low) high <= 1'b1;
+      else if (emit_high) high <= 1'b0;
+      if (emit_empty || emit_low || emit_high) vec_valid <= 1'b1;
+      else if (vec_pop) vec_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_low) low_word <= word_data;
+    if (emit_empty || emit_low || emit_high) begin
+      vec_data <= emit_empty ? {(N * 32) {1'b0}} : pair;
+      vec_full <= d_full;
+    end
+  end
+
+  assign stream_left = gen || desc_valid || high || vec_valid;
+
+  // queue fills are bounded by the reservations above
+  wire unused_counts = ^{word_count, desc_count, word_push_ready};
+
+endmodule
