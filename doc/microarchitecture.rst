@@ -224,6 +224,10 @@ DIST_A1. For every swap group it pushes one descriptor to the writeback, in swap
      - 5, 3, 5
      - Rows and phases at or past these counts are not written. Columns at or past cols are written
        as +0.
+   * - lane_tile, complete
+     - 2, 1
+     - The block's place in its output words, in units of N lanes, and whether the block is the
+       last one that contributes to them. For N = 16 they are always 0 and 1.
    * - combine
      - 1
      - The four phases of a row are added as ((a0 + a1) + (a2 + a3)) and give one result per row, at
@@ -300,6 +304,16 @@ descriptors, words from the vector unit and words from the update unit.
      - wb_upd_scr_words[1:0] (words written this cycle with a numeric format),
        wb_upd_scr_nonfinite[5:0] (non-finite values in them), wb_upd_scr_overflow; input
        upd_wb_ls_exp[7:0]
+
+With N < 16 a drained vector fills only part of a word (4 of the 16 BF16 lanes, or half of an
+FP32 word, for N = 4), and the scratchpad has no write mask. The distributor therefore issues the
+column tiles that share a word as consecutive blocks, starting with lane_tile 0, and marks the last
+of them complete. The writeback keeps an assembly buffer of 4N words, one per (row, phase), and
+merges each vector into it at lane lane_tile × N. Words are written only with the complete block,
+and lanes that no tile covered are written as +0. For example, a BF16 output row of 6 columns at
+N = 4 takes two blocks, lane_tile 0 with cols = 4 and lane_tile 1 with cols = 2, and the second
+block writes the word with lanes 6 to 15 at +0. The buffer and its pipeline stage are generated
+only for N < 16. Outer products do not use column tiles yet and are not correct at N = 4.
 
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent

@@ -26,6 +26,10 @@ module qn_dist_chk #(
     input logic [              4:0] dist_wb_desc_rows,
     input logic [              2:0] dist_wb_desc_phases,
     input logic [              4:0] dist_wb_desc_cols,
+    input logic [              1:0] dist_wb_desc_lane_tile,
+    input logic                     dist_wb_desc_complete,
+    input logic                     dist_wb_desc_fp32,
+    input logic                     dist_wb_desc_discard,
     input logic                     dist_wb_desc_last,
     input logic [        TAG_W-1:0] dist_wb_desc_tag,
     input logic [$clog2(N*N+1)-1:0] dist_regs_macs,
@@ -127,8 +131,41 @@ module qn_dist_chk #(
       dist_wb_desc_valid && !wb_dist_desc_ready |=> dist_wb_desc_valid &&
       $stable(
       {dist_wb_desc_base, dist_wb_desc_rows, dist_wb_desc_phases, dist_wb_desc_cols,
-               dist_wb_desc_last, dist_wb_desc_tag}
+               dist_wb_desc_lane_tile, dist_wb_desc_complete, dist_wb_desc_last, dist_wb_desc_tag}
   ));
+
+  // column tiles of a word come in order and the last one completes it
+  logic       desc_take;
+  logic       word_open;
+  logic [1:0] next_tile;
+  assign desc_take = dist_wb_desc_valid && wb_dist_desc_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_open <= 1'b0;
+      next_tile <= 2'd0;
+    end else if (desc_take) begin
+      word_open <= !dist_wb_desc_complete;
+      next_tile <= dist_wb_desc_lane_tile + 2'd1;
+    end
+  end
+
+  a_tile_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      desc_take |-> (word_open ? (dist_wb_desc_lane_tile == next_tile && !dist_wb_desc_discard) :
+                                 (dist_wb_desc_lane_tile == 2'd0)))
+  else $error("qn_dist: column tile out of order");
+
+  a_tile_fits :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      desc_take |-> (int'(dist_wb_desc_lane_tile) + 1) * N <= (dist_wb_desc_fp32 ? 8 : 16) ||
+                    (N == 16 && dist_wb_desc_lane_tile == 2'd0 && dist_wb_desc_complete))
+  else $error("qn_dist: column tile past the end of its word");
+
+  a_last_complete :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      desc_take && dist_wb_desc_last |-> dist_wb_desc_complete)
+  else $error("qn_dist: command ends with an open word");
 
   // preloads
   a_pre_hold :

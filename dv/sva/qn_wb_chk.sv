@@ -1,10 +1,14 @@
 // Bound checker for qn_wb
-module qn_wb_chk (
+module qn_wb_chk #(
+    parameter integer N = 16
+) (
     input logic             clk,
     input logic             rst_n,
     input logic             dist_wb_desc_valid,
     input logic             wb_dist_desc_ready,
     input logic             dist_wb_desc_transpose,
+    input logic [      1:0] dist_wb_desc_lane_tile,
+    input logic             dist_wb_desc_complete,
     input logic             vec_wb_valid,
     input logic             wb_vec_ready,
     input logic [     12:0] vec_wb_addr,
@@ -27,6 +31,26 @@ module qn_wb_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       dist_wb_desc_valid && wb_dist_desc_ready |-> !dist_wb_desc_transpose)
   else $error("qn_wb: transposed descriptor accepted but not supported");
+
+  // a later column tile only continues an open word, and a full-width array has no tiles
+  logic desc_take;
+  logic word_open;
+  assign desc_take = dist_wb_desc_valid && wb_dist_desc_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) word_open <= 1'b0;
+    else if (desc_take) word_open <= !dist_wb_desc_complete;
+  end
+
+  a_tile_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_take |-> (dist_wb_desc_lane_tile != 2'd0) == word_open)
+  else $error("qn_wb: column tile does not continue an open word");
+
+  a_tile_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_take && N == 16 |-> dist_wb_desc_lane_tile == 2'd0 && dist_wb_desc_complete)
+  else $error("qn_wb: column tile on a full-width array");
 
   // both array ports agree on the command they complete
   a_token_match :
@@ -64,4 +88,4 @@ module qn_wb_chk (
 
 endmodule
 
-bind qn_wb qn_wb_chk u_chk (.*);
+bind qn_wb qn_wb_chk #(.N(N)) u_chk (.*);

@@ -54,6 +54,8 @@ module qn_dist #(
     output wire [      4:0] dist_wb_desc_rows,
     output wire [      2:0] dist_wb_desc_phases,
     output wire [      4:0] dist_wb_desc_cols,
+    output wire [      1:0] dist_wb_desc_lane_tile,
+    output wire             dist_wb_desc_complete,
     output wire             dist_wb_desc_combine,
     output wire             dist_wb_desc_transpose,
     output wire             dist_wb_desc_discard,
@@ -144,6 +146,8 @@ module qn_dist #(
   wire [      4:0] grp_desc_rows;
   wire [      2:0] grp_desc_phases;
   wire [      4:0] grp_desc_cols;
+  wire [      1:0] grp_desc_lane_tile;
+  wire             grp_desc_complete;
   wire             grp_desc_grad;
   wire [TAG_W-1:0] grp_desc_tag;
   wire             grp_desc_discard;
@@ -201,6 +205,8 @@ module qn_dist #(
       .grp_desc_rows        (grp_desc_rows),
       .grp_desc_phases      (grp_desc_phases),
       .grp_desc_cols        (grp_desc_cols),
+      .grp_desc_lane_tile   (grp_desc_lane_tile),
+      .grp_desc_complete    (grp_desc_complete),
       .grp_desc_grad        (grp_desc_grad),
       .grp_desc_tag         (grp_desc_tag),
       .grp_desc_discard     (grp_desc_discard),
@@ -407,6 +413,8 @@ module qn_dist #(
       .grp_desc_rows            (grp_desc_rows),
       .grp_desc_phases          (grp_desc_phases),
       .grp_desc_cols            (grp_desc_cols),
+      .grp_desc_lane_tile       (grp_desc_lane_tile),
+      .grp_desc_complete        (grp_desc_complete),
       .grp_desc_grad            (grp_desc_grad),
       .grp_desc_tag             (grp_desc_tag),
       .grp_desc_discard         (grp_desc_discard),
@@ -449,6 +457,8 @@ module qn_dist #(
       .dist_wb_desc_rows        (dist_wb_desc_rows),
       .dist_wb_desc_phases      (dist_wb_desc_phases),
       .dist_wb_desc_cols        (dist_wb_desc_cols),
+      .dist_wb_desc_lane_tile   (dist_wb_desc_lane_tile),
+      .dist_wb_desc_complete    (dist_wb_desc_complete),
       .dist_wb_desc_combine     (dist_wb_desc_combine),
       .dist_wb_desc_transpose   (dist_wb_desc_transpose),
       .dist_wb_desc_discard     (dist_wb_desc_discard),

@@ -60,6 +60,8 @@ module qn_dist_conv #(
     output reg  [            4:0] grp_desc_rows,
     output reg  [            2:0] grp_desc_phases,
     output reg  [            4:0] grp_desc_cols,
+    output reg  [            1:0] grp_desc_lane_tile,
+    output reg                    grp_desc_complete,
     output reg                    grp_desc_grad,
     output reg  [      TAG_W-1:0] grp_desc_tag,
     output reg                    grp_desc_discard,
@@ -80,6 +82,8 @@ module qn_dist_conv #(
   localparam [5:0] N_LANES = N[5:0];
   localparam [6:0] PHASE_CNT = QN_PHASES[6:0];
   localparam [2:0] SETUP_LAST = SETUP_CYCLES[2:0] - 3'd1;
+  localparam [4:0] BF16_LANES = 5'd16;
+  localparam [4:0] FP32_LANES = 5'd8;
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_SETUP = 3'd1;
@@ -264,6 +268,8 @@ module qn_dist_conv #(
   reg  [      6:0] b_rem_tiles;
   reg  [      3:0] b_klane;
   reg              b_last;
+  reg  [      1:0] b_lane_tile;
+  reg              b_complete;
 
   // block values, second step
   reg  [CNT_W-1:0] b_row_cnt;
@@ -383,6 +389,16 @@ module qn_dist_conv #(
   wire [6:0] ct_lane = ct << NW;
   wire [3:0] co_next = ct_lane[3:0] + N_CH[3:0];
   wire [6:0] xt_col = xt << NW;
+  // The writeback merges the column tiles of a word and needs them as consecutive blocks, which
+  // holds because the column tile is the innermost block loop.
+  wire [3:0] col_in_word = f_fp32 ? {1'b0, xt_col[2:0]} : xt_col[3:0];
+  wire [4:0] tile_end = {1'b0, col_in_word} + N_CH[4:0];
+  wire [4:0] word_lanes = f_fp32 ? FP32_LANES : BF16_LANES;
+  // verilator lint_off UNUSEDSIGNAL
+  // a word holds at most four column tiles, since N is at least 4
+  wire [7:0] lane_tile_wide = {4'd0, col_in_word} >> NW;
+  wire [3:0] lane_tile = lane_tile_wide[3:0];
+  // verilator lint_on UNUSEDSIGNAL
   // verilator lint_off UNUSEDSIGNAL
   // the last window lane only matters by the word it falls in
   wire [5:0] shift_span = {2'b00, b_xs[3:0]} + N_LANES + {1'b0, k_s1} - 6'd2;
@@ -468,6 +484,8 @@ module qn_dist_conv #(
       b_xword <= outer_s1 ? {xt, 1'b0} : f_fp32 ? {4'd0, xt_col[6:3]} : {5'd0, xt_col[6:4]};
       b_klane <= ct_lane[3:0];
       b_last <= outer_s1 ? last_ct && last_itile : last_ct && last_gy && last_xt;
+      b_lane_tile <= outer_s1 ? 2'd0 : lane_tile[1:0];
+      b_complete <= outer_s1 || last_xt || (tile_end >= word_lanes);
       b_rem_neurons <= nout_s1 - {4'd0, ct_lane};
       b_rem_tiles <= full_s1 - xt;
     end
@@ -552,6 +570,8 @@ module qn_dist_conv #(
       grp_desc_rows <= {{(5 - CNT_W) {1'b0}}, b_row_cnt};
       grp_desc_phases <= b_phases;
       grp_desc_cols <= b_cols;
+      grp_desc_lane_tile <= b_lane_tile;
+      grp_desc_complete <= b_complete;
       grp_desc_grad <= f_bwd || outer_s1;
       grp_desc_tag <= tag_q;
       grp_desc_discard <= 1'b0;
@@ -567,6 +587,8 @@ module qn_dist_conv #(
       grp_blk_last <= 1'b1;
       grp_cmd_last <= 1'b0;
       grp_desc_fp32 <= 1'b1;
+      grp_desc_lane_tile <= 2'd0;
+      grp_desc_complete <= 1'b1;
       grp_desc_grad <= 1'b1;
       grp_desc_tag <= tag_q;
       grp_desc_discard <= 1'b1;

@@ -31,6 +31,8 @@ module qn_dist_issue #(
     input  wire [            4:0] grp_desc_rows,
     input  wire [            2:0] grp_desc_phases,
     input  wire [            4:0] grp_desc_cols,
+    input  wire [            1:0] grp_desc_lane_tile,
+    input  wire                   grp_desc_complete,
     input  wire                   grp_desc_grad,
     input  wire [      TAG_W-1:0] grp_desc_tag,
     input  wire                   grp_desc_discard,
@@ -83,6 +85,8 @@ module qn_dist_issue #(
     output reg  [      4:0] dist_wb_desc_rows,
     output reg  [      2:0] dist_wb_desc_phases,
     output reg  [      4:0] dist_wb_desc_cols,
+    output reg  [      1:0] dist_wb_desc_lane_tile,
+    output reg              dist_wb_desc_complete,
     output wire             dist_wb_desc_combine,
     output wire             dist_wb_desc_transpose,
     output reg              dist_wb_desc_discard,
@@ -124,7 +128,9 @@ module qn_dist_issue #(
   localparam integer I_ROWS = I_WORDS + 2;
   localparam integer I_PHASES = I_ROWS + 5;
   localparam integer I_COLS = I_PHASES + 3;
-  localparam integer I_GRAD = I_COLS + 5;
+  localparam integer I_LANE_TILE = I_COLS + 5;
+  localparam integer I_COMPLETE = I_LANE_TILE + 2;
+  localparam integer I_GRAD = I_COMPLETE + 1;
   localparam integer I_TAG = I_GRAD + 1;
   localparam integer I_DISCARD = I_TAG + TAG_W;
   localparam integer I_NO_KERN = I_DISCARD + 1;
@@ -137,6 +143,8 @@ module qn_dist_issue #(
     grp_desc_discard,
     grp_desc_tag,
     grp_desc_grad,
+    grp_desc_complete,
+    grp_desc_lane_tile,
     grp_desc_cols,
     grp_desc_phases,
     grp_desc_rows,
@@ -335,6 +343,8 @@ module qn_dist_issue #(
       dist_wb_desc_rows <= info[I_ROWS+:5];
       dist_wb_desc_phases <= info[I_PHASES+:3];
       dist_wb_desc_cols <= info[I_COLS+:5];
+      dist_wb_desc_lane_tile <= info[I_LANE_TILE+:2];
+      dist_wb_desc_complete <= info[I_COMPLETE];
       dist_wb_desc_grad <= info[I_GRAD];
       dist_wb_desc_last <= i_cmd_last;
       dist_wb_desc_tag <= info[I_TAG+:TAG_W];

@@ -232,6 +232,8 @@ module qn_top #(
   wire [             4:0] dist_wb_desc_rows;
   wire [             2:0] dist_wb_desc_phases;
   wire [             4:0] dist_wb_desc_cols;
+  wire [             1:0] dist_wb_desc_lane_tile;
+  wire                    dist_wb_desc_complete;
   wire                    dist_wb_desc_combine;
   wire                    dist_wb_desc_transpose;
   wire                    dist_wb_desc_discard;
@@ -533,6 +535,8 @@ module qn_top #(
       .dist_wb_desc_rows        (dist_wb_desc_rows),
       .dist_wb_desc_phases      (dist_wb_desc_phases),
       .dist_wb_desc_cols        (dist_wb_desc_cols),
+      .dist_wb_desc_lane_tile   (dist_wb_desc_lane_tile),
+      .dist_wb_desc_complete    (dist_wb_desc_complete),
       .dist_wb_desc_combine     (dist_wb_desc_combine),
       .dist_wb_desc_transpose   (dist_wb_desc_transpose),
       .dist_wb_desc_discard     (dist_wb_desc_discard),
@@ -591,6 +595,8 @@ module qn_top #(
       .dist_wb_desc_rows        (dist_wb_desc_rows),
       .dist_wb_desc_phases      (dist_wb_desc_phases),
       .dist_wb_desc_cols        (dist_wb_desc_cols),
+      .dist_wb_desc_lane_tile   (dist_wb_desc_lane_tile),
+      .dist_wb_desc_complete    (dist_wb_desc_complete),
       .dist_wb_desc_combine     (dist_wb_desc_combine),
       .dist_wb_desc_transpose   (dist_wb_desc_transpose),
       .dist_wb_desc_discard     (dist_wb_desc_discard),

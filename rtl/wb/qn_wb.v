@@ -20,6 +20,8 @@ module qn_wb #(
     dist_wb_desc_rows,
     dist_wb_desc_phases,
     dist_wb_desc_cols,
+    dist_wb_desc_lane_tile,
+    dist_wb_desc_complete,
     dist_wb_desc_combine,
     dist_wb_desc_transpose,
     dist_wb_desc_discard,
@@ -70,7 +72,8 @@ module qn_wb #(
   localparam [31:0] OVF_BIASED_U = QN_OVF_EXP + FP_BIAS;
   localparam [9:0] OVF_BIASED = OVF_BIASED_U[9:0];
   localparam [9:0] EXP_FINITE_MAX = 10'd254;
-  localparam integer META_W = QN_SPAD_AW + 1 + 1 + 1 + COLS_W + 1 + 1 + QN_TAG_W;
+  localparam integer INDEX_W = $clog2(N) + 2;
+  localparam integer META_W = QN_SPAD_AW + 1 + 1 + 1 + COLS_W + 2 + 1 + INDEX_W + 1 + 1 + QN_TAG_W;
 
   input wire clk;
   input wire rst_n;
@@ -88,6 +91,8 @@ module qn_wb #(
   input wire [4:0] dist_wb_desc_rows;
   input wire [2:0] dist_wb_desc_phases;
   input wire [COLS_W-1:0] dist_wb_desc_cols;
+  input wire [1:0] dist_wb_desc_lane_tile;
+  input wire dist_wb_desc_complete;
   input wire dist_wb_desc_combine;
   input wire dist_wb_desc_transpose;
   input wire dist_wb_desc_discard;
@@ -155,6 +160,9 @@ module qn_wb #(
   wire                  seq_fp32_s0;
   wire                  seq_two_words_s0;
   wire [    COLS_W-1:0] seq_cols_s0;
+  wire [           1:0] seq_lane_tile_s0;
+  wire                  seq_complete_s0;
+  wire [   INDEX_W-1:0] seq_index_s0;
   wire                  seq_grad_s0;
   wire                  seq_end_s0;
   wire [  QN_TAG_W-1:0] seq_tag_s0;
@@ -179,6 +187,8 @@ module qn_wb #(
       .dist_wb_desc_rows        (dist_wb_desc_rows),
       .dist_wb_desc_phases      (dist_wb_desc_phases),
       .dist_wb_desc_cols        (dist_wb_desc_cols),
+      .dist_wb_desc_lane_tile   (dist_wb_desc_lane_tile),
+      .dist_wb_desc_complete    (dist_wb_desc_complete),
       .dist_wb_desc_combine     (dist_wb_desc_combine),
       .dist_wb_desc_transpose   (dist_wb_desc_transpose),
       .dist_wb_desc_discard     (dist_wb_desc_discard),
@@ -195,6 +205,9 @@ module qn_wb #(
       .seq_fp32_s0              (seq_fp32_s0),
       .seq_two_words_s0         (seq_two_words_s0),
       .seq_cols_s0              (seq_cols_s0),
+      .seq_lane_tile_s0         (seq_lane_tile_s0),
+      .seq_complete_s0          (seq_complete_s0),
+      .seq_index_s0             (seq_index_s0),
       .seq_grad_s0              (seq_grad_s0),
       .seq_end_s0               (seq_end_s0),
       .seq_tag_s0               (seq_tag_s0)
@@ -210,6 +223,9 @@ module qn_wb #(
   wire                  sum_fp32;
   wire                  sum_two_words;
   wire [    COLS_W-1:0] sum_cols;
+  wire [           1:0] sum_lane_tile;
+  wire                  sum_complete;
+  wire [   INDEX_W-1:0] sum_index;
   wire                  sum_grad;
   wire                  sum_end;
   wire [  QN_TAG_W-1:0] sum_tag;
@@ -232,6 +248,9 @@ module qn_wb #(
         seq_fp32_s0,
         seq_two_words_s0,
         seq_cols_s0,
+        seq_lane_tile_s0,
+        seq_complete_s0,
+        seq_index_s0,
         seq_grad_s0,
         seq_end_s0,
         seq_tag_s0
@@ -242,8 +261,8 @@ module qn_wb #(
       .out_meta(sum_meta)
   );
 
-  assign {sum_addr, sum_write, sum_fp32, sum_two_words, sum_cols, sum_grad, sum_end, sum_tag} =
-      sum_meta;
+  assign {sum_addr, sum_write, sum_fp32, sum_two_words, sum_cols, sum_lane_tile, sum_complete,
+          sum_index, sum_grad, sum_end, sum_tag} = sum_meta;
 
   // words for the array ports
   wire [             1:0] ent_valid;
@@ -272,6 +291,9 @@ module qn_wb #(
       .in_fp32      (sum_fp32),
       .in_two_words (sum_two_words),
       .in_cols      (sum_cols),
+      .in_lane_tile (sum_lane_tile),
+      .in_complete  (sum_complete),
+      .in_index     (sum_index),
       .in_grad      (sum_grad),
       .in_end       (sum_end),
       .in_tag       (sum_tag),

@@ -22,6 +22,8 @@ module qn_wb_seq #(
     dist_wb_desc_rows,
     dist_wb_desc_phases,
     dist_wb_desc_cols,
+    dist_wb_desc_lane_tile,
+    dist_wb_desc_complete,
     dist_wb_desc_combine,
     dist_wb_desc_transpose,
     dist_wb_desc_discard,
@@ -38,6 +40,9 @@ module qn_wb_seq #(
     seq_fp32_s0,
     seq_two_words_s0,
     seq_cols_s0,
+    seq_lane_tile_s0,
+    seq_complete_s0,
+    seq_index_s0,
     seq_grad_s0,
     seq_end_s0,
     seq_tag_s0
@@ -66,7 +71,9 @@ module qn_wb_seq #(
   localparam integer D_GRAD = D_LAST + 1;
   localparam integer D_DISCARD = D_GRAD + 1;
   localparam integer D_COMBINE = D_DISCARD + 1;
-  localparam integer D_COLS = D_COMBINE + 1;
+  localparam integer D_COMPLETE = D_COMBINE + 1;
+  localparam integer D_LANE_TILE = D_COMPLETE + 1;
+  localparam integer D_COLS = D_LANE_TILE + 2;
   localparam integer D_PHASES = D_COLS + COLS_W;
   localparam integer D_ROWS = D_PHASES + 3;
   localparam integer D_WORDS = D_ROWS + 5;
@@ -99,6 +106,8 @@ module qn_wb_seq #(
   input wire [4:0] dist_wb_desc_rows;
   input wire [2:0] dist_wb_desc_phases;
   input wire [COLS_W-1:0] dist_wb_desc_cols;
+  input wire [1:0] dist_wb_desc_lane_tile;
+  input wire dist_wb_desc_complete;
   input wire dist_wb_desc_combine;
   /* verilator lint_off UNUSEDSIGNAL */
   // Transposed tiles are not supported yet and are written in row order. The checker flags them.
@@ -118,6 +127,9 @@ module qn_wb_seq #(
   output reg seq_fp32_s0;
   output reg seq_two_words_s0;
   output reg [COLS_W-1:0] seq_cols_s0;
+  output reg [1:0] seq_lane_tile_s0;
+  output reg seq_complete_s0;
+  output reg [ROW_W+PHASE_W-1:0] seq_index_s0;
   output reg seq_grad_s0;
   output reg seq_end_s0;
   output reg [QN_TAG_W-1:0] seq_tag_s0;
@@ -167,6 +179,8 @@ module qn_wb_seq #(
         dist_wb_desc_rows,
         dist_wb_desc_phases,
         dist_wb_desc_cols,
+        dist_wb_desc_lane_tile,
+        dist_wb_desc_complete,
         dist_wb_desc_combine,
         dist_wb_desc_discard,
         dist_wb_desc_grad,
@@ -231,6 +245,8 @@ module qn_wb_seq #(
   reg  [           4:0] cur_rows;
   reg  [           2:0] cur_phases;
   reg  [    COLS_W-1:0] cur_cols;
+  reg  [           1:0] cur_lane_tile;
+  reg                   cur_complete;
   reg                   cur_combine;
   reg                   cur_discard;
   reg                   cur_grad;
@@ -271,6 +287,8 @@ module qn_wb_seq #(
       cur_rows      <= next_desc[D_ROWS+:5];
       cur_phases    <= next_desc[D_PHASES+:3];
       cur_cols      <= next_desc[D_COLS+:COLS_W];
+      cur_lane_tile <= next_desc[D_LANE_TILE+:2];
+      cur_complete  <= next_desc[D_COMPLETE];
       cur_combine   <= next_combine;
       cur_discard   <= next_desc[D_DISCARD];
       cur_grad      <= next_desc[D_GRAD];
@@ -307,6 +325,9 @@ module qn_wb_seq #(
       seq_fp32_s0 <= cur_fp32;
       seq_two_words_s0 <= cur_fp32 && cur_two_words;
       seq_cols_s0 <= cur_cols;
+      seq_lane_tile_s0 <= cur_lane_tile;
+      seq_complete_s0 <= cur_complete;
+      seq_index_s0 <= {cur_row, cur_phase};
       seq_grad_s0 <= cur_grad;
       seq_end_s0 <= cur_last && cur_group_end;
       seq_tag_s0 <= cur_tag;

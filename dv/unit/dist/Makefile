@@ -1,26 +1,28 @@
-# qn_dist unit test: make -f dv/unit/dist/Makefile run BUILD=<dir>
+# qn_dist unit test: make -f dv/unit/dist/Makefile run BUILD=<dir> [N=4]
 ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD     ?= $(ROOT)/build/dist
+N         ?= 16
 VERILATOR ?= verilator
 TB_DIR    := $(ROOT)/dv/unit/dist
-OBJ       := $(BUILD)/obj_dir
+OBJ       := $(BUILD)/obj_n$(N)
+BIN       := $(BUILD)/tb_dist_n$(N)
 RTL       := $(ROOT)/rtl/common/qn_fifo.v $(ROOT)/rtl/common/qn_ram_sp.v \
              $(wildcard $(ROOT)/rtl/dist/qn_dist*.v)
 SVA       := $(ROOT)/dv/sva/qn_dist_chk.sv $(ROOT)/dv/sva/qn_fifo_chk.sv
-VFLAGS    := --cc --exe --build --assert -Wall -j 2 --top-module qn_dist -I$(ROOT)/rtl/include \
-             -CFLAGS "-O2 -ffp-contract=off" --Mdir $(OBJ)
+VFLAGS    := --cc --exe --build --assert -Wall -j 2 --top-module qn_dist -GN=$(N) -I$(ROOT)/rtl/include \
+             -CFLAGS "-O2 -ffp-contract=off -DTB_N=$(N)" --Mdir $(OBJ)
 RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 
 .PHONY: all run clean
 
-all: $(BUILD)/tb_dist
+all: $(BIN)
 
-$(BUILD)/tb_dist: $(TB_DIR)/tb_dist.cpp $(RTL) $(SVA)
+$(BIN): $(TB_DIR)/tb_dist.cpp $(RTL) $(SVA)
 	@mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS) -o $(abspath $@) $(RTL) $(SVA) $(TB_DIR)/tb_dist.cpp
 
 run: all
-	$(BUILD)/tb_dist $(RUN_ARGS)
+	$(BIN) $(RUN_ARGS)
 
 clean:
 	rm -rf $(BUILD)

@@ -8,11 +8,15 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
 
-static const int N = 16;
+#ifndef TB_N
+#define TB_N 16
+#endif
+static const int N = TB_N;
 static const int WORDS = 8192;
 static const int DATA_WORDS = 6144;
 static const int RD_LAT = 4;
@@ -201,9 +205,16 @@ struct Acc { bool full; uint32_t v; };
 struct Drain { int tag; bool last; std::vector<std::vector<Acc>> vec; };
 
 struct Desc {
-  int base, row_stride, phase_stride, fp32, words, rows, phases, cols, combine, transpose, discard, grad,
-      last, tag;
+  int base, row_stride, phase_stride, fp32, words, rows, phases, cols, lane_tile, complete, combine, transpose,
+      discard, grad, last, tag;
 };
+
+// 32-bit pieces of a port, which Verilator packs into a wide array or one integer by width
+template <std::size_t W>
+static uint32_t piece(const VlWide<W>& v, int i) {
+  return v[i];
+}
+static uint32_t piece(uint64_t v, int i) { return (uint32_t)(v >> (32 * i)); }
 
 struct Bench {
   Vqn_dist* top;
@@ -229,6 +240,9 @@ struct Bench {
   uint64_t macs_total = 0;
   uint64_t blocks = 0;
   std::vector<int> written;
+  // words that wait for their remaining column tiles, by address
+  struct Partial { Word word; int next_tile; };
+  std::map<int, Partial> partial;
 
   // scratchpad port model
   struct Pending { uint64_t due; int addr; };
@@ -244,6 +258,7 @@ struct Bench {
   uint64_t first_accept = 0, busy_cycles = 0;
 
   static int blocks_of(const Conv& c) {
+
     if (c.outer) return c.rs * ((c.nin / 16 + 3) / 4 + (c.nin % 16 ? 1 : 0));
     return ((c.co + N - 1) / N) * ((c.oh + 3) / 4) * ((c.ow + N - 1) / N);
   }
@@ -255,7 +270,10 @@ struct Bench {
     written.assign(WORDS, 0);
   }
 
-  static uint16_t lane16(const uint32_t* w, int lane) { return (uint16_t)(w[lane / 2] >> (16 * (lane % 2))); }
+  template <typename T>
+  static uint16_t lane16(const T& w, int lane) {
+    return (uint16_t)(piece(w, lane / 2) >> (16 * (lane % 2)));
+  }
 
   void fail(const char* what) {
     if (errors < 20) printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle, what);
@@ -283,6 +301,38 @@ struct Bench {
     cycle = 0;
   }
 
+  // A vector covers N columns starting at lane lane_tile * N of its word. The word is written when
+  // the descriptor marks it complete, lanes that no tile covered being +0.
+  void put_word(int addr, int first_lane, int lanes, const uint32_t* val, bool fp32, const Desc& d) {
+    auto it = partial.find(addr);
+    if (d.lane_tile == 0) {
+      if (it != partial.end()) fail("column tile 0 of a word that is still open");
+      Partial p;
+      memset(p.word.lane, 0, sizeof p.word.lane);
+      p.next_tile = 0;
+      it = partial.emplace(addr, p).first;
+      it = partial.find(addr);
+    } else if (it == partial.end() || it->second.next_tile != d.lane_tile) {
+      fail("column tile out of order");
+      return;
+    }
+    Word& wd = it->second.word;
+    for (int l = 0; l < lanes; l++) {
+      if (fp32) {
+        wd.lane[2 * (first_lane + l)] = (uint16_t)val[l];
+        wd.lane[2 * (first_lane + l) + 1] = (uint16_t)(val[l] >> 16);
+      } else {
+        wd.lane[first_lane + l] = f_to_bf16(val[l]);
+      }
+    }
+    it->second.next_tile = d.lane_tile + 1;
+    if (d.complete) {
+      spad[addr] = wd;
+      written[addr]++;
+      partial.erase(it);
+    }
+  }
+
   void write_result(const Desc& d, int row, int phase, const std::vector<Acc>& v) {
     if (d.discard) return;
     if (d.combine || d.transpose) {
@@ -291,24 +341,17 @@ struct Bench {
     }
     if (row >= d.rows || phase >= d.phases) return;
     int addr = (d.base + row * d.row_stride + phase * d.phase_stride) & (WORDS - 1);
+    uint32_t val[16];
+    for (int col = 0; col < N; col++) val[col] = (col < d.cols && v[col].full) ? v[col].v : 0;
     if (d.fp32) {
-      for (int wdi = 0; wdi < d.words; wdi++) {
-        Word& wd = spad[(addr + wdi) & (WORDS - 1)];
-        for (int l = 0; l < 8; l++) {
-          int col = wdi * 8 + l;
-          uint32_t val = (col < d.cols && v[col].full) ? v[col].v : 0;
-          wd.lane[2 * l] = (uint16_t)val;
-          wd.lane[2 * l + 1] = (uint16_t)(val >> 16);
-        }
-        written[(addr + wdi) & (WORDS - 1)]++;
+      if (N == 16) {
+        for (int wdi = 0; wdi < d.words; wdi++) put_word((addr + wdi) & (WORDS - 1), 0, 8, val + 8 * wdi, true, d);
+      } else {
+        if (d.words != 1) fail("FP32 descriptor with two words for a narrow array");
+        put_word(addr, d.lane_tile * N, N, val, true, d);
       }
     } else {
-      Word& wd = spad[addr];
-      for (int col = 0; col < 16; col++) {
-        uint32_t val = (col < d.cols && v[col].full) ? v[col].v : 0;
-        wd.lane[col] = f_to_bf16(val);
-      }
-      written[addr]++;
+      put_word(addr, d.lane_tile * N, N, val, false, d);
     }
   }
 
@@ -373,9 +416,8 @@ struct Bench {
       } else {
         int k = chain_shifts;
         int row = N - 1 - k / 4, phase = 3 - k % 4;
-        const uint32_t* pd = top->dist_arr_pre_data.data();
         for (int c = 0; c < N; c++)
-          chain_pre[phase][row][c] = {(bool)((top->dist_arr_pre_full >> c) & 1), pd[c]};
+          chain_pre[phase][row][c] = {(bool)((top->dist_arr_pre_full >> c) & 1), piece(top->dist_arr_pre_data, c)};
         write_result(descs.front(), row, phase, chain.front());
         chain.erase(chain.begin());
         chain_shifts++;
@@ -389,11 +431,12 @@ struct Bench {
 
     // descriptors
     if (top->dist_wb_desc_valid && top->wb_dist_desc_ready) {
-      Desc d{(int)top->dist_wb_desc_base,     (int)top->dist_wb_desc_row_stride, (int)top->dist_wb_desc_phase_stride,
-             (int)top->dist_wb_desc_fp32,     (int)top->dist_wb_desc_words,      (int)top->dist_wb_desc_rows,
-             (int)top->dist_wb_desc_phases,   (int)top->dist_wb_desc_cols,       (int)top->dist_wb_desc_combine,
-             (int)top->dist_wb_desc_transpose, (int)top->dist_wb_desc_discard,   (int)top->dist_wb_desc_grad,
-             (int)top->dist_wb_desc_last,     (int)top->dist_wb_desc_tag};
+      Desc d{(int)top->dist_wb_desc_base,      (int)top->dist_wb_desc_row_stride, (int)top->dist_wb_desc_phase_stride,
+             (int)top->dist_wb_desc_fp32,      (int)top->dist_wb_desc_words,      (int)top->dist_wb_desc_rows,
+             (int)top->dist_wb_desc_phases,    (int)top->dist_wb_desc_cols,       (int)top->dist_wb_desc_lane_tile,
+             (int)top->dist_wb_desc_complete,  (int)top->dist_wb_desc_combine,    (int)top->dist_wb_desc_transpose,
+             (int)top->dist_wb_desc_discard,   (int)top->dist_wb_desc_grad,       (int)top->dist_wb_desc_last,
+             (int)top->dist_wb_desc_tag};
       descs.push_back(d);
       if (!cmds || desc_cmd >= cmds->size()) {
         fail("descriptor without a command");
@@ -417,8 +460,8 @@ struct Bench {
     if (top->dist_arr_mode || top->dist_arr_stat_load) fail("mode B or stationary load in a convolution");
     int rows_on = 0, cols_on = 0;
     if (top->dist_arr_valid) {
-      const uint32_t* rd = top->dist_arr_row_data.data();
-      const uint32_t* cd = top->dist_arr_col_data.data();
+      const auto& rd = top->dist_arr_row_data;
+      const auto& cd = top->dist_arr_col_data;
       for (int r = 0; r < N; r++) rows_on += (top->dist_arr_row_act >> r) & 1;
       for (int c = 0; c < N; c++) cols_on += (top->dist_arr_col_act >> c) & 1;
       for (int r = 0; r < N; r++) {
@@ -541,7 +584,7 @@ static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, dou
   tb.macs_total = 0;
   tb.busy_cycles = 0;
   tb.pre_stalls = 0;
-  uint64_t start = tb.cycle, limit = 400000;
+  uint64_t start = tb.cycle, limit = 400000ull * (16 / N) * (16 / N);
   while (true) {
     tb.step();
     bool done = tb.next_cmd == cmds.size() && !tb.top->dist_regs_busy && tb.chain.empty() && !tb.chain_busy &&
@@ -557,6 +600,8 @@ static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, dou
   }
   tb.cmds = nullptr;
   if (tb.desc_cmd != cmds.size()) tb.fail("missing descriptors");
+  if (!tb.partial.empty()) tb.fail("words left without their completing column tile");
+  tb.partial.clear();
   if ((long long)tb.macs_total != terms) {
     char m[120];
     snprintf(m, sizeof m, "dist_regs_macs total %llu, expected %lld", (unsigned long long)tb.macs_total, terms);
@@ -589,7 +634,7 @@ static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, dou
       if (bad < 5) printf("  stray write at word %d\n", i);
     }
   if (bad) tb.fail("output mismatch");
-  double u = tb.busy_cycles ? (double)tb.macs_total / (256.0 * tb.busy_cycles) : 0.0;
+  double u = tb.busy_cycles ? (double)tb.macs_total / ((double)N * N * tb.busy_cycles) : 0.0;
   if (util) *util = u;
   printf("%-5s %-62s cycles %7llu busy %7llu util %5.1f%%\n", tb.errors == err0 ? "PASS" : "FAIL", label,
          (unsigned long long)(tb.cycle - start), (unsigned long long)tb.busy_cycles, 100.0 * u);
@@ -625,7 +670,7 @@ static Conv outer(int img, int nin, int nout) {
 }
 
 static Conv random_conv(bool bwd) {
-  if (urand(0, 5) == 0) {
+  if (N == 16 && urand(0, 5) == 0) {
     while (true) {
       Conv c = outer(urand(1, 16), urand(1, 90), urand(1, 40));
       c.acc = urand(0, 1);
@@ -729,6 +774,7 @@ int main(int argc, char** argv) {
     }
 
     // outer products
+    if (N == 16) {
     run_one(tb, outer(16, 64, 16));
     run_one(tb, outer(1, 1, 1));
     run_one(tb, outer(5, 40, 20));
@@ -746,6 +792,7 @@ int main(int argc, char** argv) {
       c.acc = true;
       run_one(tb, c);
     }
+    }
 
     // slow scratchpad and writeback
     tb.p_grant = 0.25;
@@ -755,7 +802,7 @@ int main(int argc, char** argv) {
     run_one(tb, conv(false, 5, 17, 11, 35, 3, 1, 0x6, false));
     run_one(tb, conv(true, 18, 20, 7, 19, 3, 1, 0xF, true));
     run_one(tb, conv(false, 1, 16, 8, 64, 1, 0, 0x0, true));
-    run_one(tb, outer(11, 70, 21));
+    if (N == 16) run_one(tb, outer(11, 70, 21));
     tb.p_grant = 0.7;
     tb.p_wb = 0.7;
     tb.p_desc = 0.5;

@@ -1,8 +1,10 @@
-# Writeback unit test, run from the repository root: make -f dv/unit/wb/Makefile run
+# Writeback unit test, run from the repository root: make -f dv/unit/wb/Makefile run [N=4]
 ROOT      ?= .
 BUILD     ?= $(ROOT)/build/spadwb/wb
+N         ?= 16
 VERILATOR ?= verilator
-VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique
+VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique \
+             -GN=$(N) -CFLAGS -DTB_N=$(N)
 TB_DIR    := $(ROOT)/dv/unit/wb
 WB_SRC    := $(shell grep -v '^+' $(ROOT)/rtl/wb.f | sed 's|^|$(ROOT)/|')
 CHECKERS  := $(ROOT)/dv/sva/qn_wb_chk.sv $(ROOT)/dv/sva/qn_fifo_chk.sv $(ROOT)/dv/sva/qn_rr_arb_chk.sv
@@ -10,15 +12,17 @@ RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 
 .PHONY: all run clean
 
-all: $(BUILD)/tb_wb
+BIN       := $(BUILD)/tb_wb_n$(N)
 
-$(BUILD)/tb_wb: $(TB_DIR)/tb_wb.cpp $(WB_SRC) $(CHECKERS)
+all: $(BIN)
+
+$(BIN): $(TB_DIR)/tb_wb.cpp $(WB_SRC) $(CHECKERS)
 	mkdir -p $(BUILD)
-	$(VERILATOR) $(VFLAGS) --top-module qn_wb --Mdir $(BUILD)/obj -o $(abspath $@) \
+	$(VERILATOR) $(VFLAGS) --top-module qn_wb --Mdir $(BUILD)/obj_n$(N) -o $(abspath $@) \
 	  $(WB_SRC) $(CHECKERS) $(TB_DIR)/tb_wb.cpp
 
 run: all
-	$(BUILD)/tb_wb $(RUN_ARGS)
+	$(BIN) $(RUN_ARGS)
 
 clean:
 	rm -rf $(BUILD)

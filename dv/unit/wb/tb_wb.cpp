@@ -15,7 +15,12 @@
 
 namespace {
 
-constexpr int kN = 16;
+#ifndef TB_N
+#define TB_N 16
+#endif
+
+constexpr int kN = TB_N;
+constexpr int kLanes = 16;
 constexpr int kPhases = 4;
 constexpr int kWordU32 = 8;
 constexpr int kAddrMask = 0x1FFF;
@@ -107,6 +112,8 @@ struct Desc {
   int base, row_stride, phase_stride;
   bool fp32;
   int words, rows, phases, cols;
+  int lane_tile = 0;
+  bool complete = true;
   bool combine, discard, grad, last;
   int tag;
 };
@@ -245,13 +252,31 @@ class Bench {
     if (src == kSrcVec) vec_cmds_[cmd].outstanding++;
   }
 
-  // output words of one drained value vector
-  void emit_vector(const Desc& d, int addr, const Value* lanes, int cmd) {
-    uint32_t lane_bits[kN];
+  // lane values of one result vector, pad lanes +0
+  static void vector_bits(const Desc& d, const Value* lanes, uint32_t* lane_bits) {
     for (int c = 0; c < kN; c++) {
       uint32_t v = (lanes[c].full && c < d.cols) ? lanes[c].bits : 0u;
       lane_bits[c] = is_nan32(v) ? kFp32Qnan : v;
     }
+  }
+
+  void emit_word(const Desc& d, int addr, const uint32_t* lane_bits, int cmd) {
+    uint32_t word[kWordU32];
+    if (d.fp32) {
+      for (int i = 0; i < 8; i++) word[i] = lane_bits[i];
+      add_expected(addr, word, cmd, kSrcArr, kFmtFp32, d.grad);
+    } else {
+      for (int i = 0; i < 8; i++)
+        word[i] = uint32_t(f32_to_bf16(lane_bits[2 * i])) |
+                  (uint32_t(f32_to_bf16(lane_bits[2 * i + 1])) << 16);
+      add_expected(addr, word, cmd, kSrcArr, kFmtBf16, d.grad);
+    }
+  }
+
+  // output words of one drained value vector
+  void emit_vector(const Desc& d, int addr, const Value* lanes, int cmd) {
+    uint32_t lane_bits[kLanes] = {};
+    vector_bits(d, lanes, lane_bits);
     uint32_t word[kWordU32];
     if (d.fp32) {
       for (int i = 0; i < 8; i++) word[i] = lane_bits[i];
@@ -268,6 +293,89 @@ class Bench {
     }
   }
 
+  // drained vectors of one swap group, (row N-1, phase 3) first
+  std::vector<DrainVec> gen_drains() {
+    std::vector<DrainVec> vecs(kN * kPhases);
+    for (auto& v : vecs) {
+      uint32_t full_pct = rnd(3) == 0 ? 30 : 85;
+      v.full = 0;
+      for (int l = 0; l < kN; l++) {
+        bool full = uint32_t(rnd(100)) < full_pct;
+        v.full |= uint32_t(full) << l;
+        v.data[l] = full ? random_value() : 0u;
+      }
+      drains_.push_back(v);
+    }
+    return vecs;
+  }
+
+  // Narrow array: the column tiles of one word come as consecutive groups with the same
+  // addresses, and the group that completes the word writes it.
+  void gen_narrow_groups(int cmd, int groups) {
+    for (int g = 0; g < groups; g++) {
+      Desc d;
+      d.base = rnd(1024);
+      d.row_stride = rnd(8) == 0 ? 0 : rnd(64);
+      d.phase_stride = rnd(64);
+      d.fp32 = knobs_.fp32_two_words || rnd(2);
+      d.words = 1;
+      d.rows = rnd(5) == 0 ? rnd(kN + 1) : kN;
+      d.phases = rnd(5) == 0 ? rnd(5) : 4;
+      d.combine = !knobs_.fp32_two_words && rnd(3) == 0;
+      d.discard = !knobs_.fp32_two_words && rnd(10) == 0;
+      d.grad = rnd(2);
+      d.tag = arr_cmds_[cmd].tag;
+      int max_tiles = (d.fp32 ? 8 : kLanes) / kN;
+      int tiles = rnd(4) == 0 ? 1 + rnd(max_tiles) : max_tiles;
+
+      // merged lane values by (row, phase), highest first as they drain
+      std::map<int, std::vector<uint32_t>, std::greater<int>> merged;
+      for (int t = 0; t < tiles; t++) {
+        d.lane_tile = t;
+        d.complete = t == tiles - 1;
+        d.cols = rnd(4) == 0 ? rnd(kN + 1) : kN;
+        d.last = g == groups - 1 && d.complete;
+        descs_.push_back({d, uint64_t(rnd(knobs_.desc_delay_max + 1))});
+        std::vector<DrainVec> vecs = gen_drains();
+        if (d.discard) continue;
+        auto at = [&](int row, int phase) -> const DrainVec& {
+          return vecs[(kN - 1 - row) * kPhases + (kPhases - 1 - phase)];
+        };
+        for (int row = kN - 1; row >= 0; row--) {
+          if (row >= d.rows) continue;
+          for (int p = kPhases - 1; p >= 0; p--) {
+            Value out[kN];
+            if (d.combine) {
+              if (p != 0) continue;
+              for (int l = 0; l < kN; l++) {
+                Value a[kPhases];
+                for (int q = 0; q < kPhases; q++) {
+                  const DrainVec& v = at(row, q);
+                  a[q] = {((v.full >> l) & 1) && q < d.phases, v.data[l]};
+                }
+                out[l] = combine2(combine2(a[0], a[1]), combine2(a[2], a[3]));
+              }
+            } else {
+              if (p >= d.phases) continue;
+              const DrainVec& v = at(row, p);
+              for (int l = 0; l < kN; l++) out[l] = {bool((v.full >> l) & 1), v.data[l]};
+            }
+            uint32_t bits[kN];
+            vector_bits(d, out, bits);
+            std::vector<uint32_t>& w = merged[row * kPhases + p];
+            if (w.empty()) w.assign(kLanes, 0u);
+            for (int l = 0; l < kN; l++) w[t * kN + l] = bits[l];
+          }
+        }
+      }
+      for (auto& [key, lanes] : merged) {
+        int row = key / kPhases, p = key % kPhases;
+        int addr = d.base + row * d.row_stride + (d.combine ? 0 : p * d.phase_stride);
+        emit_word(d, addr, lanes.data(), cmd);
+      }
+    }
+  }
+
   void gen_array_cmd() {
     int cmd = int(arr_cmds_.size());
     Cmd c;
@@ -275,6 +383,11 @@ class Bench {
     arr_tag_ = (arr_tag_ + 1) % 8;
     arr_cmds_.push_back(c);
     int groups = 1 + rnd(knobs_.groups_per_cmd_max);
+    if (kN < kLanes) {
+      gen_narrow_groups(cmd, groups);
+      arr_cmds_[cmd].closed = true;
+      return;
+    }
     for (int g = 0; g < groups; g++) {
       Desc d;
       d.base = rnd(1024);
@@ -406,6 +519,8 @@ class Bench {
       top_->dist_wb_desc_rows = d.rows;
       top_->dist_wb_desc_phases = d.phases;
       top_->dist_wb_desc_cols = d.cols;
+      top_->dist_wb_desc_lane_tile = d.lane_tile;
+      top_->dist_wb_desc_complete = d.complete;
       top_->dist_wb_desc_combine = d.combine;
       top_->dist_wb_desc_transpose = 0;
       top_->dist_wb_desc_discard = d.discard;
