@@ -11,7 +11,7 @@ TOP_F      := rtl/qn_top.f
 SVA_F      := dv/sva/qn_sva.f
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint elab test test-unit test-top test-model tools synth pnr clean
+.PHONY: ci lint elab test test-unit test-top test-model tools mutants formal synth pnr clean
 
 ci: tools lint elab test
 
@@ -60,6 +60,14 @@ test-unit:
 
 test-top:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)
+
+# deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy of the tree
+mutants:
+	@dv/mutants/run.sh -j $(JOBS)
+
+# SymbiYosys proofs at small sizes
+formal:
+	@$(MAKE) -s -C dv/formal all BUILD=$(BUILD)/formal
 
 # OpenROAD flow, one unit at a time (outside CI): make pnr UNIT=qn_upd, make synth UNIT=qn_top
 UNIT       ?= qn_top

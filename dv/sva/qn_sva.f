@@ -3,14 +3,17 @@ dv/sva/qn_cmd_chk.sv
 dv/sva/qn_cmd_dispatch_chk.sv
 dv/sva/qn_cmd_fetch_chk.sv
 dv/sva/qn_cmd_sb_chk.sv
+dv/sva/qn_cmd_sb_formal_chk.sv
 dv/sva/qn_dist_chk.sv
 dv/sva/qn_dma_chk.sv
 dv/sva/qn_dma_rd_chk.sv
+dv/sva/qn_dma_rd_formal_chk.sv
 dv/sva/qn_dma_wr_chk.sv
 dv/sva/qn_fifo_chk.sv
 dv/sva/qn_pe_chk.sv
 dv/sva/qn_rr_arb_chk.sv
 dv/sva/qn_spad_chk.sv
+dv/sva/qn_upd_formal_chk.sv
 dv/sva/qn_vec_chk.sv
 dv/sva/qn_vseq_chk.sv
 dv/sva/qn_vseq_port_chk.sv

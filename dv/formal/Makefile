@@ -1,0 +1,50 @@
+# SymbiYosys proofs at small sizes: make -C dv/formal all BUILD=<dir>
+
+SBY    ?= sby
+BUILD  ?= $(abspath ../../build/formal)
+export TMPDIR := /tmp
+
+UPD_TASKS    := prove reach_skip
+UPD_LONG     := full reach_write
+CMD_SB_TASKS := prove reach
+DMA_RD_TASKS := prove full reach
+UPD_RTL      := $(wildcard ../../rtl/upd/*.v ../../rtl/upd/*.vh) ../../rtl/common/qn_fifo.v
+CMD_SB_RTL   := ../../rtl/cmd/qn_cmd_sb.v ../../rtl/cmd/qn_cmd_dispatch.v
+DMA_RD_RTL   := ../../rtl/dma/qn_dma_rd.v ../../rtl/dma/qn_dma_agen.v ../../rtl/common/qn_fifo.v \
+                ../../rtl/common/qn_ram_sp.v
+
+.PHONY: all long upd cmd_sb dma_rd clean
+
+all: upd cmd_sb dma_rd
+
+# deep bounded runs of the update unit, each takes several minutes
+long: $(addprefix $(BUILD)/qn_upd_,$(addsuffix .pass,$(UPD_LONG)))
+
+upd: $(addprefix $(BUILD)/qn_upd_,$(addsuffix .pass,$(UPD_TASKS)))
+cmd_sb: $(addprefix $(BUILD)/qn_cmd_sb_,$(addsuffix .pass,$(CMD_SB_TASKS)))
+dma_rd: $(addprefix $(BUILD)/qn_dma_rd_,$(addsuffix .pass,$(DMA_RD_TASKS)))
+
+# sby exits non-zero on a failed, undecided or timed-out task, so make stops there
+$(BUILD)/qn_upd_%.pass: qn_upd.sby qn_upd_formal.sv $(wildcard stub/*.v) $(UPD_RTL)
+	@mkdir -p $(BUILD)
+	$(SBY) -f $< $* -d $(BUILD)/qn_upd_$* > $(BUILD)/qn_upd_$*.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/qn_upd_$*.log; exit 1; }
+	@grep "summary: Elapsed clock" $(BUILD)/qn_upd_$*.log | tail -n 1
+	@touch $@
+
+$(BUILD)/qn_cmd_sb_%.pass: qn_cmd_sb.sby qn_cmd_sb_formal.sv $(CMD_SB_RTL)
+	@mkdir -p $(BUILD)
+	$(SBY) -f $< $* -d $(BUILD)/qn_cmd_sb_$* > $(BUILD)/qn_cmd_sb_$*.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/qn_cmd_sb_$*.log; exit 1; }
+	@grep "summary: Elapsed clock" $(BUILD)/qn_cmd_sb_$*.log | tail -n 1
+	@touch $@
+
+$(BUILD)/qn_dma_rd_%.pass: qn_dma_rd.sby qn_dma_rd_formal.sv $(wildcard stub/*.v) $(DMA_RD_RTL)
+	@mkdir -p $(BUILD)
+	$(SBY) -f $< $* -d $(BUILD)/qn_dma_rd_$* > $(BUILD)/qn_dma_rd_$*.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/qn_dma_rd_$*.log; exit 1; }
+	@grep "summary: Elapsed clock" $(BUILD)/qn_dma_rd_$*.log | tail -n 1
+	@touch $@
+
+clean:
+	rm -rf $(BUILD)/qn_upd_* $(BUILD)/qn_cmd_sb_* $(BUILD)/qn_dma_rd_*
