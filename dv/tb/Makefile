@@ -1,0 +1,89 @@
+# qn_top testbench, see README.md
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+ARRAY_DIM ?= 16
+BUILD ?= $(ROOT)/build/tb
+TEST ?= regs
+SEED ?= 1
+ARGS ?=
+JOBS ?= 2
+
+OBJ := $(BUILD)/obj_n$(ARRAY_DIM)
+BIN := $(OBJ)/Vqn_top
+# RTL_ROOT can point at an exported snapshot of the repository (rtl/, dv/sva/)
+RTL_ROOT ?= $(ROOT)
+FILELIST ?= rtl/qn_top.f
+SVA_LIST ?= dv/sva/qn_sva.f
+SVA_FLAGS := $(if $(wildcard $(RTL_ROOT)/$(SVA_LIST)),-f $(SVA_LIST))
+
+TB_DIR := $(ROOT)/dv/tb
+MODEL_DIR := $(ROOT)/dv/model
+TB_SOURCES := $(TB_DIR)/tb_top.cpp $(sort $(wildcard $(TB_DIR)/tests_*.cpp))
+MODEL_SOURCES := $(sort $(wildcard $(MODEL_DIR)/qn_model*.cpp))
+HEADERS := $(wildcard $(TB_DIR)/*.h) $(wildcard $(MODEL_DIR)/*.h) $(ROOT)/sw/qn_regs.h
+
+CXXFLAGS_TB := -std=c++17 -O2 -ffp-contract=off -Wall -Wextra \
+  -I$(TB_DIR) -I$(MODEL_DIR) -I$(ROOT)/sw -DQN_ARRAY_DIM=$(ARRAY_DIM)
+
+VERILATOR ?= verilator
+VLINT ?= -Wall -Wno-fatal
+EXTRA_VFLAGS ?=
+# RTL_SEARCH=1 also finds modules missing from the file list by name in rtl/*/
+RTL_SEARCH ?= 0
+ifeq ($(RTL_SEARCH),1)
+EXTRA_VFLAGS += $(addprefix -y ,$(patsubst $(RTL_ROOT)/%/,%,$(wildcard $(RTL_ROOT)/rtl/*/)))
+endif
+VFLAGS := --cc --exe --assert $(VLINT) $(EXTRA_VFLAGS) -O2 -j $(JOBS) \
+  --top-module qn_top -GARRAY_DIM=$(ARRAY_DIM) --x-initial unique --x-assign unique \
+  -Mdir $(OBJ) -o Vqn_top -CFLAGS "$(CXXFLAGS_TB)"
+
+DEFAULT_TESTS := regs checker_sanity conv_random conv_layer conv_fwd_fp32 malformed axi_errors hard_reset soft_reset speed
+LONG_TESTS := conv_layer_long
+
+.PHONY: build run tests long selftest modelcheck clean
+
+build: $(BIN)
+
+# Verilation reruns only when the RTL changes, and harness edits only recompile the harness.
+RTL_FILES := $(addprefix $(RTL_ROOT)/,$(shell cat $(RTL_ROOT)/$(FILELIST) $(wildcard $(RTL_ROOT)/$(SVA_LIST)) 2>/dev/null | sed -n '/^[^+]/p'))
+$(OBJ)/Vqn_top.mk: $(RTL_ROOT)/$(FILELIST) $(RTL_FILES) $(wildcard $(RTL_ROOT)/$(SVA_LIST))
+	mkdir -p $(OBJ)
+	cd $(RTL_ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(SVA_FLAGS) +incdir+rtl/include \
+	  $(TB_SOURCES) $(MODEL_SOURCES)
+
+$(BIN): $(OBJ)/Vqn_top.mk $(TB_SOURCES) $(MODEL_SOURCES) $(HEADERS)
+	$(MAKE) -C $(OBJ) -f Vqn_top.mk -j$(JOBS) OPT_FAST=-O2 OPT_GLOBAL=-O2 Vqn_top
+
+run: $(BIN)
+	cd $(ROOT) && $(BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$(TEST) +seed=$(SEED) $(ARGS)
+
+tests: $(BIN)
+	@cd $(ROOT) && pass=0; fail=0; \
+	for t in $(DEFAULT_TESTS); do \
+	  if $(BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$t +seed=$(SEED) $(ARGS); \
+	  then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+long: $(BIN)
+	@cd $(ROOT) && pass=0; fail=0; \
+	for t in $(LONG_TESTS); do \
+	  if $(BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$t +seed=$(SEED) $(ARGS); \
+	  then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+
+$(BUILD)/selftest: $(TB_DIR)/selftest_axi.cpp $(HEADERS)
+	mkdir -p $(BUILD)
+	$(CXX) $(CXXFLAGS_TB) -o $@ $<
+
+selftest: $(BUILD)/selftest
+	$(BUILD)/selftest
+
+$(BUILD)/model_check_n$(ARRAY_DIM): $(TB_DIR)/model_check.cpp $(MODEL_SOURCES) $(HEADERS)
+	mkdir -p $(BUILD)
+	$(CXX) $(CXXFLAGS_TB) -o $@ $< $(MODEL_SOURCES)
+
+modelcheck: $(BUILD)/model_check_n$(ARRAY_DIM)
+	$(BUILD)/model_check_n$(ARRAY_DIM)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,75 @@
+# qn_top testbench
+
+The top-level testbench drives qn_top from C++ through Verilator. It plays firmware on the APB
+port, system memory on the AXI port and runs the reference model (dv/model) on the same memory
+image and command stream. When the engine goes idle we compare every memory byte that the model
+knows in the regions a test stores to, the error, ring, step, loss-scale and health registers,
+and the health records. A DUT write outside the declared store regions also fails the test.
+
+The AXI memory (qn_axi_mem.h) answers after 200 cycles by default, stalls every channel at random
+from a seeded generator, returns read data out of order and interleaved across IDs, and can inject
+SLVERR or DECERR by address range. It checks the manager side of the protocol as the interface
+specification states it (burst shape, 4 KiB and ring 256-byte boundaries, stable payloads, WLAST,
+WSTRB, IDs) and any violation fails the test. Read data is taken, and writes land, at a random
+cycle inside the legal window, so a load that races an older store to the same bytes shows up as a
+mismatch sooner or later. The header has no Verilator dependency and can be bound to any unit
+with the same axi_* port names through QN_AXI_BIND.
+
+## Running
+
+Builds go to build/tb (override with BUILD=dir). The RTL comes from rtl/qn_top.f.
+
+```
+make -C dv/tb build ARRAY_DIM=16
+make -C dv/tb run TEST=conv_layer SEED=1
+make -C dv/tb tests            # default list, prints "N passed, N failed"
+make -C dv/tb long             # conv_layer_long
+make -C dv/tb selftest         # AXI memory and command builders, no RTL
+make -C dv/tb modelcheck       # test streams on the model alone, no RTL
+```
+
+Verilation reruns only when the RTL, rtl/qn_top.f or dv/sva/qn_sva.f changes. The bound
+checkers of dv/sva/qn_sva.f are compiled in with --assert, and a failing assertion fails the test.
+A new tests_*.cpp file needs `make clean` once, because the generated makefile lists the harness
+sources. RTL lint warnings are reported but not fatal (VLINT="-Wall" makes them fatal).
+RTL_SEARCH=1 lets Verilator find modules that the file list does not name yet, and RTL_ROOT=dir
+builds from an exported snapshot (for example `git archive HEAD rtl dv/sva`) instead of the
+working tree.
+
+Every test starts from `+verilator+rand+reset+2`. `+lenient_reset` turns failures seen while
+rst_n is low into notes, so seeds whose random initial state trips a reset-time check can still
+exercise the rest of a test.
+
+conv_random takes `+shape=OP,CIN,COUT,H,W,K,PAD,EDGE,FP32` to rerun one case (OP 16 for
+CONV_FWD, 17 for CONV_BWD) and `+keep_going` to list every failing case, for example
+`make run TEST=conv_random ARGS="+shape=16,1,1,1,5,1,0,0,1"`. `+no_numpy` skips the NumPy
+check.
+
+## Tests
+
+| Test | What it covers |
+| --- | --- |
+| regs | Reset values, access types, PSLVERR over the whole APB window, W1C, ABORT, soft reset while idle |
+| checker_sanity | The memory comparison catches a flipped byte and a stray write |
+| conv_random | 40 random CONV_FWD and CONV_BWD shapes, FP32 results also checked by dv/numpy/qn_ref.py |
+| conv_layer | Two training steps of a 16-to-16 channel 3x3 layer on 32x32 maps in bands of 8 rows |
+| conv_layer_long | The same over eight images |
+| conv_fwd_fp32 | Full-map forward pass with FP32 output, also checked by dv/numpy/qn_ref.py |
+| malformed | One command per validation rule, discarding inside a step, the pending-fault flag |
+| axi_errors | SLVERR and DECERR on loads, stores and ring fetches, HALT_CLEAR, work afterwards |
+| hard_reset | rst_n in mid-traffic, doorbell as the first access after reset, one step afterwards |
+| soft_reset | CTRL.SOFT_RESET in mid-traffic, drain, RING_TAIL, pending flag, resume |
+| speed | Simulation speed and PERF counters on eight full-map forward convolutions |
+
+Each layer step loads the input band with its halo rows, runs CONV_FWD, BIAS_ADD, RELU,
+MSE_GRAD, RELU_BWD and BIAS_GRAD (into alternating FP32 buffers), and stores every result. The
+backward pass then loads the stored error back with halos for CONV_BWD, so those loads depend on
+stores of two bands. COMMIT updates the biases from a table loaded with FMT RAW. LS_INTERVAL is 1,
+so the loss scale grows after each step.
+
+The soft reset test skips the rest of the abandoned stream by writing RING_TAIL and then runs a
+fresh stream. The model runs only the commands the engine dispatched (RING_TAIL after the drain)
+and does not see BUSY fall during the drain, so the test checks the IDLE cause itself.
+
+The first APB access after rst_n rises may see PREADY low while the internal reset synchronizer
+releases. Only hard_reset accesses the block in that cycle, and it counts the wait cycles.
