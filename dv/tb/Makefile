@@ -14,7 +14,7 @@ BIN := $(OBJ)/Vqn_top
 RTL_ROOT ?= $(ROOT)
 FILELIST ?= rtl/qn_top.f
 SVA_LIST ?= dv/sva/qn_sva.f
-SVA_FLAGS := $(if $(wildcard $(RTL_ROOT)/$(SVA_LIST)),-f $(SVA_LIST))
+SVA_FLAGS := -f $(SVA_LIST)
 
 TB_DIR := $(ROOT)/dv/tb
 MODEL_DIR := $(ROOT)/dv/model
