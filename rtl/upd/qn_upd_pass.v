@@ -200,8 +200,12 @@ module qn_upd_pass (
       slot <= slot + 2'd1;
 
       if (pass_one_start || pass_two_start) begin
-        element_word  <= 13'd0;
         element_phase <= 2'd0;
+      end
+
+      // word index within the entry, the phase keeps counting over the whole table
+      if (walk_state == WK_ENTRY_USE) begin
+        element_word <= 13'd0;
       end
 
       if (serial_ok) begin
