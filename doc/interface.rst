@@ -135,7 +135,8 @@ resetting the interconnect. The engine then
 5. sets the pending-fault flag if a step was open, because that step is abandoned without a record,
 6. returns every unit to its reset state and raises the SOFT_RESET interrupt cause.
 
-STATUS.SOFT_RESET reads 1 from the write until the last step. The APB registers keep their values
+STATUS.SOFT_RESET reads 1 from the write until the last step. During the unit reset of the last
+step RREADY and BREADY are low for a few cycles, when no AXI transaction is outstanding. The APB registers keep their values
 (configuration, ring pointers, loss-scale state, step counter, health record, counters) except as
 listed. The loss-scale exponent, the clean-step counter and the pending-fault flag are kept. Firmware
 checks RING_TAIL and RING_HEAD and sets CTRL.ENABLE again to resume.
@@ -333,7 +334,8 @@ Where an APB write and a hardware update meet on one register in the same cycle,
    * - IRQ_STATUS
      - A cause set by hardware in the cycle of a write-one-to-clear stays set.
    * - STATUS.PENDING (CTRL.PEND_CLEAR)
-     - A flag set by hardware in the same cycle stays set.
+     - The clear takes effect within three cycles of the write. A flag set by hardware in the cycle
+       the clear takes effect stays set.
    * - LS_EXP, LS_MIN, LS_MAX, LS_INTERVAL
      - Writes are held and applied at the next STEP_BEGIN, so they never meet an update of e or of the
        clean counter. A later write before that STEP_BEGIN replaces an earlier one. LS_MIN, LS_MAX
