@@ -2,6 +2,7 @@
 module qn_upd_formal_chk (
     input logic         clk,
     input logic         rst_n,
+    input logic         unit_rst_n,
     input logic         cmd_upd_valid,
     input logic         upd_cmd_ready,
     input logic [127:0] cmd_upd_cmd,
@@ -73,6 +74,20 @@ module qn_upd_formal_chk (
       any_flag_seen <= 1'b0;
       skipped_count <= 2'd0;
       begin_age     <= 4'd0;
+    end else if (!unit_rst_n) begin
+      // a soft reset abandons the step and the queue, the pending flag is kept
+      cmd_open      <= 1'b0;
+      step_open     <= 1'b0;
+      step_bad      <= 1'b0;
+      fault_late    <= 1'b0;
+      screen_late   <= 1'b0;
+      decided_seen  <= 1'b0;
+      any_flag_seen <= 1'b0;
+      skipped_count <= 2'd0;
+      begin_age     <= 4'd0;
+      pending       <= (pending && !pend_clear_late) || set_pending_late;
+      set_pending_late <= cmd_upd_set_pending;
+      pend_clear_late  <= regs_upd_pend_clear;
     end else begin
       if (accept) begin
         cmd_open   <= 1'b1;
@@ -112,60 +127,60 @@ module qn_upd_formal_chk (
 
   // gate
   a_gate_pass_two :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n)
       upd_wb_valid |-> state == ST_PASS_TWO && decided && !any_flag && committing)
   else $error("qn_upd: writeback word outside pass 2 of a clean step");
 
   a_gate_reference :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_wb_valid |-> !step_bad && !cmd_skip)
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n) upd_wb_valid |-> !step_bad && !cmd_skip)
   else $error("qn_upd: writeback word in a step with a fault, screening flag or skip");
 
   a_flags_follow :
-  assert property (@(posedge clk) disable iff (!rst_n) step_open && step_bad |-> any_flag);
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n) step_open && step_bad |-> any_flag);
 
   a_decided_in_commit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n)
       decided |-> cmd_open && cmd_commit && !cmd_upd_valid);
 
   a_commit_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n)
       committing |-> cmd_open && cmd_commit && !cmd_upd_valid && in_step);
 
   a_step_state :
-  assert property (@(posedge clk) disable iff (!rst_n) in_step == (step_open != upd_cmd_done));
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n) in_step == (step_open != upd_cmd_done));
 
   // pending flag
   a_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_regs_pending == pending)
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n) upd_regs_pending == pending)
   else $error("qn_upd: pending-fault flag differs from the fault history");
 
   // STEP_SKIPPED once per skipped step
   a_skipped_once :
-  assert property (@(posedge clk) disable iff (!rst_n) skipped_count <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n) skipped_count <= 2'd1);
 
   a_skipped_in_step :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_regs_step_skipped |-> step_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n) upd_regs_step_skipped |-> step_open);
 
   a_skipped_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n)
       step_open |-> {1'b0, skip_reported} == skipped_count + {1'b0, upd_regs_step_skipped});
 
   a_skipped_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n)
       step_open && decided_seen |-> skip_reported == any_flag);
 
   a_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n)
       commit_done |-> upd_regs_h_flags[0] == any_flag_seen &&
       (!(step_bad || cmd_skip) || upd_regs_h_flags[0]));
 
   // completions
   a_done_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n)
       upd_cmd_done |-> cmd_open && !cmd_upd_valid && upd_cmd_tag == cmd_tag);
 
   a_begin_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) begin_age <= BEGIN_BOUND);
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n) begin_age <= BEGIN_BOUND);
   // verilator lint_on SYNCASYNCNET
 
 endmodule
