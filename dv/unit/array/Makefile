@@ -13,11 +13,13 @@ ARR_FILES := -f $(ROOT)/rtl/array.f $(ROOT)/dv/sva/qn_array_chk.sv $(ROOT)/dv/sv
 all: $(BUILD)/tb_array_fp $(BUILD)/tb_array_n4 $(BUILD)/tb_array_n16
 
 $(BUILD)/tb_array_fp: $(TB_DIR)/tb_array.cpp $(TB_DIR)/tb_fp_top.sv $(FP_FILES)
+	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS) --top-module tb_fp_top --Mdir $(BUILD)/obj_fp -CFLAGS -DTB_FP \
 	  -o $(abspath $@) $(TB_DIR)/tb_fp_top.sv $(FP_FILES) $(TB_DIR)/tb_array.cpp
 
 $(BUILD)/tb_array_n%: $(TB_DIR)/tb_array.cpp $(wildcard $(ROOT)/rtl/array/*.v) $(FP_FILES) \
                       $(wildcard $(ROOT)/dv/sva/qn_array_chk.sv $(ROOT)/dv/sva/qn_pe_chk.sv)
+	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS) --top-module qn_array -GN=$* --Mdir $(BUILD)/obj_n$* \
 	  -CFLAGS -DTB_ARRAY_N=$* -o $(abspath $@) $(ARR_FILES) $(TB_DIR)/tb_array.cpp
 
