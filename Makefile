@@ -13,7 +13,7 @@ export TMPDIR ?= /tmp
 
 .PHONY: ci lint elab test test-unit test-top test-model tools mutants formal synth pnr clean
 
-ci: tools lint elab test
+ci: tools lint elab test mutants
 
 # every tool a target needs must be there, a missing one fails the run
 tools:

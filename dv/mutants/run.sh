@@ -61,7 +61,7 @@ run_test() {
 # the unchanged tree must pass, or none of its mutants can be classified
 baseline() {
   local name dir result
-  name=base-$(echo "$1" | tr -c 'A-Za-z0-9_=\n' '_')
+  name=base-$(echo "$1" | tr -c 'A-Za-z0-9_\n' '_')
   dir=$MUTANT_WORK/$name
   copy_tree "$dir/tree"
   result=$(run_test "$dir/tree" "$dir/build" "$1" "$dir/test.log")
@@ -158,9 +158,17 @@ else
   : >"$MUTANT_WORK/results.tsv"
 fi
 
-awk -F '\t' '
-  { split($3, word, " "); count[word[1]]++ }
+# a survivor of a row marked open is reported, it stands in the README known issues
+open_ids=$(rows | awk -F '\t' '$9 ~ /^open/ { printf "%s ", $1 }')
+awk -F '\t' -v open="$open_ids" '
+  BEGIN { split(open, o, " "); for (k in o) is_open[o[k]] = 1 }
+  {
+    split($3, word, " ")
+    if (word[1] == "survived" && ($1 in is_open)) { count["open"]++; next }
+    count[word[1]]++
+  }
   END {
+    if (count["open"]) print count["open"] " open row(s) survived, see the known issues"
     if (count["line-gone"]) print count["line-gone"] " row(s) whose line is gone"
     if (count["unclassified"]) print count["unclassified"] " row(s) not classified"
     printf "mutants: %d killed, %d survived, %d no-build, %d timeout\n",

@@ -11,7 +11,8 @@ module qn_dma_rd_chk (
     input logic [ 5:0] r_id_s0,
     input logic        dma_cmd_fetch_valid,
     input logic        fetch_busy,
-    input logic [ 3:0] entry_count
+    input logic [ 3:0] entry_count,
+    input logic        dma_spad_wr_req
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -33,6 +34,10 @@ module qn_dma_rd_chk (
 
   a_entries :
   assert property (@(posedge clk) disable iff (!rst_n) entry_count <= 4'd8);
+
+  // a scratchpad write belongs to a load that has not completed
+  a_write_in_load :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_spad_wr_req |-> entry_count != 4'd0);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -133,6 +133,11 @@ class Testbench {
     top_->rst_n = 1;
     for (int i = 0; i < 4; i++) tick();
     for (auto& w : spad_) w = random_word();
+
+    // failures around the reset count before any phase starts
+    if (phase_failures_) printf("FAIL reset: %d failure(s)\n", phase_failures_);
+    failures += phase_failures_;
+    phase_failures_ = 0;
   }
 
   // phases
