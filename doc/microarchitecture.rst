@@ -278,8 +278,16 @@ DIST_V1. It hands qn_vec one group of 16 elements a transfer, already widened to
      - 1, 1, 1
      - Reduction group boundaries and the last transfer of the command.
 
+Two more fields serve BIAS_GRAD: c_lane (4 bits) is the output lane of the channel and sum_base
+(2 bits) the partial sum of lane 0 of the group, in units of 8. Pooling-forward groups reuse three
+fields: imm carries the mask word address, c_lane[3] marks the upper half of the output word and
+group_last the group that completes a word.
+
 qn_vec has 8 FP32 lanes, so a group takes two cycles. It assembles output words and sends them to
-the writeback.
+the writeback. Every operation passes the same add, multiply, multiply chain of a lane, and a step
+that has nothing to do gets an identity operand (x + −0 or x × 1), which is exact. A group starts
+only after it has reserved room in the output FIFO for every word it will write, so the arithmetic
+never stalls. The sigmoid makes six trips through a separate multiply-add loop per element.
 
 Writeback (qn_wb)
 -----------------
