@@ -869,9 +869,12 @@ Max pooling takes the first maximum in the window order (0,0), (0,1), (1,0), (1,
 RAW map of the pooled shape with one 16-bit lane per pooled element holding the window index 0 to 3.
 A window that contains a NaN gives the canonical NaN with the index of its first NaN.
 
-The sigmoid is the piecewise fifth-order polynomial of rtl/vec/qn_sigmoid_table.vh, evaluated in
-Horner form in FP32 on |x| and reflected as s(x) = 1 − s(−x) for x < 0. Inputs with |x| ≥ 16
-saturate to 1 and 0.
+The sigmoid is the piecewise fifth-order polynomial of rtl/vec/qn_sigmoid_table.vh, which holds
+32 segments of width 0.5 on |x| < 16 (segment floor(2|x|)). On x = |x| it evaluates
+p = ((((c5·x + c4)·x + c3)·x + c2)·x + c1)·x + c0 with every operation rounded to FP32. For x < 0
+the result is 1 − p as one FP32 addition (−0 counts as non-negative). Inputs with |x| ≥ 16,
+infinities included, give exactly 1 and +0. SIGMOID_BWD computes d = 1 − s, q = s × d and
+C = A × q in that order.
 
 Steps, health and COMMIT
 ------------------------
