@@ -149,8 +149,9 @@ with more than two waivers. A survivor that has neither a killing test nor a pro
 ``open`` with its reason and stands in the known issues of the README. run.sh still runs it and
 reports it, and a kill of an open row is welcome, but its survival does not fail the run.
 
-The first run killed 21 of the 26 rows it could run. Of the five survivors, m18 (a stray scratchpad
-write of the DMA after reset) was killed afterwards by a new assertion in the DMA read engine's
-checker, m27 and m28 are waived because the registers they change are loaded from each command
-before any use, and m13 and m14 are open. The rows that the top-level tests catch (m20, m22, m23 and
-m24) did not run in that first run, because the baseline builds failed on a folder name.
+The first full run killed 23 rows and left seven survivors. Three got a new test: m18 (a stray
+scratchpad write of the DMA after reset) is killed by a new assertion in the DMA read engine's
+checker, m23 (the record keeping the latest instead of the first fault cause) by the top-level test
+review_first_fault, and m08 (subnormal BF16 operands in the multiplier) by the array testbench,
+which drives subnormal operands that the top-level tests do not. m27 and m28 are waived because the
+registers they change are loaded from each command before any use. m13, m14 and m24 are open.

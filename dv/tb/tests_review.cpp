@@ -1169,3 +1169,50 @@ QN_TEST(review_fetch_room) {
   }
   tb.check_all();
 }
+
+// The record keeps the cause of the step's first fault when a ring fetch fault follows it
+
+QN_TEST(review_first_fault) {
+  constexpr uint32_t kSpData = 0, kSpTable = 16, kSpGrad = 8, kSpCopy = 20;
+  constexpr uint64_t kSource = kData, kMasterMem = kData + 0x1000, kTableMem = kData + 0x1100;
+  tb.watchdog = 20000000;
+  configure(tb, 6);
+  uint32_t mask = tb.ring->size() - 1;
+
+  std::vector<uint32_t> source(512);
+  for (auto& value : source) value = random_fp32(tb, 3.0f);
+  tb.write_mem(kSource, source.data(), source.size() * 4);
+  std::vector<uint32_t> masters(16);
+  for (auto& value : masters) value = random_fp32(tb, 1.0f);
+  tb.write_mem(kMasterMem, masters.data(), 64);
+  write_table(tb, kTableMem, {qn_table_entry(kSpGrad, kMaster, kSpCopy, 16, kEta)});
+  tb.push({qn_load(QN_FMT_BF16, kSpData, kSource, 4), qn_load(QN_FMT_FP32, kMaster, kMasterMem, 2),
+           qn_load(QN_FMT_RAW, kSpTable, kTableMem, 1), qn_load(QN_FMT_FP32, kSpGrad, kSource, 2)});
+  settle(tb, "the loads");
+
+  // misaligned LOAD_CVT, then a lost ring beat before COMMIT
+  uint32_t start = tb.ring->head();
+  uint32_t lost = (start + 6) & ~1u & mask;
+  uint64_t slot = tb.ring->slot_addr(lost);
+  tb.mem->add_error(slot, 32, QnAxiMem::SLVERR, true, false);
+  tb.model->add_error_range(slot, slot + 31, QnAxiMem::SLVERR, true, false);
+  std::vector<QnCmd> cmds = {qn_step_begin(), qn_load_cvt(kSpData, kSource + 32, 2)};
+  for (int i = 0; i < 8; i++) cmds.push_back(qn_nop());
+  cmds.push_back(qn_commit(kSpTable, 1));
+  cmds.push_back(qn_store(kMaster, kOut + 0x7000, 2));
+  tb.push(cmds);
+  tb.wait_idle_or_fail(400000, "the ring fetch error after the misaligned LOAD_CVT");
+  tb.run_model();
+  expect(read(tb, QN_REG_ERR_CAUSE), QN_CAUSE_FETCH_SLVERR, "ERR_CAUSE after the lost beat");
+  tb.check(read(tb, QN_REG_STATUS) & QN_STAT_HALTED, "fetching not halted");
+
+  tb.mem->clear_errors();
+  tb.model->clear_error_ranges();
+  tb.write_reg(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_HALT_CLEAR);
+  tb.model->run();
+  settle(tb, "HALT_CLEAR");
+  expect_outcome(tb, true, QN_SKIP_FAULT, "step with two faults");
+  expect(tb.mem->read32(record_addr(1) + 16), QN_CAUSE_ALIGN, "first fault cause in the record");
+  tb.check(same_bytes(tb, kOut + 0x7000, kMasterMem, 64), "masters changed");
+  tb.check_all();
+}

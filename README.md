@@ -78,7 +78,7 @@ measured yet (see Known issues).
 | Simulation speed of the N = 16 top level | 3,100 to 4,200 cycles/s | `make -C dv/tb run TEST=speed` |
 | Update unit on ASAP7 at 533 MHz, slow corner, after global route | 8,900 µm², worst setup slack −189 ps | `make pnr UNIT=qn_upd` |
 | Scoreboard ordering, DMA read slots | proved, unbounded (abc pdr) | `make formal` |
-| Mutation table, 30 deliberate one-line faults | 22 killed in the first run, 2 waived, 2 open, 4 top-level rows pending that run | `make mutants` |
+| Mutation table, 30 deliberate one-line faults | 25 killed, 2 waived, 3 open | `make mutants` |
 
 ## Known issues
 
@@ -92,5 +92,5 @@ measured yet (see Known issues).
 | The sigmoid accuracy was measured in the vector unit's testbench, not by a sweep at the top level | A top-level sweep is not written yet. |
 | The update unit misses 533 MHz by 189 ps after global route, in the rounding stage of qn_fp_mul; detailed routing was stopped at 60% | First layout attempt. The multiplier needs its normalize and round steps split over two stages. No other unit and no full-size synthesis (`make synth`) has been run. |
 | The formal proof of the commit gate (no master write outside pass 2 of a clean step) is undecided, and the COMMIT completion bound is not proved | Every lemma around the gate is proved. The gate needs an invariant on the pass 2 pipeline. The property runs as an assertion in every top-level test. |
-| Mutants m13 and m14 survive (dv/mutants/mutants.tsv) | Both change behaviour that no result can see (the grad flag of a discard descriptor, an extra preload into a phase that is not written). Their equivalence is not proved yet. |
+| Mutants m13, m14 and m24 survive (dv/mutants/mutants.tsv) | Each changes behaviour that no result can see (the grad flag of a discard descriptor, an extra preload into a phase that is not written, a qualifier that duplicates the read-valid signal of the update unit). Their equivalence is not proved yet. |
 | With some random initial states, a few AXI valid outputs read high between rst_n falling and the first clock edge in simulation | The unit reset synchronizer can start low, so no reset edge reaches the flops before the first clock. The default seeds pass, and `+lenient_reset` lets other seeds run. |
