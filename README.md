@@ -36,8 +36,9 @@ The interface specification is [doc/interface.rst](doc/interface.rst). The unit 
 - 16×16 PE array (4×4 for layout) with two-stage BF16 multipliers, four-stage FP32 adders, four
   rotating accumulators per PE, a shadow chain for drain and preload, and mode B column adder
   trees.
-- Distributor running 3×3 (any K up to the map) row convolutions forward and backward data, with
-  row bands, per-edge padding and a kernel transposer for the backward pass.
+- Distributor running row convolutions forward (any K up to the map) and backward data (K up to
+  4), with row bands, per-edge padding and a kernel transposer for the backward pass, and the outer
+  product with its FP32 target preloaded.
 - Writeback with the phase combine, BF16 conversion, screening of every word in its format and
   two array-side write ports.
 - Vector unit with bias add and gradient, ReLU, sigmoid (piecewise fifth-order polynomial) and
