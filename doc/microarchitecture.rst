@@ -1,7 +1,11 @@
 Quadrant-NPU microarchitecture
 ==============================
 
-This document describes how the units inside qn_top talk to each other. What is visible at the
+This document describes how the units inside qn_top talk to each other. Several ideas come from the
+paper "On-chip learning CNN hardware accelerator based on the BP algorithm": the PE array with a
+multiply-accumulate mode and a split adder-tree mode (section 2.1), 2-D convolution as 1-D row
+convolutions (section 1.2.1), the Toeplitz unrolling of the weight gradient (sections 1.2.2 and
+2.4.2), the update as two commands (section 2.4.1) and the Horner-form sigmoid (section 2.5). What is visible at the
 block's ports and registers is in the interface specification (doc/interface.rst), which decides
 whenever the two documents seem to disagree. Widths and constants named here are localparams in
 rtl/include.
