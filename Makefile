@@ -82,7 +82,7 @@ FLOW_ARGS   = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk QN_RO
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(MAKE) $(FLOW_ARGS) synth
+	$(MAKE) $(FLOW_ARGS) synth-report
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }

@@ -22,8 +22,8 @@ export ADDER_MAP_FILE      :=
 export HOLD_SLACK_MARGIN   = 0
 export SKIP_LAST_GASP      = 1
 
-# the scratchpad macros
-ifeq ($(UNIT),qn_spad)
+# SRAM macros of the scratchpad banks, the kernel transposer and the DMA read buffer
+ifneq ($(filter qn_top qn_spad qn_dist qn_dma,$(UNIT)),)
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
 endif

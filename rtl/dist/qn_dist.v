@@ -84,8 +84,6 @@ module qn_dist #(
   wire kq_push_ready;
   wire rows_idle;
   wire ktrans_idle;
-  wire [1:0] slot_phase;
-  wire chain_credit;
   wire issue_idle;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -102,6 +100,24 @@ module qn_dist #(
     if (!rst_n) dist_regs_busy <= 1'b0;
     else if (cmd_take && cmd_known) dist_regs_busy <= 1'b1;
     else if (cmd_done) dist_regs_busy <= 1'b0;
+  end
+
+  // Slot rotation and chain credit, shared by every pattern sequencer. Slot t of the array is in
+  // phase t mod 4 counted from reset, and one chain credit is held from reset until the first block
+  // end spends it.
+  reg  [1:0] slot_phase;
+  reg        chain_credit;
+  wire       credit_spend;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_phase <= 2'd0;
+      chain_credit <= 1'b1;
+    end else begin
+      slot_phase <= slot_phase + 2'd1;
+      if (credit_spend) chain_credit <= 1'b0;
+      else if (arr_dist_chain_credit) chain_credit <= 1'b1;
+    end
   end
 
   // loop generator
@@ -441,7 +457,6 @@ module qn_dist #(
       .dist_arr_pre_data        (dist_arr_pre_data),
       .dist_arr_pre_full        (dist_arr_pre_full),
       .arr_dist_pre_ready       (arr_dist_pre_ready),
-      .arr_dist_chain_credit    (arr_dist_chain_credit),
       .pre_vec_valid            (pre_vec_valid),
       .pre_vec_data             (pre_vec_data),
       .pre_vec_full             (pre_vec_full),
@@ -468,6 +483,7 @@ module qn_dist #(
       .dist_regs_macs           (dist_regs_macs),
       .slot_phase               (slot_phase),
       .chain_credit             (chain_credit),
+      .credit_spend             (credit_spend),
       .cmd_done                 (cmd_done),
       .idle                     (issue_idle)
   );

@@ -65,7 +65,6 @@ module qn_dist_issue #(
     output reg  [     N*32-1:0] dist_arr_pre_data,
     output reg  [        N-1:0] dist_arr_pre_full,
     input  wire                 arr_dist_pre_ready,
-    input  wire                 arr_dist_chain_credit,
 
     // preload stream
     input  wire            pre_vec_valid,
@@ -96,8 +95,10 @@ module qn_dist_issue #(
 
     output reg [$clog2(N*N+1)-1:0] dist_regs_macs,
 
-    output reg  [1:0] slot_phase,
-    output reg        chain_credit,
+    // shared slot rotation and chain credit of qn_dist
+    input  wire [1:0] slot_phase,
+    input  wire       chain_credit,
+    output wire       credit_spend,
     output reg        cmd_done,
     output wire       idle
 );
@@ -205,6 +206,8 @@ module qn_dist_issue #(
   wire slot_on = quad_start ? go : quad;
   wire spend = go && block_end;
 
+  assign credit_spend = spend;
+
   assign info_pop = quad_end && (kx == i_kmax);
   assign stg_release = quad_end && (kx == 4'd0);
   assign kern_pop = go && !i_no_kern;
@@ -243,7 +246,6 @@ module qn_dist_issue #(
   // slot registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_phase <= 2'd0;
       dist_arr_valid <= 1'b0;
       dist_arr_last <= 1'b0;
       dist_arr_row_act <= {N{1'b0}};
@@ -253,7 +255,6 @@ module qn_dist_issue #(
       kx <= 4'd0;
       cmd_done <= 1'b0;
     end else begin
-      slot_phase <= next_phase;
       cmd_done <= 1'b0;
       dist_arr_valid <= slot_on;
       dist_arr_last <= slot_on && block_end;
@@ -300,13 +301,10 @@ module qn_dist_issue #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_credit <= 1'b1;
       owed <= {OWE_W{1'b0}};
       armed <= 1'b0;
       dist_arr_pre_valid <= 1'b0;
     end else begin
-      if (spend) chain_credit <= 1'b0;
-      else if (arr_dist_chain_credit) chain_credit <= 1'b1;
       owed <= owed + (spend ? CHAIN_LEN : {OWE_W{1'b0}}) - {{(OWE_W - 1) {1'b0}}, pre_load};
       if (spend && info[I_PRE_ARM]) armed <= 1'b1;
       else if (armed && !pre_stream_left) armed <= 1'b0;
