@@ -22,6 +22,10 @@ export ADDER_MAP_FILE      :=
 export HOLD_SLACK_MARGIN   = 0
 export SKIP_LAST_GASP      = 1
 
+# Staging windows, the command queue and the sigmoid coefficient tables are read in parallel or
+# every cycle, so they stay in flops. The largest is 8 kbit (distributor row staging).
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # SRAM macros of the scratchpad banks, the kernel transposer and the DMA read buffer
 ifneq ($(filter qn_top qn_spad qn_dist qn_dma,$(UNIT)),)
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
