@@ -26,7 +26,8 @@ the case in the current tree, and the case is listed in the known issues of the 
      - serious
      - The writeback adds the phases as ((a0 + a1) + (a2 + a3)) in a pipelined adder tree, with a
        preload in a0. The order is in the specification.
-     - dv/unit/wb (combine order). No top-level pass uses the combine yet.
+     - dv/unit/wb (combine order, alone and with transpose). No top-level pass uses the combine
+       yet.
    * - 2
      - Mode B produces 16 results every cycle. With one array-side write port and an array that
        never stalls, a lost bank arbitration grew a backlog until results were dropped.

@@ -227,19 +227,22 @@ DIST_A1. For every swap group it pushes one descriptor to the writeback, in swap
    * - rows, phases, cols
      - 5, 3, 5
      - Rows and phases at or past these counts are not written. Columns at or past cols are written
-       as +0.
+       as +0. With transpose the roles of rows and columns swap: columns at or past cols are not
+       written and rows at or past rows are written as +0.
    * - lane_tile, complete
      - 2, 1
      - The block's place in its output words, in units of N lanes, and whether the block is the
-       last one that contributes to them. For N = 16 they are always 0 and 1.
+       last one that contributes to them. The lanes are columns, or rows with transpose. For
+       N = 16 they are always 0 and 1.
    * - combine
      - 1
      - The four phases of a row are added as ((a0 + a1) + (a2 + a3)) and give one result per row, at
-       base + row × row_stride.
+       base + row × row_stride. The phase term of the address is left out.
    * - transpose
      - 1
-     - Results are written as an N×N tile per phase, word c holding column c of every row, at
-       base + c × row_stride + phase × phase_stride.
+     - Results are written as an N×N tile per phase, word c holding column c of every row in lane
+       row, at base + c × row_stride + phase × phase_stride. With combine there is one tile, at
+       base + c × row_stride.
    * - discard
      - 1
      - Nothing is written (a swap group that only loads preloads).
@@ -317,6 +320,22 @@ descriptors, words from the vector unit and words from the update unit.
        wb_upd_scr_nonfinite[5:0] (non-finite values in them), wb_upd_scr_overflow; input
        upd_wb_ls_exp[7:0]
 
+The combine adds the phases of a row in two levels of FP32 adders (QN_FADD_LAT each). An empty
+value enters an adder as −0, so an empty operand passes the other through and two empty operands
+stay empty, and an empty result is written as +0. Every group passes the same adders, and outside a
+combine group each level adds −0, so groups keep their order.
+
+A transposed group goes through a tile store of 4N×N FP32 values. The group's rows are written into
+it, and once the last row is in, a reader sends one column vector a cycle, in the order (column
+N-1, phase 3) down to (column 0, phase 0), to the same word packing as untransposed results. The
+column vector carries the address that the sequencer computed for the row with the same number,
+which is the column's address above. To avoid a second store, the next transposed group is written
+in the other orientation, row r of a phase going to the line that held column r, and a row waits
+until that column has been read. Back-to-back transposed groups therefore still drain at one vector
+a cycle. A group that is not transposed waits until the reader is done. For example, at
+N = 16 an FP32 group with combine and transpose and words = 2 takes 64 drained vectors and writes 32
+words, rows 0 to 7 of column c at base + c × row_stride and rows 8 to 15 at the next address.
+
 With N < 16 a drained vector fills only part of a word (4 of the 16 BF16 lanes, or half of an
 FP32 word, for N = 4), and the scratchpad has no write mask. The distributor therefore issues the
 column tiles that share a word as consecutive blocks, starting with lane_tile 0, and marks the last
@@ -324,8 +343,10 @@ of them complete. The writeback keeps an assembly buffer of 4N words, one per (r
 merges each vector into it at lane lane_tile × N. Words are written only with the complete block,
 and lanes that no tile covered are written as +0. For example, a BF16 output row of 6 columns at
 N = 4 takes two blocks, lane_tile 0 with cols = 4 and lane_tile 1 with cols = 2, and the second
-block writes the word with lanes 6 to 15 at +0. The buffer and its pipeline stage are generated
-only for N < 16. Outer products do not use column tiles yet and are not correct at N = 4.
+block writes the word with lanes 6 to 15 at +0. A transposed word is assembled in the same way from
+row tiles, with lane_tile counting rows and cols the same in every block of the word. At N = 4 a BF16 column word takes the four blocks of rows 0
+to 15, and an FP32 one the two blocks of rows 0 to 7. The buffer and its pipeline stage are
+generated only for N < 16. Outer products do not use column tiles yet and are not correct at N = 4.
 
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent

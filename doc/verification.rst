@@ -61,9 +61,16 @@ Unit testbenches
    * - Distributor
      - dv/unit/dist
      - CONV_FWD, CONV_BWD and OUTER against the formulas, with a model of the array protocol
-   * - Scratchpad, writeback, vector path
-     - dv/unit/spad, dv/unit/wb, dv/unit/vec
-     - Arbitration and latency, descriptors and screening, every vector operation
+   * - Scratchpad, vector path
+     - dv/unit/spad, dv/unit/vec
+     - Arbitration and latency, every vector operation
+   * - Writeback
+     - dv/unit/wb
+     - Random descriptors in row order, combine, transpose and both, BF16 and FP32, partial rows,
+       columns and phases, row and column tiles at N = 4, random and frozen grants, screening and
+       completions, at N = 4 and N = 16. Expected words come from the descriptor rules in the
+       testbench. The drain rate with every grant given must be at least 0.99 vectors a cycle, and
+       0.95 for transposed groups.
 
 Simulation speed
 ----------------

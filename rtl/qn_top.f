@@ -36,6 +36,7 @@ rtl/array/qn_array.v
 rtl/wb/qn_wb_screen.v
 rtl/wb/qn_wb_seq.v
 rtl/wb/qn_wb_combine.v
+rtl/wb/qn_wb_transpose.v
 rtl/wb/qn_wb_pack.v
 rtl/wb/qn_wb_wport.v
 rtl/wb/qn_wb_vport.v

@@ -6,6 +6,7 @@ rtl/common/qn_f32_to_bf16.v
 rtl/wb/qn_wb_screen.v
 rtl/wb/qn_wb_seq.v
 rtl/wb/qn_wb_combine.v
+rtl/wb/qn_wb_transpose.v
 rtl/wb/qn_wb_pack.v
 rtl/wb/qn_wb_wport.v
 rtl/wb/qn_wb_vport.v

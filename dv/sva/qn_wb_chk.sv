@@ -26,21 +26,27 @@ module qn_wb_chk #(
   // verilator lint_off SYNCASYNCNET
   // The checker samples rst_n synchronously while the writeback resets asynchronously.
 
-  // transposed tiles are not implemented
-  a_no_transpose :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dist_wb_desc_valid && wb_dist_desc_ready |-> !dist_wb_desc_transpose)
-  else $error("qn_wb: transposed descriptor accepted but not supported");
-
-  // a later column tile only continues an open word, and a full-width array has no tiles
+  // a later tile only continues an open word in the same orientation, and a full-width array has
+  // no tiles
   logic desc_take;
   logic word_open;
+  logic open_transpose;
   assign desc_take = dist_wb_desc_valid && wb_dist_desc_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) word_open <= 1'b0;
-    else if (desc_take) word_open <= !dist_wb_desc_complete;
+    if (!rst_n) begin
+      word_open <= 1'b0;
+      open_transpose <= 1'b0;
+    end else if (desc_take) begin
+      word_open <= !dist_wb_desc_complete;
+      open_transpose <= dist_wb_desc_transpose;
+    end
   end
+
+  a_tile_orientation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_take && word_open |-> dist_wb_desc_transpose == open_transpose)
+  else $error("qn_wb: tiles of one word mix row and column order");
 
   a_tile_open :
   assert property (@(posedge clk) disable iff (!rst_n)

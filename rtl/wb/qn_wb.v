@@ -73,7 +73,8 @@ module qn_wb #(
   localparam [9:0] OVF_BIASED = OVF_BIASED_U[9:0];
   localparam [9:0] EXP_FINITE_MAX = 10'd254;
   localparam integer INDEX_W = $clog2(N) + 2;
-  localparam integer META_W = QN_SPAD_AW + 1 + 1 + 1 + COLS_W + 2 + 1 + INDEX_W + 1 + 1 + QN_TAG_W;
+  localparam integer WORD_META_W = QN_SPAD_AW + 1 + 1 + 1 + COLS_W + 2 + 1 + 1 + 1 + QN_TAG_W;
+  localparam integer META_W = 1 + 1 + 1 + INDEX_W + WORD_META_W;
 
   input wire clk;
   input wire rst_n;
@@ -145,13 +146,18 @@ module qn_wb #(
     end
   end
 
-  // array path enable
+  // Everything from the tile store on moves with the array ports, and the stages ahead of it
+  // also wait while the store cannot take their vector.
   wire [           1:0] arr_ent_ready;
+  wire                  transpose_ready;
   wire                  en = &arr_ent_ready;
+  wire                  upstream_en = en && transpose_ready;
 
   // descriptors and drained vectors
   wire                  seq_valid_s0;
   wire                  seq_combine_s0;
+  wire                  seq_transpose_s0;
+  wire                  seq_group_end_s0;
   wire [           1:0] seq_phase_s0;
   wire [     VEC_W-1:0] seq_data_s0;
   wire [         N-1:0] seq_full_s0;
@@ -159,7 +165,7 @@ module qn_wb #(
   wire                  seq_write_s0;
   wire                  seq_fp32_s0;
   wire                  seq_two_words_s0;
-  wire [    COLS_W-1:0] seq_cols_s0;
+  wire [    COLS_W-1:0] seq_lanes_s0;
   wire [           1:0] seq_lane_tile_s0;
   wire                  seq_complete_s0;
   wire [   INDEX_W-1:0] seq_index_s0;
@@ -172,7 +178,7 @@ module qn_wb #(
   ) u_seq (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .en                       (en),
+      .en                       (upstream_en),
       .arr_wb_valid             (arr_wb_valid),
       .arr_wb_data              (arr_wb_data),
       .arr_wb_full              (arr_wb_full),
@@ -197,6 +203,8 @@ module qn_wb #(
       .dist_wb_desc_tag         (dist_wb_desc_tag),
       .seq_valid_s0             (seq_valid_s0),
       .seq_combine_s0           (seq_combine_s0),
+      .seq_transpose_s0         (seq_transpose_s0),
+      .seq_group_end_s0         (seq_group_end_s0),
       .seq_phase_s0             (seq_phase_s0),
       .seq_data_s0              (seq_data_s0),
       .seq_full_s0              (seq_full_s0),
@@ -204,7 +212,7 @@ module qn_wb #(
       .seq_write_s0             (seq_write_s0),
       .seq_fp32_s0              (seq_fp32_s0),
       .seq_two_words_s0         (seq_two_words_s0),
-      .seq_cols_s0              (seq_cols_s0),
+      .seq_lanes_s0             (seq_lanes_s0),
       .seq_lane_tile_s0         (seq_lane_tile_s0),
       .seq_complete_s0          (seq_complete_s0),
       .seq_index_s0             (seq_index_s0),
@@ -214,21 +222,15 @@ module qn_wb #(
   );
 
   // combine adders
-  wire                  sum_valid;
-  wire [     VEC_W-1:0] sum_data;
-  wire [         N-1:0] sum_full;
-  wire [    META_W-1:0] sum_meta;
-  wire [QN_SPAD_AW-1:0] sum_addr;
-  wire                  sum_write;
-  wire                  sum_fp32;
-  wire                  sum_two_words;
-  wire [    COLS_W-1:0] sum_cols;
-  wire [           1:0] sum_lane_tile;
-  wire                  sum_complete;
-  wire [   INDEX_W-1:0] sum_index;
-  wire                  sum_grad;
-  wire                  sum_end;
-  wire [  QN_TAG_W-1:0] sum_tag;
+  wire                   sum_valid;
+  wire [      VEC_W-1:0] sum_data;
+  wire [          N-1:0] sum_full;
+  wire [     META_W-1:0] sum_meta;
+  wire                   sum_transpose;
+  wire                   sum_combine;
+  wire                   sum_group_end;
+  wire [    INDEX_W-1:0] sum_index;
+  wire [WORD_META_W-1:0] sum_word_meta;
 
   qn_wb_combine #(
       .N     (N),
@@ -236,21 +238,24 @@ module qn_wb #(
   ) u_combine (
       .clk(clk),
       .rst_n(rst_n),
-      .en(en),
+      .en(upstream_en),
       .in_valid(seq_valid_s0),
       .in_combine(seq_combine_s0),
       .in_phase(seq_phase_s0),
       .in_data(seq_data_s0),
       .in_full(seq_full_s0),
       .in_meta({
+        seq_transpose_s0,
+        seq_combine_s0,
+        seq_group_end_s0,
+        seq_index_s0,
         seq_addr_s0,
         seq_write_s0,
         seq_fp32_s0,
         seq_two_words_s0,
-        seq_cols_s0,
+        seq_lanes_s0,
         seq_lane_tile_s0,
         seq_complete_s0,
-        seq_index_s0,
         seq_grad_s0,
         seq_end_s0,
         seq_tag_s0
@@ -261,8 +266,57 @@ module qn_wb #(
       .out_meta(sum_meta)
   );
 
-  assign {sum_addr, sum_write, sum_fp32, sum_two_words, sum_cols, sum_lane_tile, sum_complete,
-          sum_index, sum_grad, sum_end, sum_tag} = sum_meta;
+  assign {sum_transpose, sum_combine, sum_group_end, sum_index, sum_word_meta} = sum_meta;
+
+  // tile store for transposed groups
+  wire                  tile_valid;
+  wire [     VEC_W-1:0] tile_data;
+  wire [         N-1:0] tile_full;
+  wire [   INDEX_W-1:0] tile_index;
+  wire [QN_SPAD_AW-1:0] tile_addr;
+  wire                  tile_write;
+  wire                  tile_fp32;
+  wire                  tile_two_words;
+  wire [    COLS_W-1:0] tile_lanes;
+  wire [           1:0] tile_lane_tile;
+  wire                  tile_complete;
+  wire                  tile_grad;
+  wire                  tile_end;
+  wire [  QN_TAG_W-1:0] tile_tag;
+
+  qn_wb_transpose #(
+      .N     (N),
+      .META_W(WORD_META_W)
+  ) u_transpose (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(en),
+      .in_ready(transpose_ready),
+      .in_valid(sum_valid),
+      .in_transpose(sum_transpose),
+      .in_combine(sum_combine),
+      .in_group_end(sum_group_end),
+      .in_index(sum_index),
+      .in_data(sum_data),
+      .in_full(sum_full),
+      .in_meta(sum_word_meta),
+      .out_valid(tile_valid),
+      .out_index(tile_index),
+      .out_data(tile_data),
+      .out_full(tile_full),
+      .out_meta({
+        tile_addr,
+        tile_write,
+        tile_fp32,
+        tile_two_words,
+        tile_lanes,
+        tile_lane_tile,
+        tile_complete,
+        tile_grad,
+        tile_end,
+        tile_tag
+      })
+  );
 
   // words for the array ports
   wire [             1:0] ent_valid;
@@ -283,20 +337,20 @@ module qn_wb #(
       .en           (en),
       .ovf_exp      (ovf_exp),
       .ovf_off      (ovf_off),
-      .in_valid     (sum_valid),
-      .in_data      (sum_data),
-      .in_full      (sum_full),
-      .in_addr      (sum_addr),
-      .in_write     (sum_write),
-      .in_fp32      (sum_fp32),
-      .in_two_words (sum_two_words),
-      .in_cols      (sum_cols),
-      .in_lane_tile (sum_lane_tile),
-      .in_complete  (sum_complete),
-      .in_index     (sum_index),
-      .in_grad      (sum_grad),
-      .in_end       (sum_end),
-      .in_tag       (sum_tag),
+      .in_valid     (tile_valid),
+      .in_data      (tile_data),
+      .in_full      (tile_full),
+      .in_addr      (tile_addr),
+      .in_write     (tile_write),
+      .in_fp32      (tile_fp32),
+      .in_two_words (tile_two_words),
+      .in_cols      (tile_lanes),
+      .in_lane_tile (tile_lane_tile),
+      .in_complete  (tile_complete),
+      .in_index     (tile_index),
+      .in_grad      (tile_grad),
+      .in_end       (tile_end),
+      .in_tag       (tile_tag),
       .ent_valid    (ent_valid),
       .ent_word     (ent_word),
       .ent_fence    (ent_fence),

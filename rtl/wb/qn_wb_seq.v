@@ -32,6 +32,8 @@ module qn_wb_seq #(
     dist_wb_desc_tag,
     seq_valid_s0,
     seq_combine_s0,
+    seq_transpose_s0,
+    seq_group_end_s0,
     seq_phase_s0,
     seq_data_s0,
     seq_full_s0,
@@ -39,7 +41,7 @@ module qn_wb_seq #(
     seq_write_s0,
     seq_fp32_s0,
     seq_two_words_s0,
-    seq_cols_s0,
+    seq_lanes_s0,
     seq_lane_tile_s0,
     seq_complete_s0,
     seq_index_s0,
@@ -70,7 +72,8 @@ module qn_wb_seq #(
   localparam integer D_LAST = D_TAG + QN_TAG_W;
   localparam integer D_GRAD = D_LAST + 1;
   localparam integer D_DISCARD = D_GRAD + 1;
-  localparam integer D_COMBINE = D_DISCARD + 1;
+  localparam integer D_TRANSPOSE = D_DISCARD + 1;
+  localparam integer D_COMBINE = D_TRANSPOSE + 1;
   localparam integer D_COMPLETE = D_COMBINE + 1;
   localparam integer D_LANE_TILE = D_COMPLETE + 1;
   localparam integer D_COLS = D_LANE_TILE + 2;
@@ -109,16 +112,15 @@ module qn_wb_seq #(
   input wire [1:0] dist_wb_desc_lane_tile;
   input wire dist_wb_desc_complete;
   input wire dist_wb_desc_combine;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Transposed tiles are not supported yet and are written in row order. The checker flags them.
   input wire dist_wb_desc_transpose;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire dist_wb_desc_discard;
   input wire dist_wb_desc_grad;
   input wire dist_wb_desc_last;
   input wire [QN_TAG_W-1:0] dist_wb_desc_tag;
   output reg seq_valid_s0;
   output reg seq_combine_s0;
+  output reg seq_transpose_s0;
+  output reg seq_group_end_s0;
   output reg [PHASE_W-1:0] seq_phase_s0;
   output reg [VEC_W-1:0] seq_data_s0;
   output reg [N-1:0] seq_full_s0;
@@ -126,7 +128,7 @@ module qn_wb_seq #(
   output reg seq_write_s0;
   output reg seq_fp32_s0;
   output reg seq_two_words_s0;
-  output reg [COLS_W-1:0] seq_cols_s0;
+  output reg [COLS_W-1:0] seq_lanes_s0;
   output reg [1:0] seq_lane_tile_s0;
   output reg seq_complete_s0;
   output reg [ROW_W+PHASE_W-1:0] seq_index_s0;
@@ -182,6 +184,7 @@ module qn_wb_seq #(
         dist_wb_desc_lane_tile,
         dist_wb_desc_complete,
         dist_wb_desc_combine,
+        dist_wb_desc_transpose,
         dist_wb_desc_discard,
         dist_wb_desc_grad,
         dist_wb_desc_last,
@@ -248,6 +251,7 @@ module qn_wb_seq #(
   reg  [           1:0] cur_lane_tile;
   reg                   cur_complete;
   reg                   cur_combine;
+  reg                   cur_transpose;
   reg                   cur_discard;
   reg                   cur_grad;
   reg                   cur_last;
@@ -290,6 +294,7 @@ module qn_wb_seq #(
       cur_lane_tile <= next_desc[D_LANE_TILE+:2];
       cur_complete  <= next_desc[D_COMPLETE];
       cur_combine   <= next_combine;
+      cur_transpose <= next_desc[D_TRANSPOSE];
       cur_discard   <= next_desc[D_DISCARD];
       cur_grad      <= next_desc[D_GRAD];
       cur_last      <= next_desc[D_LAST];
@@ -307,24 +312,30 @@ module qn_wb_seq #(
   // group output stage
   wire phase_in = ({1'b0, cur_phase} < cur_phases);
   wire row_in = ({{(5 - ROW_W) {1'b0}}, cur_row} < cur_rows);
+  wire col_in = ({{(5 - ROW_W) {1'b0}}, cur_row} < cur_cols);
+  wire line_in = cur_transpose ? col_in : row_in;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) seq_valid_s0 <= 1'b0;
     else if (en) seq_valid_s0 <= vec_take;
   end
 
-  // Phases past the count are left out of a combine as if empty.
+  // Phases past the count are left out of a combine as if empty. A transposed group writes one
+  // word per column, so there the row counter selects the column and the rows limit the lanes.
+  // Discarded groups skip the tile store.
   always @(posedge clk) begin
     if (vec_take) begin
       seq_combine_s0 <= cur_combine;
+      seq_transpose_s0 <= cur_transpose && !cur_discard;
+      seq_group_end_s0 <= cur_group_end;
       seq_phase_s0 <= cur_phase;
       seq_data_s0 <= vec_data;
       seq_full_s0 <= vec_full & {N{!cur_combine || phase_in}};
       seq_addr_s0 <= cur_addr;
-      seq_write_s0 <= !cur_discard && row_in && (cur_combine || phase_in);
+      seq_write_s0 <= !cur_discard && line_in && (cur_combine || phase_in);
       seq_fp32_s0 <= cur_fp32;
       seq_two_words_s0 <= cur_fp32 && cur_two_words;
-      seq_cols_s0 <= cur_cols;
+      seq_lanes_s0 <= cur_transpose ? cur_rows : cur_cols;
       seq_lane_tile_s0 <= cur_lane_tile;
       seq_complete_s0 <= cur_complete;
       seq_index_s0 <= {cur_row, cur_phase};

@@ -115,6 +115,7 @@ struct Desc {
   int lane_tile = 0;
   bool complete = true;
   bool combine, discard, grad, last;
+  bool transpose = false;
   int tag;
 };
 
@@ -157,6 +158,7 @@ struct Knobs {
   int freeze_port;
   int special_pct;
   bool fp32_two_words;
+  int transpose_pct;
 };
 
 class Bench {
@@ -252,11 +254,77 @@ class Bench {
     if (src == kSrcVec) vec_cmds_[cmd].outstanding++;
   }
 
-  // lane values of one result vector, pad lanes +0
-  static void vector_bits(const Desc& d, const Value* lanes, uint32_t* lane_bits) {
+  // lane values of one result vector, lanes at or past the limit and empty lanes +0
+  static void vector_bits(int limit, const Value* lanes, uint32_t* lane_bits) {
     for (int c = 0; c < kN; c++) {
-      uint32_t v = (lanes[c].full && c < d.cols) ? lanes[c].bits : 0u;
+      uint32_t v = (lanes[c].full && c < limit) ? lanes[c].bits : 0u;
       lane_bits[c] = is_nan32(v) ? kFp32Qnan : v;
+    }
+  }
+
+  // Result vectors of one swap group by (row, phase). A combine group has one per row, kept at
+  // phase 0, and a phase past the count enters the combine as empty.
+  struct Results {
+    Value v[kN][kPhases][kN];
+  };
+
+  static Results group_results(const Desc& d, const std::vector<DrainVec>& vecs) {
+    Results res{};
+    auto at = [&](int row, int phase) -> const DrainVec& {
+      return vecs[(kN - 1 - row) * kPhases + (kPhases - 1 - phase)];
+    };
+    for (int row = 0; row < kN; row++) {
+      for (int l = 0; l < kN; l++) {
+        if (d.combine) {
+          Value a[kPhases];
+          for (int q = 0; q < kPhases; q++) {
+            const DrainVec& v = at(row, q);
+            a[q] = {((v.full >> l) & 1) && q < d.phases, v.data[l]};
+          }
+          res.v[row][0][l] = combine2(combine2(a[0], a[1]), combine2(a[2], a[3]));
+        } else {
+          for (int p = 0; p < kPhases; p++) {
+            const DrainVec& v = at(row, p);
+            res.v[row][p][l] = {bool((v.full >> l) & 1), v.data[l]};
+          }
+        }
+      }
+    }
+    return res;
+  }
+
+  // Words of one group as (line, phase) keys in write order, highest first. A line is a row, or
+  // a column when transposed, and its lane values fill lane_tile × N onwards.
+  using WordLanes = std::map<int, std::vector<uint32_t>, std::greater<int>>;
+
+  static void group_words(const Desc& d, const Results& res, WordLanes& words) {
+    int lines = d.transpose ? d.cols : d.rows;
+    int limit = d.transpose ? d.rows : d.cols;
+    for (int line = kN - 1; line >= 0; line--) {
+      if (line >= lines) continue;
+      for (int p = kPhases - 1; p >= 0; p--) {
+        if (d.combine ? p != 0 : p >= d.phases) continue;
+        Value lanes[kN];
+        for (int l = 0; l < kN; l++) lanes[l] = d.transpose ? res.v[l][p][line] : res.v[line][p][l];
+        uint32_t bits[kN];
+        vector_bits(limit, lanes, bits);
+        std::vector<uint32_t>& w = words[line * kPhases + p];
+        if (w.empty()) w.assign(kLanes, 0u);
+        for (int l = 0; l < kN; l++) w[d.lane_tile * kN + l] = bits[l];
+      }
+    }
+  }
+
+  void emit_group(const Desc& d, const WordLanes& words, int cmd) {
+    for (auto& [key, lanes] : words) {
+      int line = key / kPhases, p = key % kPhases;
+      int addr = d.base + line * d.row_stride + (d.combine ? 0 : p * d.phase_stride);
+      emit_word(d, addr, lanes.data(), cmd);
+      if (d.fp32 && d.words == 2) {
+        uint32_t word[kWordU32];
+        for (int i = 0; i < 8; i++) word[i] = lanes[8 + i];
+        add_expected(addr + 1, word, cmd, kSrcArr, kFmtFp32, d.grad);
+      }
     }
   }
 
@@ -265,26 +333,6 @@ class Bench {
     if (d.fp32) {
       for (int i = 0; i < 8; i++) word[i] = lane_bits[i];
       add_expected(addr, word, cmd, kSrcArr, kFmtFp32, d.grad);
-    } else {
-      for (int i = 0; i < 8; i++)
-        word[i] = uint32_t(f32_to_bf16(lane_bits[2 * i])) |
-                  (uint32_t(f32_to_bf16(lane_bits[2 * i + 1])) << 16);
-      add_expected(addr, word, cmd, kSrcArr, kFmtBf16, d.grad);
-    }
-  }
-
-  // output words of one drained value vector
-  void emit_vector(const Desc& d, int addr, const Value* lanes, int cmd) {
-    uint32_t lane_bits[kLanes] = {};
-    vector_bits(d, lanes, lane_bits);
-    uint32_t word[kWordU32];
-    if (d.fp32) {
-      for (int i = 0; i < 8; i++) word[i] = lane_bits[i];
-      add_expected(addr, word, cmd, kSrcArr, kFmtFp32, d.grad);
-      if (d.words == 2) {
-        for (int i = 0; i < 8; i++) word[i] = lane_bits[8 + i];
-        add_expected(addr + 1, word, cmd, kSrcArr, kFmtFp32, d.grad);
-      }
     } else {
       for (int i = 0; i < 8; i++)
         word[i] = uint32_t(f32_to_bf16(lane_bits[2 * i])) |
@@ -309,8 +357,9 @@ class Bench {
     return vecs;
   }
 
-  // Narrow array: the column tiles of one word come as consecutive groups with the same
-  // addresses, and the group that completes the word writes it.
+  // Narrow array: the tiles of one word come as consecutive groups with the same addresses, and
+  // the group that completes the word writes it. The tiles split the columns, or the rows when
+  // transposed.
   void gen_narrow_groups(int cmd, int groups) {
     for (int g = 0; g < groups; g++) {
       Desc d;
@@ -320,59 +369,28 @@ class Bench {
       d.fp32 = knobs_.fp32_two_words || rnd(2);
       d.words = 1;
       d.rows = rnd(5) == 0 ? rnd(kN + 1) : kN;
+      d.cols = rnd(5) == 0 ? rnd(kN + 1) : kN;
       d.phases = rnd(5) == 0 ? rnd(5) : 4;
       d.combine = !knobs_.fp32_two_words && rnd(3) == 0;
       d.discard = !knobs_.fp32_two_words && rnd(10) == 0;
+      d.transpose = rnd(100) < knobs_.transpose_pct;
       d.grad = rnd(2);
       d.tag = arr_cmds_[cmd].tag;
       int max_tiles = (d.fp32 ? 8 : kLanes) / kN;
       int tiles = rnd(4) == 0 ? 1 + rnd(max_tiles) : max_tiles;
 
-      // merged lane values by (row, phase), highest first as they drain
-      std::map<int, std::vector<uint32_t>, std::greater<int>> merged;
+      WordLanes words;
       for (int t = 0; t < tiles; t++) {
         d.lane_tile = t;
         d.complete = t == tiles - 1;
-        d.cols = rnd(4) == 0 ? rnd(kN + 1) : kN;
+        if (d.transpose) d.rows = rnd(4) == 0 ? rnd(kN + 1) : kN;
+        else d.cols = rnd(4) == 0 ? rnd(kN + 1) : kN;
         d.last = g == groups - 1 && d.complete;
         descs_.push_back({d, uint64_t(rnd(knobs_.desc_delay_max + 1))});
         std::vector<DrainVec> vecs = gen_drains();
-        if (d.discard) continue;
-        auto at = [&](int row, int phase) -> const DrainVec& {
-          return vecs[(kN - 1 - row) * kPhases + (kPhases - 1 - phase)];
-        };
-        for (int row = kN - 1; row >= 0; row--) {
-          if (row >= d.rows) continue;
-          for (int p = kPhases - 1; p >= 0; p--) {
-            Value out[kN];
-            if (d.combine) {
-              if (p != 0) continue;
-              for (int l = 0; l < kN; l++) {
-                Value a[kPhases];
-                for (int q = 0; q < kPhases; q++) {
-                  const DrainVec& v = at(row, q);
-                  a[q] = {((v.full >> l) & 1) && q < d.phases, v.data[l]};
-                }
-                out[l] = combine2(combine2(a[0], a[1]), combine2(a[2], a[3]));
-              }
-            } else {
-              if (p >= d.phases) continue;
-              const DrainVec& v = at(row, p);
-              for (int l = 0; l < kN; l++) out[l] = {bool((v.full >> l) & 1), v.data[l]};
-            }
-            uint32_t bits[kN];
-            vector_bits(d, out, bits);
-            std::vector<uint32_t>& w = merged[row * kPhases + p];
-            if (w.empty()) w.assign(kLanes, 0u);
-            for (int l = 0; l < kN; l++) w[t * kN + l] = bits[l];
-          }
-        }
+        if (!d.discard) group_words(d, group_results(d, vecs), words);
       }
-      for (auto& [key, lanes] : merged) {
-        int row = key / kPhases, p = key % kPhases;
-        int addr = d.base + row * d.row_stride + (d.combine ? 0 : p * d.phase_stride);
-        emit_word(d, addr, lanes.data(), cmd);
-      }
+      emit_group(d, words, cmd);
     }
   }
 
@@ -400,50 +418,16 @@ class Bench {
       d.cols = rnd(4) == 0 ? rnd(17) : 16;
       d.combine = !knobs_.fp32_two_words && rnd(3) == 0;
       d.discard = !knobs_.fp32_two_words && rnd(10) == 0;
+      d.transpose = rnd(100) < knobs_.transpose_pct;
       d.grad = rnd(2);
       d.last = g == groups - 1;
       d.tag = c.tag;
       descs_.push_back({d, uint64_t(rnd(knobs_.desc_delay_max + 1))});
-
-      // drained vectors, (row 15, phase 3) first
-      std::vector<DrainVec> vecs(kN * kPhases);
-      for (auto& v : vecs) {
-        uint32_t full_pct = rnd(3) == 0 ? 30 : 85;
-        v.full = 0;
-        for (int l = 0; l < kN; l++) {
-          bool full = uint32_t(rnd(100)) < full_pct;
-          v.full |= uint32_t(full) << l;
-          v.data[l] = full ? random_value() : 0u;
-        }
-        drains_.push_back(v);
-      }
+      std::vector<DrainVec> vecs = gen_drains();
       if (d.discard) continue;
-      auto at = [&](int row, int phase) -> const DrainVec& {
-        return vecs[(kN - 1 - row) * kPhases + (kPhases - 1 - phase)];
-      };
-      for (int row = kN - 1; row >= 0; row--) {
-        if (row >= d.rows) continue;
-        if (d.combine) {
-          Value out[kN];
-          for (int l = 0; l < kN; l++) {
-            Value a[kPhases];
-            for (int p = 0; p < kPhases; p++) {
-              const DrainVec& v = at(row, p);
-              a[p] = {((v.full >> l) & 1) && p < d.phases, v.data[l]};
-            }
-            out[l] = combine2(combine2(a[0], a[1]), combine2(a[2], a[3]));
-          }
-          emit_vector(d, d.base + row * d.row_stride, out, cmd);
-        } else {
-          for (int p = kPhases - 1; p >= 0; p--) {
-            if (p >= d.phases) continue;
-            const DrainVec& v = at(row, p);
-            Value out[kN];
-            for (int l = 0; l < kN; l++) out[l] = {bool((v.full >> l) & 1), v.data[l]};
-            emit_vector(d, d.base + row * d.row_stride + p * d.phase_stride, out, cmd);
-          }
-        }
-      }
+      WordLanes words;
+      group_words(d, group_results(d, vecs), words);
+      emit_group(d, words, cmd);
     }
     arr_cmds_[cmd].closed = true;
   }
@@ -522,7 +506,7 @@ class Bench {
       top_->dist_wb_desc_lane_tile = d.lane_tile;
       top_->dist_wb_desc_complete = d.complete;
       top_->dist_wb_desc_combine = d.combine;
-      top_->dist_wb_desc_transpose = 0;
+      top_->dist_wb_desc_transpose = d.transpose;
       top_->dist_wb_desc_discard = d.discard;
       top_->dist_wb_desc_grad = d.grad;
       top_->dist_wb_desc_last = d.last;
@@ -742,10 +726,12 @@ int main(int argc, char** argv) {
   bench.reset();
 
   // full speed, then random stalls everywhere, then one port frozen at times
-  Knobs drain{4, 0, 0, 0, 0, {100, 100, 100}, -1, 2, true};
-  Knobs fast{3, 0, 0, 100, 100, {100, 100, 100}, -1, 2, false};
-  Knobs stalls{3, 30, 80, 40, 40, {50, 60, 40}, -1, 4, false};
-  Knobs frozen{2, 10, 20, 70, 70, {90, 90, 80}, 0, 2, false};
+  Knobs drain{4, 0, 0, 0, 0, {100, 100, 100}, -1, 2, true, 0};
+  Knobs drain_transposed{4, 0, 0, 0, 0, {100, 100, 100}, -1, 2, true, 100};
+  Knobs fast{3, 0, 0, 100, 100, {100, 100, 100}, -1, 2, false, 30};
+  Knobs transposed{3, 0, 10, 50, 50, {100, 100, 100}, -1, 2, false, 100};
+  Knobs stalls{3, 30, 80, 40, 40, {50, 60, 40}, -1, 4, false, 40};
+  Knobs frozen{2, 10, 20, 70, 70, {90, 90, 80}, 0, 2, false, 40};
 
   // FP32 drain of 16 values a cycle, every grant given
   bench.run(8, 0, 0, drain);
@@ -753,7 +739,14 @@ int main(int argc, char** argv) {
   std::printf("FP32 drain rate %.3f vectors per cycle\n", rate);
   if (rate < 0.99) std::printf("ERROR: FP32 drain not sustained\n");
 
+  // The tile store loses two cycles at every group change.
+  bench.run(8, 0, 0, drain_transposed);
+  double transposed_rate = bench.drain_rate();
+  std::printf("FP32 transposed drain rate %.3f vectors per cycle\n", transposed_rate);
+  if (transposed_rate < 0.95) std::printf("ERROR: FP32 transposed drain not sustained\n");
+
   bench.run(6, 10, 20, fast);
+  bench.run(8, 10, 10, transposed);
   bench.set_ls_exp(-40);
   bench.run(10, 30, 40, stalls);
   bench.set_ls_exp(-128);
@@ -764,7 +757,7 @@ int main(int argc, char** argv) {
   bench.run(10, 20, 20, fast);
 
   bench.report();
-  if (bench.errors() || rate < 0.99) {
+  if (bench.errors() || rate < 0.99 || transposed_rate < 0.95) {
     std::printf("FAIL tb_wb: %d errors\n", bench.errors());
     return 1;
   }
