@@ -61,25 +61,39 @@ module qn_wb #(
   `include "qn_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer VEC_W = N * 32;
-  localparam integer COLS_W = 5;
-  localparam integer COUNT_W = 5;
+  localparam integer VALUE_W = 32;
+  localparam integer VECTOR_W = N * VALUE_W;
+  localparam integer LANES = QN_WORD_W / 16;
+  localparam integer MIN_ARRAY_DIM = 4;
+  localparam integer LANE_COUNT_W = $clog2(LANES + 1);
+  localparam integer PHASE_COUNT_W = $clog2(QN_PHASES + 1);
+  localparam integer PHASE_W = $clog2(QN_PHASES);
+  localparam integer WORDS_W = 2;
+  localparam integer LANE_TILE_W = $clog2(LANES / MIN_ARRAY_DIM);
+  localparam integer FORMAT_W = 2;
+  localparam integer NONFINITE_W = $clog2(LANES + 1);
   localparam integer WB_PORTS = 3;
+  localparam integer ARRAY_PORTS = 2;
   localparam integer PORT_A0 = QN_SPWR_WB_A0 - QN_SPWR_WB_A0;
-  localparam integer PORT_A1 = QN_SPWR_WB_A1 - QN_SPWR_WB_A0;
   localparam integer PORT_V = QN_SPWR_WB_V - QN_SPWR_WB_A0;
+  localparam integer REPORT_WORDS_W = $clog2(WB_PORTS + 1);
+  localparam integer REPORT_NONFINITE_W = $clog2(WB_PORTS * LANES + 1);
+  localparam integer EXP_W = 8;
+  localparam integer BOUND_W = EXP_W + 2;
   localparam integer FP_BIAS = 127;
-  localparam [31:0] OVF_BIASED_U = QN_OVF_EXP + FP_BIAS;
-  localparam [9:0] OVF_BIASED = OVF_BIASED_U[9:0];
-  localparam [9:0] EXP_FINITE_MAX = 10'd254;
-  localparam integer INDEX_W = $clog2(N) + 2;
-  localparam integer WORD_META_W = QN_SPAD_AW + 1 + 1 + 1 + COLS_W + 2 + 1 + 1 + 1 + QN_TAG_W;
+  localparam [31:0] OVERFLOW_BIASED_U = QN_OVF_EXP + FP_BIAS;
+  localparam [BOUND_W-1:0] OVERFLOW_BIASED = OVERFLOW_BIASED_U[BOUND_W-1:0];
+  localparam [31:0] EXP_FINITE_MAX_U = 254;
+  localparam [BOUND_W-1:0] EXP_FINITE_MAX = EXP_FINITE_MAX_U[BOUND_W-1:0];
+  localparam integer INDEX_W = $clog2(N) + PHASE_W;
+  localparam integer WORD_META_W = QN_SPAD_AW + 1 + 1 + 1 + LANE_COUNT_W + LANE_TILE_W + 1 + 1 + 1
+      + QN_TAG_W;
   localparam integer META_W = 1 + 1 + 1 + INDEX_W + WORD_META_W;
 
   input wire clk;
   input wire rst_n;
   input wire arr_wb_valid;
-  input wire [VEC_W-1:0] arr_wb_data;
+  input wire [VECTOR_W-1:0] arr_wb_data;
   input wire [N-1:0] arr_wb_full;
   output wire wb_arr_ready;
   input wire dist_wb_desc_valid;
@@ -88,11 +102,11 @@ module qn_wb #(
   input wire [QN_SPAD_AW-1:0] dist_wb_desc_row_stride;
   input wire [QN_SPAD_AW-1:0] dist_wb_desc_phase_stride;
   input wire dist_wb_desc_fp32;
-  input wire [1:0] dist_wb_desc_words;
-  input wire [4:0] dist_wb_desc_rows;
-  input wire [2:0] dist_wb_desc_phases;
-  input wire [COLS_W-1:0] dist_wb_desc_cols;
-  input wire [1:0] dist_wb_desc_lane_tile;
+  input wire [WORDS_W-1:0] dist_wb_desc_words;
+  input wire [LANE_COUNT_W-1:0] dist_wb_desc_rows;
+  input wire [PHASE_COUNT_W-1:0] dist_wb_desc_phases;
+  input wire [LANE_COUNT_W-1:0] dist_wb_desc_cols;
+  input wire [LANE_TILE_W-1:0] dist_wb_desc_lane_tile;
   input wire dist_wb_desc_complete;
   input wire dist_wb_desc_combine;
   input wire dist_wb_desc_transpose;
@@ -104,7 +118,7 @@ module qn_wb #(
   output wire wb_vec_ready;
   input wire [QN_SPAD_AW-1:0] vec_wb_addr;
   input wire [QN_WORD_W-1:0] vec_wb_data;
-  input wire [1:0] vec_wb_fmt;
+  input wire [FORMAT_W-1:0] vec_wb_fmt;
   input wire vec_wb_grad;
   input wire vec_wb_last;
   input wire [QN_TAG_W-1:0] vec_wb_tag;
@@ -114,17 +128,17 @@ module qn_wb #(
   input wire [QN_WORD_W-1:0] upd_wb_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // Update words are masters and copies, which are not screened, so their format is not needed.
-  input wire [1:0] upd_wb_fmt;
+  input wire [FORMAT_W-1:0] upd_wb_fmt;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire wb_upd_written;
   output reg wb_cmd_arr_done;
   output reg [QN_TAG_W-1:0] wb_cmd_arr_tag;
   output wire wb_cmd_vec_done;
   output wire [QN_TAG_W-1:0] wb_cmd_vec_tag;
-  output reg [1:0] wb_upd_scr_words;
-  output reg [5:0] wb_upd_scr_nonfinite;
+  output reg [REPORT_WORDS_W-1:0] wb_upd_scr_words;
+  output reg [REPORT_NONFINITE_W-1:0] wb_upd_scr_nonfinite;
   output reg wb_upd_scr_overflow;
-  input wire [7:0] upd_wb_ls_exp;
+  input wire [EXP_W-1:0] upd_wb_ls_exp;
   output wire [WB_PORTS-1:0] wb_spad_wr_req;
   output wire [WB_PORTS*QN_SPAD_AW-1:0] wb_spad_wr_addr;
   output wire [WB_PORTS*QN_WORD_W-1:0] wb_spad_wr_data;
@@ -132,46 +146,47 @@ module qn_wb #(
 
   // Overflow bound as a biased exponent field. A field at or above 56 + e + 127 is an overflow,
   // and past 254 no finite value can reach it.
-  reg  [7:0] ovf_exp;
-  reg        ovf_off;
-  wire [9:0] ovf_bound = OVF_BIASED + {{2{upd_wb_ls_exp[7]}}, upd_wb_ls_exp};
+  reg [EXP_W-1:0] overflow_exp;
+  reg overflow_disabled;
+  wire [BOUND_W-1:0] overflow_bound =
+      OVERFLOW_BIASED + {{(BOUND_W - EXP_W) {upd_wb_ls_exp[EXP_W-1]}}, upd_wb_ls_exp};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ovf_exp <= 8'hFF;
-      ovf_off <= 1'b1;
+      overflow_exp      <= {EXP_W{1'b1}};
+      overflow_disabled <= 1'b1;
     end else begin
-      ovf_exp <= ovf_bound[7:0];
-      ovf_off <= ovf_bound > EXP_FINITE_MAX;
+      overflow_exp      <= overflow_bound[EXP_W-1:0];
+      overflow_disabled <= overflow_bound > EXP_FINITE_MAX;
     end
   end
 
   // Everything from the tile store on moves with the array ports, and the stages ahead of it
   // also wait while the store cannot take their vector.
-  wire [           1:0] arr_ent_ready;
-  wire                  transpose_ready;
-  wire                  en = &arr_ent_ready;
-  wire                  upstream_en = en && transpose_ready;
+  wire [ ARRAY_PORTS-1:0] array_entry_ready;
+  wire                    transpose_ready;
+  wire                    en = &array_entry_ready;
+  wire                    upstream_en = en && transpose_ready;
 
   // descriptors and drained vectors
-  wire                  seq_valid_s0;
-  wire                  seq_combine_s0;
-  wire                  seq_transpose_s0;
-  wire                  seq_group_end_s0;
-  wire [           1:0] seq_phase_s0;
-  wire [     VEC_W-1:0] seq_data_s0;
-  wire [         N-1:0] seq_full_s0;
-  wire [QN_SPAD_AW-1:0] seq_addr_s0;
-  wire                  seq_write_s0;
-  wire                  seq_fp32_s0;
-  wire                  seq_two_words_s0;
-  wire [    COLS_W-1:0] seq_lanes_s0;
-  wire [           1:0] seq_lane_tile_s0;
-  wire                  seq_complete_s0;
-  wire [   INDEX_W-1:0] seq_index_s0;
-  wire                  seq_grad_s0;
-  wire                  seq_end_s0;
-  wire [  QN_TAG_W-1:0] seq_tag_s0;
+  wire                    seq_valid_s0;
+  wire                    seq_combine_s0;
+  wire                    seq_transpose_s0;
+  wire                    seq_group_end_s0;
+  wire [     PHASE_W-1:0] seq_phase_s0;
+  wire [    VECTOR_W-1:0] seq_data_s0;
+  wire [           N-1:0] seq_full_s0;
+  wire [  QN_SPAD_AW-1:0] seq_addr_s0;
+  wire                    seq_write_s0;
+  wire                    seq_fp32_s0;
+  wire                    seq_two_words_s0;
+  wire [LANE_COUNT_W-1:0] seq_lanes_s0;
+  wire [ LANE_TILE_W-1:0] seq_lane_tile_s0;
+  wire                    seq_complete_s0;
+  wire [     INDEX_W-1:0] seq_index_s0;
+  wire                    seq_grad_s0;
+  wire                    seq_end_s0;
+  wire [    QN_TAG_W-1:0] seq_tag_s0;
 
   qn_wb_seq #(
       .N(N)
@@ -223,7 +238,7 @@ module qn_wb #(
 
   // combine adders
   wire                   sum_valid;
-  wire [      VEC_W-1:0] sum_data;
+  wire [   VECTOR_W-1:0] sum_data;
   wire [          N-1:0] sum_full;
   wire [     META_W-1:0] sum_meta;
   wire                   sum_transpose;
@@ -269,20 +284,20 @@ module qn_wb #(
   assign {sum_transpose, sum_combine, sum_group_end, sum_index, sum_word_meta} = sum_meta;
 
   // tile store for transposed groups
-  wire                  tile_valid;
-  wire [     VEC_W-1:0] tile_data;
-  wire [         N-1:0] tile_full;
-  wire [   INDEX_W-1:0] tile_index;
-  wire [QN_SPAD_AW-1:0] tile_addr;
-  wire                  tile_write;
-  wire                  tile_fp32;
-  wire                  tile_two_words;
-  wire [    COLS_W-1:0] tile_lanes;
-  wire [           1:0] tile_lane_tile;
-  wire                  tile_complete;
-  wire                  tile_grad;
-  wire                  tile_end;
-  wire [  QN_TAG_W-1:0] tile_tag;
+  wire                    tile_valid;
+  wire [    VECTOR_W-1:0] tile_data;
+  wire [           N-1:0] tile_full;
+  wire [     INDEX_W-1:0] tile_index;
+  wire [  QN_SPAD_AW-1:0] tile_addr;
+  wire                    tile_write;
+  wire                    tile_fp32;
+  wire                    tile_two_words;
+  wire [LANE_COUNT_W-1:0] tile_lanes;
+  wire [ LANE_TILE_W-1:0] tile_lane_tile;
+  wire                    tile_complete;
+  wire                    tile_grad;
+  wire                    tile_end;
+  wire [    QN_TAG_W-1:0] tile_tag;
 
   qn_wb_transpose #(
       .N     (N),
@@ -319,86 +334,86 @@ module qn_wb #(
   );
 
   // words for the array ports
-  wire [             1:0] ent_valid;
-  wire [             1:0] ent_word;
-  wire [             1:0] ent_fence;
-  wire [  2*QN_TAG_W-1:0] ent_tag;
-  wire [2*QN_SPAD_AW-1:0] ent_addr;
-  wire [ 2*QN_WORD_W-1:0] ent_data;
-  wire [             1:0] ent_numeric;
-  wire [   2*COUNT_W-1:0] ent_nonfinite;
-  wire [             1:0] ent_overflow;
+  wire [ARRAY_PORTS-1:0] entry_valid;
+  wire [ARRAY_PORTS-1:0] entry_word;
+  wire [ARRAY_PORTS-1:0] entry_fence;
+  wire [  2*QN_TAG_W-1:0] entry_tag;
+  wire [2*QN_SPAD_AW-1:0] entry_addr;
+  wire [ 2*QN_WORD_W-1:0] entry_data;
+  wire [ARRAY_PORTS-1:0] entry_numeric;
+  wire [   2*NONFINITE_W-1:0] entry_nonfinite;
+  wire [ARRAY_PORTS-1:0] entry_overflow;
 
   qn_wb_pack #(
       .N(N)
   ) u_pack (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .en           (en),
-      .ovf_exp      (ovf_exp),
-      .ovf_off      (ovf_off),
-      .in_valid     (tile_valid),
-      .in_data      (tile_data),
-      .in_full      (tile_full),
-      .in_addr      (tile_addr),
-      .in_write     (tile_write),
-      .in_fp32      (tile_fp32),
-      .in_two_words (tile_two_words),
-      .in_cols      (tile_lanes),
-      .in_lane_tile (tile_lane_tile),
-      .in_complete  (tile_complete),
-      .in_index     (tile_index),
-      .in_grad      (tile_grad),
-      .in_end       (tile_end),
-      .in_tag       (tile_tag),
-      .ent_valid    (ent_valid),
-      .ent_word     (ent_word),
-      .ent_fence    (ent_fence),
-      .ent_tag      (ent_tag),
-      .ent_addr     (ent_addr),
-      .ent_data     (ent_data),
-      .ent_numeric  (ent_numeric),
-      .ent_nonfinite(ent_nonfinite),
-      .ent_overflow (ent_overflow)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .en               (en),
+      .overflow_exp     (overflow_exp),
+      .overflow_disabled(overflow_disabled),
+      .in_valid         (tile_valid),
+      .in_data          (tile_data),
+      .in_full          (tile_full),
+      .in_addr          (tile_addr),
+      .in_write         (tile_write),
+      .in_fp32          (tile_fp32),
+      .in_two_words     (tile_two_words),
+      .in_lanes         (tile_lanes),
+      .in_lane_tile     (tile_lane_tile),
+      .in_complete      (tile_complete),
+      .in_index         (tile_index),
+      .in_grad          (tile_grad),
+      .in_end           (tile_end),
+      .in_tag           (tile_tag),
+      .entry_valid      (entry_valid),
+      .entry_word       (entry_word),
+      .entry_fence      (entry_fence),
+      .entry_tag        (entry_tag),
+      .entry_addr       (entry_addr),
+      .entry_data       (entry_data),
+      .entry_numeric    (entry_numeric),
+      .entry_nonfinite  (entry_nonfinite),
+      .entry_overflow   (entry_overflow)
   );
 
   // array write ports
-  wire [WB_PORTS-1:0] scr_numeric;
-  wire [WB_PORTS*COUNT_W-1:0] scr_nonfinite;
-  wire [WB_PORTS-1:0] scr_overflow;
-  wire [1:0] token_valid;
+  wire [WB_PORTS-1:0] screen_numeric;
+  wire [WB_PORTS*NONFINITE_W-1:0] screen_nonfinite;
+  wire [WB_PORTS-1:0] screen_overflow;
+  wire [ARRAY_PORTS-1:0] token_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // Both ports carry the same tag in a fence, so only port A0's copy is used.
-  wire [2*QN_TAG_W-1:0] token_tag;
+  wire [ARRAY_PORTS*QN_TAG_W-1:0] token_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   wire token_pop = &token_valid;
 
   genvar g;
   generate
-    for (g = 0; g < 2; g = g + 1) begin : g_arr_port
+    for (g = 0; g < ARRAY_PORTS; g = g + 1) begin : g_array_port
       qn_wb_wport u_port (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .ent_push     (en && ent_valid[g]),
-          .ent_ready    (arr_ent_ready[g]),
-          .ent_word     (ent_word[g]),
-          .ent_fence    (ent_fence[g]),
-          .ent_tag      (ent_tag[g*QN_TAG_W+:QN_TAG_W]),
-          .ent_addr     (ent_addr[g*QN_SPAD_AW+:QN_SPAD_AW]),
-          .ent_data     (ent_data[g*QN_WORD_W+:QN_WORD_W]),
-          .ent_numeric  (ent_numeric[g]),
-          .ent_nonfinite(ent_nonfinite[g*COUNT_W+:COUNT_W]),
-          .ent_overflow (ent_overflow[g]),
-          .wr_req       (wb_spad_wr_req[PORT_A0+g]),
-          .wr_addr      (wb_spad_wr_addr[(PORT_A0+g)*QN_SPAD_AW+:QN_SPAD_AW]),
-          .wr_data      (wb_spad_wr_data[(PORT_A0+g)*QN_WORD_W+:QN_WORD_W]),
-          .wr_gnt       (spad_wb_wr_gnt[PORT_A0+g]),
-          .scr_numeric  (scr_numeric[PORT_A0+g]),
-          .scr_nonfinite(scr_nonfinite[(PORT_A0+g)*COUNT_W+:COUNT_W]),
-          .scr_overflow (scr_overflow[PORT_A0+g]),
-          .token_valid  (token_valid[g]),
-          .token_tag    (token_tag[g*QN_TAG_W+:QN_TAG_W]),
-          .token_pop    (token_pop)
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .entry_push      (en && entry_valid[g]),
+          .entry_ready     (array_entry_ready[g]),
+          .entry_word      (entry_word[g]),
+          .entry_fence     (entry_fence[g]),
+          .entry_tag       (entry_tag[g*QN_TAG_W+:QN_TAG_W]),
+          .entry_addr      (entry_addr[g*QN_SPAD_AW+:QN_SPAD_AW]),
+          .entry_data      (entry_data[g*QN_WORD_W+:QN_WORD_W]),
+          .entry_numeric   (entry_numeric[g]),
+          .entry_nonfinite (entry_nonfinite[g*NONFINITE_W+:NONFINITE_W]),
+          .entry_overflow  (entry_overflow[g]),
+          .wr_req          (wb_spad_wr_req[PORT_A0+g]),
+          .wr_addr         (wb_spad_wr_addr[(PORT_A0+g)*QN_SPAD_AW+:QN_SPAD_AW]),
+          .wr_data         (wb_spad_wr_data[(PORT_A0+g)*QN_WORD_W+:QN_WORD_W]),
+          .wr_gnt          (spad_wb_wr_gnt[PORT_A0+g]),
+          .screen_numeric  (screen_numeric[PORT_A0+g]),
+          .screen_nonfinite(screen_nonfinite[(PORT_A0+g)*NONFINITE_W+:NONFINITE_W]),
+          .screen_overflow (screen_overflow[PORT_A0+g]),
+          .token_valid     (token_valid[g]),
+          .token_tag       (token_tag[g*QN_TAG_W+:QN_TAG_W]),
+          .token_pop       (token_pop)
       );
     end
   endgenerate
@@ -416,47 +431,58 @@ module qn_wb #(
 
   // vector side port
   qn_wb_vport u_vport (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ovf_exp      (ovf_exp),
-      .ovf_off      (ovf_off),
-      .vec_wb_valid (vec_wb_valid),
-      .wb_vec_ready (wb_vec_ready),
-      .vec_wb_addr  (vec_wb_addr),
-      .vec_wb_data  (vec_wb_data),
-      .vec_wb_fmt   (vec_wb_fmt),
-      .vec_wb_grad  (vec_wb_grad),
-      .vec_wb_last  (vec_wb_last),
-      .vec_wb_tag   (vec_wb_tag),
-      .upd_wb_valid (upd_wb_valid),
-      .wb_upd_ready (wb_upd_ready),
-      .upd_wb_addr  (upd_wb_addr),
-      .upd_wb_data  (upd_wb_data),
-      .wr_req       (wb_spad_wr_req[PORT_V]),
-      .wr_addr      (wb_spad_wr_addr[PORT_V*QN_SPAD_AW+:QN_SPAD_AW]),
-      .wr_data      (wb_spad_wr_data[PORT_V*QN_WORD_W+:QN_WORD_W]),
-      .wr_gnt       (spad_wb_wr_gnt[PORT_V]),
-      .scr_numeric  (scr_numeric[PORT_V]),
-      .scr_nonfinite(scr_nonfinite[PORT_V*COUNT_W+:COUNT_W]),
-      .scr_overflow (scr_overflow[PORT_V]),
-      .vec_done     (wb_cmd_vec_done),
-      .vec_done_tag (wb_cmd_vec_tag),
-      .upd_written  (wb_upd_written)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .overflow_exp     (overflow_exp),
+      .overflow_disabled(overflow_disabled),
+      .vec_wb_valid     (vec_wb_valid),
+      .wb_vec_ready     (wb_vec_ready),
+      .vec_wb_addr      (vec_wb_addr),
+      .vec_wb_data      (vec_wb_data),
+      .vec_wb_fmt       (vec_wb_fmt),
+      .vec_wb_grad      (vec_wb_grad),
+      .vec_wb_last      (vec_wb_last),
+      .vec_wb_tag       (vec_wb_tag),
+      .upd_wb_valid     (upd_wb_valid),
+      .wb_upd_ready     (wb_upd_ready),
+      .upd_wb_addr      (upd_wb_addr),
+      .upd_wb_data      (upd_wb_data),
+      .wr_req           (wb_spad_wr_req[PORT_V]),
+      .wr_addr          (wb_spad_wr_addr[PORT_V*QN_SPAD_AW+:QN_SPAD_AW]),
+      .wr_data          (wb_spad_wr_data[PORT_V*QN_WORD_W+:QN_WORD_W]),
+      .wr_gnt           (spad_wb_wr_gnt[PORT_V]),
+      .screen_numeric   (screen_numeric[PORT_V]),
+      .screen_nonfinite (screen_nonfinite[PORT_V*NONFINITE_W+:NONFINITE_W]),
+      .screen_overflow  (screen_overflow[PORT_V]),
+      .vector_done      (wb_cmd_vec_done),
+      .vector_done_tag  (wb_cmd_vec_tag),
+      .update_written   (wb_upd_written)
   );
 
   // screening report, one cycle after the grants
+  reg [REPORT_WORDS_W-1:0] report_words;
+  reg [REPORT_NONFINITE_W-1:0] report_nonfinite;
+  integer port;
+
+  always @(*) begin
+    report_words = {REPORT_WORDS_W{1'b0}};
+    report_nonfinite = {REPORT_NONFINITE_W{1'b0}};
+    for (port = 0; port < WB_PORTS; port = port + 1) begin
+      report_words = report_words + {{(REPORT_WORDS_W - 1) {1'b0}}, screen_numeric[port]};
+      report_nonfinite = report_nonfinite + {{(REPORT_NONFINITE_W - NONFINITE_W) {1'b0}},
+          screen_nonfinite[port*NONFINITE_W+:NONFINITE_W]};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wb_upd_scr_words     <= 2'd0;
-      wb_upd_scr_nonfinite <= 6'd0;
+      wb_upd_scr_words     <= {REPORT_WORDS_W{1'b0}};
+      wb_upd_scr_nonfinite <= {REPORT_NONFINITE_W{1'b0}};
       wb_upd_scr_overflow  <= 1'b0;
     end else begin
-      wb_upd_scr_words <= {1'b0, scr_numeric[PORT_A0]} + {1'b0, scr_numeric[PORT_A1]}
-          + {1'b0, scr_numeric[PORT_V]};
-      wb_upd_scr_nonfinite <= {1'b0, scr_nonfinite[PORT_A0*COUNT_W+:COUNT_W]}
-          + {1'b0, scr_nonfinite[PORT_A1*COUNT_W+:COUNT_W]}
-          + {1'b0, scr_nonfinite[PORT_V*COUNT_W+:COUNT_W]};
-      wb_upd_scr_overflow <= |scr_overflow;
+      wb_upd_scr_words     <= report_words;
+      wb_upd_scr_nonfinite <= report_nonfinite;
+      wb_upd_scr_overflow  <= |screen_overflow;
     end
   end
 

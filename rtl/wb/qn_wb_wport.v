@@ -2,28 +2,28 @@
 // that holds until its bank grants it. An entry may carry a fence, which ends a command on this
 // port and leaves a token once every earlier word of the port has been granted.
 module qn_wb_wport (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ent_push,
-    output wire         ent_ready,
-    input  wire         ent_word,
-    input  wire         ent_fence,
-    input  wire [  2:0] ent_tag,
-    input  wire [ 12:0] ent_addr,
-    input  wire [255:0] ent_data,
-    input  wire         ent_numeric,
-    input  wire [  4:0] ent_nonfinite,
-    input  wire         ent_overflow,
-    output reg          wr_req,
-    output reg  [ 12:0] wr_addr,
-    output reg  [255:0] wr_data,
-    input  wire         wr_gnt,
-    output wire         scr_numeric,
-    output wire [  4:0] scr_nonfinite,
-    output wire         scr_overflow,
-    output wire         token_valid,
-    output wire [  2:0] token_tag,
-    input  wire         token_pop
+    clk,
+    rst_n,
+    entry_push,
+    entry_ready,
+    entry_word,
+    entry_fence,
+    entry_tag,
+    entry_addr,
+    entry_data,
+    entry_numeric,
+    entry_nonfinite,
+    entry_overflow,
+    wr_req,
+    wr_addr,
+    wr_data,
+    wr_gnt,
+    screen_numeric,
+    screen_nonfinite,
+    screen_overflow,
+    token_valid,
+    token_tag,
+    token_pop
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -33,23 +33,46 @@ module qn_wb_wport (
 
   localparam integer ENTRY_DEPTH = 4;
   localparam integer TOKEN_DEPTH = 4;
-  localparam integer COUNT_W = 5;
-  localparam integer ENTRY_W = 1 + 1 + QN_TAG_W + QN_SPAD_AW + QN_WORD_W + 1 + COUNT_W + 1;
-  localparam integer TOKEN_CNT_W = $clog2(TOKEN_DEPTH + 1);
+  localparam integer NONFINITE_W = $clog2(QN_WORD_W / 16 + 1);
+  localparam integer ENTRY_W = 1 + 1 + QN_TAG_W + QN_SPAD_AW + QN_WORD_W + 1 + NONFINITE_W + 1;
+  localparam integer TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
   localparam [31:0] TOKEN_DEPTH_U = TOKEN_DEPTH;
-  localparam [TOKEN_CNT_W:0] TOKEN_FULL = TOKEN_DEPTH_U[TOKEN_CNT_W:0];
+  localparam [TOKEN_COUNT_W:0] TOKEN_FULL = TOKEN_DEPTH_U[TOKEN_COUNT_W:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire entry_push;
+  output wire entry_ready;
+  input wire entry_word;
+  input wire entry_fence;
+  input wire [QN_TAG_W-1:0] entry_tag;
+  input wire [QN_SPAD_AW-1:0] entry_addr;
+  input wire [QN_WORD_W-1:0] entry_data;
+  input wire entry_numeric;
+  input wire [NONFINITE_W-1:0] entry_nonfinite;
+  input wire entry_overflow;
+  output reg wr_req;
+  output reg [QN_SPAD_AW-1:0] wr_addr;
+  output reg [QN_WORD_W-1:0] wr_data;
+  input wire wr_gnt;
+  output wire screen_numeric;
+  output wire [NONFINITE_W-1:0] screen_nonfinite;
+  output wire screen_overflow;
+  output wire token_valid;
+  output wire [QN_TAG_W-1:0] token_tag;
+  input wire token_pop;
 
   // entry queue
-  wire                  head_valid;
-  wire                  head_pop;
-  wire                  head_word;
-  wire                  head_fence;
-  wire [  QN_TAG_W-1:0] head_tag;
-  wire [QN_SPAD_AW-1:0] head_addr;
-  wire [ QN_WORD_W-1:0] head_data;
-  wire                  head_numeric;
-  wire [   COUNT_W-1:0] head_nonfinite;
-  wire                  head_overflow;
+  wire                   head_valid;
+  wire                   head_pop;
+  wire                   head_word;
+  wire                   head_fence;
+  wire [   QN_TAG_W-1:0] head_tag;
+  wire [ QN_SPAD_AW-1:0] head_addr;
+  wire [  QN_WORD_W-1:0] head_data;
+  wire                   head_numeric;
+  wire [NONFINITE_W-1:0] head_nonfinite;
+  wire                   head_overflow;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // fill level is not needed
@@ -59,10 +82,17 @@ module qn_wb_wport (
   ) u_entry_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(ent_push),
-      .push_ready(ent_ready),
+      .push_valid(entry_push),
+      .push_ready(entry_ready),
       .push_data({
-        ent_word, ent_fence, ent_tag, ent_addr, ent_data, ent_numeric, ent_nonfinite, ent_overflow
+        entry_word,
+        entry_fence,
+        entry_tag,
+        entry_addr,
+        entry_data,
+        entry_numeric,
+        entry_nonfinite,
+        entry_overflow
       }),
       .pop_valid(head_valid),
       .pop_ready(head_pop),
@@ -81,18 +111,19 @@ module qn_wb_wport (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // request register
-  reg req_fence;
-  reg [QN_TAG_W-1:0] req_tag;
-  reg req_numeric;
-  reg [COUNT_W-1:0] req_nonfinite;
-  reg req_overflow;
+  reg request_fence;
+  reg [QN_TAG_W-1:0] request_tag;
+  reg request_numeric;
+  reg [NONFINITE_W-1:0] request_nonfinite;
+  reg request_overflow;
 
   wire granted = wr_req && wr_gnt;
 
   // Tokens are only pushed from here, so we load a fence only while the token FIFO has room for
   // it and for the fence already waiting in the request register.
-  wire [TOKEN_CNT_W-1:0] token_count;
-  wire [TOKEN_CNT_W:0] token_claim = {1'b0, token_count} + {{TOKEN_CNT_W{1'b0}}, wr_req && req_fence};
+  wire [TOKEN_COUNT_W-1:0] token_count;
+  wire fence_waiting = wr_req && request_fence;
+  wire [TOKEN_COUNT_W:0] token_claim = {1'b0, token_count} + {{TOKEN_COUNT_W{1'b0}}, fence_waiting};
   wire token_room = token_claim < TOKEN_FULL;
 
   wire load_word = head_valid && head_word && (!wr_req || wr_gnt) && (!head_fence || token_room);
@@ -102,36 +133,36 @@ module qn_wb_wport (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_req    <= 1'b0;
-      req_fence <= 1'b0;
+      wr_req        <= 1'b0;
+      request_fence <= 1'b0;
     end else if (load_word) begin
-      wr_req    <= 1'b1;
-      req_fence <= head_fence;
+      wr_req        <= 1'b1;
+      request_fence <= head_fence;
     end else if (wr_gnt) begin
-      wr_req    <= 1'b0;
-      req_fence <= 1'b0;
+      wr_req        <= 1'b0;
+      request_fence <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (load_word) begin
-      wr_addr       <= head_addr;
-      wr_data       <= head_data;
-      req_tag       <= head_tag;
-      req_numeric   <= head_numeric;
-      req_nonfinite <= head_nonfinite;
-      req_overflow  <= head_overflow;
+      wr_addr           <= head_addr;
+      wr_data           <= head_data;
+      request_tag       <= head_tag;
+      request_numeric   <= head_numeric;
+      request_nonfinite <= head_nonfinite;
+      request_overflow  <= head_overflow;
     end
   end
 
   // screening of granted words
-  assign scr_numeric   = granted && req_numeric;
-  assign scr_nonfinite = granted ? req_nonfinite : {COUNT_W{1'b0}};
-  assign scr_overflow  = granted && req_overflow;
+  assign screen_numeric   = granted && request_numeric;
+  assign screen_nonfinite = granted ? request_nonfinite : {NONFINITE_W{1'b0}};
+  assign screen_overflow  = granted && request_overflow;
 
   // fence tokens
-  wire token_push = (granted && req_fence) || retire_fence;
-  wire [QN_TAG_W-1:0] token_push_tag = retire_fence ? head_tag : req_tag;
+  wire token_push = (granted && request_fence) || retire_fence;
+  wire [QN_TAG_W-1:0] token_push_tag = retire_fence ? head_tag : request_tag;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // room is checked through the count
