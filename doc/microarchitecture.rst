@@ -325,7 +325,14 @@ merges each vector into it at lane lane_tile × N. Words are written only with t
 and lanes that no tile covered are written as +0. For example, a BF16 output row of 6 columns at
 N = 4 takes two blocks, lane_tile 0 with cols = 4 and lane_tile 1 with cols = 2, and the second
 block writes the word with lanes 6 to 15 at +0. The buffer and its pipeline stage are generated
-only for N < 16. Outer products do not use column tiles yet and are not correct at N = 4.
+only for N < 16.
+
+Outer products follow the same rule. The distributor splits each column tile of 16 features into
+slices of N features and issues the slices of a tile as consecutive blocks, so at N = 4 an FP32
+output word of 8 features is written by two blocks (lane_tile 0 and 1). For example, IN = 13 at
+N = 4 gives four blocks per neuron tile, with cols = 4, 4, 4 and 1, and the second and the fourth
+block complete the two words of the row. With ACC set, each block preloads its accumulators from the
+lanes of the target word that it covers.
 
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent

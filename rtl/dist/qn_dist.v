@@ -76,6 +76,7 @@ module qn_dist #(
   localparam integer KQ_CNT_W = $clog2(KQ_DEPTH + 1);
   localparam [KQ_CNT_W-1:0] KQ_FULL = KQ_DEPTH[KQ_CNT_W-1:0];
   localparam integer STAGES = 3;
+  localparam integer TILE_W = $clog2((1 << QN_F_FC_OUT_W) / N + 1);
 
   // verilator lint_off UNUSEDSIGNAL
   // observed by the bound checker only
@@ -127,7 +128,7 @@ module qn_dist #(
   wire [   AW-1:0] cst_kct;
   wire [      6:0] cst_cin;
   wire [      6:0] cst_cout;
-  wire [      6:0] cst_ctiles;
+  wire [TILE_W-1:0] cst_ctiles;
   wire [      8:0] cst_blocks;
   wire [      2:0] cst_rin;
   wire [     15:0] cst_lastmask;
@@ -171,10 +172,11 @@ module qn_dist #(
   wire             grp_pre_arm;
 
   qn_dist_conv #(
-      .N    (N),
-      .AW   (AW),
-      .CMD_W(CMD_W),
-      .TAG_W(TAG_W)
+      .N     (N),
+      .AW    (AW),
+      .CMD_W (CMD_W),
+      .TAG_W (TAG_W),
+      .TILE_W(TILE_W)
   ) u_conv (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -347,7 +349,8 @@ module qn_dist #(
   qn_dist_ktrans #(
       .N     (N),
       .AW    (AW),
-      .WORD_W(WORD_W)
+      .WORD_W(WORD_W),
+      .TILE_W(TILE_W)
   ) u_ktrans (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -379,7 +382,8 @@ module qn_dist #(
   qn_dist_pre #(
       .N     (N),
       .AW    (AW),
-      .WORD_W(WORD_W)
+      .WORD_W(WORD_W),
+      .TILE_W(TILE_W)
   ) u_pre (
       .clk          (clk),
       .rst_n        (rst_n),

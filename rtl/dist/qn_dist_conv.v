@@ -1,14 +1,15 @@
 // Loop and address generator of the mode A commands.
 // We decode a convolution or an outer product, derive its sizes in a short setup pipeline and walk
 // its blocks. A convolution block is (channel tile, group of four output rows, column tile) and gets
-// one group record per (reduction channel, ky) in reduction order. An outer product block is
-// (neuron tile, up to four column tiles) and gets one group per image. An accumulating outer
-// product first sends two discard groups, which move its first preloads into the accumulators.
+// one group record per (reduction channel, ky). An outer product block is (neuron tile, up to four
+// column tiles, slice of N features) and gets one group per image, after two discard groups that
+// move the first preloads of an accumulating command into the accumulators.
 module qn_dist_conv #(
     parameter integer N = 16,
     parameter integer AW = 13,
     parameter integer CMD_W = 128,
-    parameter integer TAG_W = 3
+    parameter integer TAG_W = 3,
+    parameter integer TILE_W = 7
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,23 +19,23 @@ module qn_dist_conv #(
     input wire [TAG_W-1:0] start_tag,
 
     // command constants
-    output wire [AW-1:0] cst_kernel,
-    output wire [   4:0] cst_k,
-    output wire [   8:0] cst_k2,
-    output wire [AW-1:0] cst_kct,
-    output wire [   6:0] cst_cin,
-    output wire [   6:0] cst_cout,
-    output wire [   6:0] cst_ctiles,
-    output wire [   8:0] cst_blocks,
-    output wire [   2:0] cst_rin,
-    output wire [  15:0] cst_lastmask,
-    output reg           ktrans_start,
-    output reg           pre_start,
-    output wire [   7:0] cst_rc,
-    output wire [  10:0] cst_nout,
-    output wire [   6:0] cst_full,
-    output wire [   3:0] cst_rem,
-    output wire [AW-1:0] cst_target,
+    output wire [    AW-1:0] cst_kernel,
+    output wire [       4:0] cst_k,
+    output wire [       8:0] cst_k2,
+    output wire [    AW-1:0] cst_kct,
+    output wire [       6:0] cst_cin,
+    output wire [       6:0] cst_cout,
+    output wire [TILE_W-1:0] cst_ctiles,
+    output wire [       8:0] cst_blocks,
+    output wire [       2:0] cst_rin,
+    output wire [      15:0] cst_lastmask,
+    output reg               ktrans_start,
+    output reg               pre_start,
+    output wire [       7:0] cst_rc,
+    output wire [      10:0] cst_nout,
+    output wire [       6:0] cst_full,
+    output wire [       3:0] cst_rem,
+    output wire [    AW-1:0] cst_target,
 
     // group records
     output reg                    grp_valid,
@@ -84,6 +85,9 @@ module qn_dist_conv #(
   localparam [2:0] SETUP_LAST = SETUP_CYCLES[2:0] - 3'd1;
   localparam [4:0] BF16_LANES = 5'd16;
   localparam [4:0] FP32_LANES = 5'd8;
+  localparam integer SLICE_W = (N < 16) ? $clog2(16 / N) : 1;
+  localparam integer SLICES = 16 / N;
+  localparam [SLICE_W-1:0] SLICE_LAST = SLICES[SLICE_W-1:0] - 1'b1;
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_SETUP = 3'd1;
@@ -93,97 +97,95 @@ module qn_dist_conv #(
   localparam [2:0] S_GRP = 3'd5;
   localparam [2:0] S_DISCARD = 3'd6;
 
-  reg  [      2:0] state;
-  reg  [      2:0] setup_count;
-  reg              discard_second;
+  reg  [       2:0] state;
+  reg  [       2:0] setup_count;
+  reg               discard_second;
 
-  reg  [CMD_W-1:0] cmd_q;
-  reg  [TAG_W-1:0] tag_q;
+  reg  [ CMD_W-1:0] cmd_q;
+  reg  [ TAG_W-1:0] tag_q;
 
   // command fields
-  wire [      3:0] f_edge = cmd_q[QN_F_ARR_EDGE_LSB+:QN_F_ARR_EDGE_W];
-  wire [      2:0] f_pad = cmd_q[QN_F_ARR_PAD_LSB+:QN_F_ARR_PAD_W];
-  wire             f_fp32 = cmd_q[QN_F_ARR_FP32];
-  wire [   AW-1:0] f_a = cmd_q[QN_F_ARR_A_LSB+:AW];
-  wire [   AW-1:0] f_b = cmd_q[QN_F_ARR_B_LSB+:AW];
-  wire [   AW-1:0] f_c = cmd_q[QN_F_ARR_C_LSB+:AW];
-  wire [      5:0] f_cin = cmd_q[QN_F_CONV_CIN_LSB+:QN_F_CONV_CIN_W];
-  wire [      5:0] f_cout = cmd_q[QN_F_CONV_COUT_LSB+:QN_F_CONV_COUT_W];
-  wire [      5:0] f_h = cmd_q[QN_F_CONV_H_LSB+:QN_F_CONV_H_W];
-  wire [      5:0] f_w = cmd_q[QN_F_CONV_W_LSB+:QN_F_CONV_W_W];
-  wire [      3:0] f_k = cmd_q[QN_F_CONV_K_LSB+:QN_F_CONV_K_W];
-  wire             f_bwd = (cmd_q[QN_F_OP_LSB+:QN_F_OP_W] == QN_OP_CONV_BWD);
-  wire             f_outer = (cmd_q[QN_F_OP_LSB+:QN_F_OP_W] == QN_OP_OUTER);
-  wire             f_acc = f_outer && cmd_q[QN_F_ARR_ACC];
-  wire [      3:0] f_img = cmd_q[QN_F_FC_IMG_LSB+:QN_F_FC_IMG_W];
-  wire [      9:0] f_in = cmd_q[QN_F_FC_IN_LSB+:QN_F_FC_IN_W];
-  wire [      9:0] f_out = cmd_q[QN_F_FC_OUT_LSB+:QN_F_FC_OUT_W];
+  wire [       3:0] f_edge = cmd_q[QN_F_ARR_EDGE_LSB+:QN_F_ARR_EDGE_W];
+  wire [       2:0] f_pad = cmd_q[QN_F_ARR_PAD_LSB+:QN_F_ARR_PAD_W];
+  wire              f_fp32 = cmd_q[QN_F_ARR_FP32];
+  wire [    AW-1:0] f_a = cmd_q[QN_F_ARR_A_LSB+:AW];
+  wire [    AW-1:0] f_b = cmd_q[QN_F_ARR_B_LSB+:AW];
+  wire [    AW-1:0] f_c = cmd_q[QN_F_ARR_C_LSB+:AW];
+  wire [       5:0] f_cin = cmd_q[QN_F_CONV_CIN_LSB+:QN_F_CONV_CIN_W];
+  wire [       5:0] f_cout = cmd_q[QN_F_CONV_COUT_LSB+:QN_F_CONV_COUT_W];
+  wire [       5:0] f_h = cmd_q[QN_F_CONV_H_LSB+:QN_F_CONV_H_W];
+  wire [       5:0] f_w = cmd_q[QN_F_CONV_W_LSB+:QN_F_CONV_W_W];
+  wire [       3:0] f_k = cmd_q[QN_F_CONV_K_LSB+:QN_F_CONV_K_W];
+  wire              f_bwd = (cmd_q[QN_F_OP_LSB+:QN_F_OP_W] == QN_OP_CONV_BWD);
+  wire              f_outer = (cmd_q[QN_F_OP_LSB+:QN_F_OP_W] == QN_OP_OUTER);
+  wire              f_acc = f_outer && cmd_q[QN_F_ARR_ACC];
+  wire [       3:0] f_img = cmd_q[QN_F_FC_IMG_LSB+:QN_F_FC_IMG_W];
+  wire [       9:0] f_in = cmd_q[QN_F_FC_IN_LSB+:QN_F_FC_IN_W];
+  wire [       9:0] f_out = cmd_q[QN_F_FC_OUT_LSB+:QN_F_FC_OUT_W];
 
   // setup stage 1
-  reg  [      4:0] k_s1;
-  reg  [      2:0] pt_s1;
-  reg  [      2:0] pl_s1;
-  reg  [      6:0] cin_s1;
-  reg  [      6:0] cout_s1;
-  reg  [      6:0] cr_s1;
-  reg  [      6:0] co_s1;
-  reg  [      6:0] h_s1;
-  reg  [      6:0] ohp_s1;
-  reg  [      6:0] owp_s1;
-  reg  [      2:0] rin_s1;
-  reg  [      8:0] k2_s1;
-  reg  [     15:0] lastmask_s1;
+  reg  [       4:0] k_s1;
+  reg  [       2:0] pt_s1;
+  reg  [       2:0] pl_s1;
+  reg  [       6:0] cin_s1;
+  reg  [       6:0] cout_s1;
+  reg  [       6:0] cr_s1;
+  reg  [       6:0] co_s1;
+  reg  [       6:0] h_s1;
+  reg  [       6:0] ohp_s1;
+  reg  [       6:0] owp_s1;
+  reg  [       2:0] rin_s1;
+  reg  [       8:0] k2_s1;
+  reg  [      15:0] lastmask_s1;
 
   // outer product sizes
-  reg              outer_s1;
-  reg  [     10:0] nout_s1;
-  reg  [      6:0] rs_s1;
-  reg  [      6:0] rx_s1;
-  reg  [      7:0] rc_s1;
-  reg  [      6:0] full_s1;
-  reg  [      3:0] rem_s1;
-  reg  [     11:0] rc16_s2;
+  reg               outer_s1;
+  reg  [      10:0] nout_s1;
+  reg  [       6:0] rs_s1;
+  reg  [       6:0] rx_s1;
+  reg  [       7:0] rc_s1;
+  reg  [       6:0] full_s1;
+  reg  [       3:0] rem_s1;
+  reg  [    AW-1:0] rc_tile_s2;
 
   // setup stage 2
-  reg  [      6:0] oh_s2;
-  reg  [      6:0] ow_s2;
-  reg  [      8:0] plane_in_s2;
-  reg  [   AW-1:0] kct_s2;
-  reg  [   AW-1:0] a_off_s2;
+  reg  [       6:0] oh_s2;
+  reg  [       6:0] ow_s2;
+  reg  [       8:0] plane_in_s2;
+  reg  [    AW-1:0] kct_s2;
+  reg  [    AW-1:0] a_off_s2;
 
   // setup stage 3
-  reg  [      3:0] rout_s3;
-  reg  [      6:0] xtiles_s3;
-  reg  [      4:0] gtiles_s3;
-  reg  [      6:0] ctiles_s3;
-  reg  [      4:0] rin4_s3;
+  reg  [       3:0] rout_s3;
+  reg  [       6:0] xtiles_s3;
+  reg  [       4:0] gtiles_s3;
+  reg  [TILE_W-1:0] ctiles_s3;
+  reg  [       4:0] rin4_s3;
 
   // setup stage 4
-  reg  [      9:0] plane_out_s4;
-  reg  [      5:0] rout4_s4;
-  reg  [      8:0] blocks_s4;
+  reg  [       9:0] plane_out_s4;
+  reg  [       5:0] rout4_s4;
+  reg  [       8:0] blocks_s4;
 
   // setup stage 5
-  reg  [   AW-1:0] cstep_s5;
+  reg  [    AW-1:0] cstep_s5;
 
-  wire [      4:0] k_full = f_outer ? 5'd1 : {1'b0, f_k} + 5'd1;
-  wire [      2:0] pt_full = f_edge[QN_EDGE_TOP] ? f_pad : 3'd0;
-  wire [      2:0] pb_full = f_edge[QN_EDGE_BOTTOM] ? f_pad : 3'd0;
-  wire [      2:0] pl_full = f_edge[QN_EDGE_LEFT] ? f_pad : 3'd0;
-  wire [      2:0] pr_full = f_edge[QN_EDGE_RIGHT] ? f_pad : 3'd0;
-  wire [      8:0] k2_full = {4'd0, k_full} * {4'd0, k_full};
-  wire [      8:0] plane_in_full = {2'd0, h_s1} * {6'd0, rin_s1};
-  wire [   AW-1:0] kct_full = {{(AW - 7) {1'b0}}, cin_s1} * {{(AW - 9) {1'b0}}, k2_s1};
-  wire [      5:0] pt_rin = {3'd0, pt_s1} * {3'd0, rin_s1};
-  wire [      6:0] ow_m1 = ow_s2 - 7'd1;
-  // verilator lint_off UNUSEDSIGNAL
-  // only the tile count bits of the rounded-up height are kept
-  wire [      6:0] oh_p3 = oh_s2 + 7'd3;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [      6:0] co_m1 = co_s1 - 7'd1;
-  wire [      9:0] plane_out_full = {3'd0, oh_s2} * {6'd0, rout_s3};
-  wire [      8:0] blocks_full = {4'd0, gtiles_s3} * {2'd0, xtiles_s3};
-  wire [   AW-1:0] cstep_full = {{(AW - 10) {1'b0}}, plane_out_s4} << NW;
+  wire [       4:0] k_full = f_outer ? 5'd1 : {1'b0, f_k} + 5'd1;
+  wire [       2:0] pt_full = f_edge[QN_EDGE_TOP] ? f_pad : 3'd0;
+  wire [       2:0] pb_full = f_edge[QN_EDGE_BOTTOM] ? f_pad : 3'd0;
+  wire [       2:0] pl_full = f_edge[QN_EDGE_LEFT] ? f_pad : 3'd0;
+  wire [       2:0] pr_full = f_edge[QN_EDGE_RIGHT] ? f_pad : 3'd0;
+  wire [       8:0] k2_full = {4'd0, k_full} * {4'd0, k_full};
+  wire [       8:0] plane_in_full = {2'd0, h_s1} * {6'd0, rin_s1};
+  wire [    AW-1:0] kct_full = {{(AW - 7) {1'b0}}, cin_s1} * {{(AW - 9) {1'b0}}, k2_s1};
+  wire [       5:0] pt_rin = {3'd0, pt_s1} * {3'd0, rin_s1};
+  wire [       6:0] ow_m1 = ow_s2 - 7'd1;
+  wire [       6:0] co_m1 = co_s1 - 7'd1;
+  wire [       6:0] co_tiles = (co_m1 >> NW) + 7'd1;
+  wire [TILE_W-1:0] neuron_tiles = {1'b0, f_out[9:NW]} + 1'b1;
+  wire [       9:0] plane_out_full = {3'd0, oh_s2} * {6'd0, rout_s3};
+  wire [       8:0] blocks_full = {4'd0, gtiles_s3} * {2'd0, xtiles_s3};
+  wire [    AW-1:0] cstep_full = {{(AW - 10) {1'b0}}, plane_out_s4} << NW;
 
   always @(posedge clk) begin
     outer_s1 <= f_outer;
@@ -193,10 +195,8 @@ module qn_dist_conv #(
     rc_s1 <= {1'b0, f_in[9:3]} + 8'd1;
     full_s1 <= {1'b0, f_in[9:4]} + {6'd0, f_in[3:0] == 4'd15};
     rem_s1 <= f_in[3:0] + 4'd1;
-    rc16_s2 <= {rc_s1, 4'd0};
-  end
+    rc_tile_s2 <= {{(AW - 8) {1'b0}}, rc_s1} << NW;
 
-  always @(posedge clk) begin
     k_s1 <= k_full;
     pt_s1 <= pt_full;
     pl_s1 <= pl_full;
@@ -219,8 +219,8 @@ module qn_dist_conv #(
 
     rout_s3 <= f_fp32 ? {1'b0, ow_m1[5:3]} + 4'd1 : {2'b00, ow_m1[5:4]} + 4'd1;
     xtiles_s3 <= (ow_m1 >> NW) + 7'd1;
-    gtiles_s3 <= oh_p3[6:2];
-    ctiles_s3 <= outer_s1 ? rs_s1 : (co_m1 >> NW) + 7'd1;
+    gtiles_s3 <= oh_s2[6:2] + {4'd0, oh_s2[1:0] != 2'd0};
+    ctiles_s3 <= outer_s1 ? neuron_tiles : {{(TILE_W - 7) {1'b0}}, co_tiles};
     rin4_s3 <= {rin_s1, 2'b00};
 
     plane_out_s4 <= plane_out_full;
@@ -248,67 +248,74 @@ module qn_dist_conv #(
   assign busy = (state != S_IDLE);
 
   // block position
-  reg  [      6:0] ct;
-  reg  [      4:0] gy;
-  reg  [      6:0] xt;
-  reg  [   AW-1:0] kbase;
-  reg  [   AW-1:0] dct;
-  reg  [   AW-1:0] dg;
-  reg  [   AW-1:0] ay;
-  reg              in_partial;
+  reg  [ TILE_W-1:0] ct;
+  reg  [SLICE_W-1:0] slice;
+  reg  [        4:0] gy;
+  reg  [        6:0] xt;
+  reg  [     AW-1:0] kbase;
+  reg  [     AW-1:0] dct;
+  reg  [     AW-1:0] dg;
+  reg  [     AW-1:0] ay;
+  reg                in_partial;
 
   // block values, first step
-  reg  [      6:0] b_rem_rows;
-  reg  [      6:0] b_rem_phases;
-  reg  [      6:0] b_rem_cols;
-  reg  [      7:0] b_xs;
-  reg  [      7:0] b_ys;
-  reg  [      7:0] b_xword;
-  reg  [     10:0] b_rem_neurons;
-  reg  [      6:0] b_rem_tiles;
-  reg  [      3:0] b_klane;
-  reg              b_last;
-  reg  [      1:0] b_lane_tile;
-  reg              b_complete;
+  reg  [        6:0] b_rem_rows;
+  reg  [        6:0] b_rem_phases;
+  reg  [        6:0] b_rem_cols;
+  reg  [        7:0] b_xs;
+  reg  [        7:0] b_ys;
+  reg  [        7:0] b_xword;
+  reg  [       10:0] b_rem_neurons;
+  reg  [        3:0] b_rem_slice;
+  reg  [        6:0] b_rem_tiles;
+  reg  [        3:0] b_klane;
+  reg                b_last;
+  reg  [        1:0] b_lane_tile;
+  reg                b_complete;
 
   // block values, second step
-  reg  [CNT_W-1:0] b_row_cnt;
-  reg  [      2:0] b_phases;
-  reg  [      4:0] b_cols;
-  reg  [      3:0] b_wb;
-  reg  [      3:0] b_shift;
-  reg  [      1:0] b_jlim;
+  reg  [  CNT_W-1:0] b_row_cnt;
+  reg  [        2:0] b_phases;
+  reg  [        4:0] b_cols;
+  reg  [        3:0] b_wb;
+  reg  [        3:0] b_shift;
+  reg  [        1:0] b_jlim;
 
   // block values, third step
-  reg  [    N-1:0] b_row_act;
-  reg  [    N-1:0] b_out_mask;
-  reg  [      2:0] b_words_ok;
-  reg  [      2:0] b_last_word;
-  reg  [   AW-1:0] b_desc_base;
-  reg  [      1:0] b_words;
-  reg  [      7:0] b_ys_start;
+  reg  [      N-1:0] b_row_act;
+  reg  [      N-1:0] b_out_mask;
+  reg  [        2:0] b_words_ok;
+  reg  [        2:0] b_last_word;
+  reg  [     AW-1:0] b_desc_base;
+  reg  [        1:0] b_words;
+  reg  [        7:0] b_ys_start;
 
   // group position
-  reg  [      6:0] ci;
-  reg  [      3:0] ky;
-  reg  [   AW-1:0] ci_base;
-  reg  [   AW-1:0] row_addr;
-  reg  [   AW-1:0] kern_addr;
-  reg  [      7:0] ys;
+  reg  [        6:0] ci;
+  reg  [        3:0] ky;
+  reg  [     AW-1:0] ci_base;
+  reg  [     AW-1:0] row_addr;
+  reg  [     AW-1:0] kern_addr;
+  reg  [        7:0] ys;
 
-  wire             last_xt = (xt == xtiles_s3 - 7'd1);
-  wire [      6:0] xt_next4 = xt + 7'd4;
-  wire             last_itile = in_partial || (xt_next4 >= full_s1 && rem_s1 == 4'd0);
-  wire             last_gy = (gy == gtiles_s3 - 5'd1);
-  wire             last_ct = (ct == ctiles_s3 - 7'd1);
-  wire             last_ky = ({1'b0, ky} == k_s1 - 5'd1);
-  wire             last_ci = (ci == cr_s1 - 7'd1);
-  wire             emit = (state == S_GRP) && (!grp_valid || grp_ready);
-  wire             emit_discard = (state == S_DISCARD) && (!grp_valid || grp_ready);
+  wire               last_xt = (xt == xtiles_s3 - 7'd1);
+  wire [        6:0] xt_next4 = xt + 7'd4;
+  wire               last_itile = in_partial || (xt_next4 >= full_s1 && rem_s1 == 4'd0);
+  wire [        3:0] slice_first = {{(4 - SLICE_W) {1'b0}}, slice} << NW;
+  wire [        3:0] slice_end = slice_first + N_CH[3:0];
+  wire               last_slice = (slice == SLICE_LAST) || (in_partial && slice_end >= rem_s1);
+  wire [        1:0] slice_lane_tile = {1'b0, slice_first[2]};
+  wire               slice_complete = last_slice || (slice_end[2:0] == 3'd0);
+  wire               last_gy = (gy == gtiles_s3 - 5'd1);
+  wire               last_ct = (ct == ctiles_s3 - 1'b1);
+  wire               last_ky = ({1'b0, ky} == k_s1 - 5'd1);
+  wire               last_ci = (ci == cr_s1 - 7'd1);
+  wire               emit = (state == S_GRP) && (!grp_valid || grp_ready);
+  wire               emit_discard = (state == S_DISCARD) && (!grp_valid || grp_ready);
 
   // rows of the group inside the map and the band
-  wire [      3:0] rows_ok;
-  wire [     15:0] need;
+  wire [        3:0] rows_ok;
+  wire [       15:0] need;
 
   genvar gp;
   genvar gj;
@@ -316,13 +323,7 @@ module qn_dist_conv #(
     for (gp = 0; gp < QN_PHASES; gp = gp + 1) begin : g_row
       wire [8:0] y_p = {ys[7], ys} + gp;
       assign rows_ok[gp] = (outer_s1 || (!y_p[8] && (y_p[7:0] < {1'b0, h_s1}))) && (gp < b_phases);
-      for (gj = 0; gj < 4; gj = gj + 1) begin : g_word
-        if (gj < 3) begin : g_used
-          assign need[gp*4+gj] = rows_ok[gp] && b_words_ok[gj];
-        end else begin : g_unused
-          assign need[gp*4+gj] = 1'b0;
-        end
-      end
+      assign need[gp*4+:4] = {1'b0, b_words_ok & {3{rows_ok[gp]}}};
     end
   endgenerate
 
@@ -386,7 +387,7 @@ module qn_dist_conv #(
   end
 
   // block values
-  wire [6:0] ct_lane = ct << NW;
+  wire [10:0] ct_lane = {{(11 - TILE_W) {1'b0}}, ct} << NW;
   wire [3:0] co_next = ct_lane[3:0] + N_CH[3:0];
   wire [6:0] xt_col = xt << NW;
   // The writeback merges the column tiles of a word and needs them as consecutive blocks, which
@@ -394,11 +395,7 @@ module qn_dist_conv #(
   wire [3:0] col_in_word = f_fp32 ? {1'b0, xt_col[2:0]} : xt_col[3:0];
   wire [4:0] tile_end = {1'b0, col_in_word} + N_CH[4:0];
   wire [4:0] word_lanes = f_fp32 ? FP32_LANES : BF16_LANES;
-  // verilator lint_off UNUSEDSIGNAL
-  // a word holds at most four column tiles, since N is at least 4
-  wire [7:0] lane_tile_wide = {4'd0, col_in_word} >> NW;
-  wire [3:0] lane_tile = lane_tile_wide[3:0];
-  // verilator lint_on UNUSEDSIGNAL
+  wire [1:0] lane_tile = col_in_word[3:2] >> (NW - 2);
   // verilator lint_off UNUSEDSIGNAL
   // the last window lane only matters by the word it falls in
   wire [5:0] shift_span = {2'b00, b_xs[3:0]} + N_LANES + {1'b0, k_s1} - 6'd2;
@@ -416,12 +413,7 @@ module qn_dist_conv #(
     end
     for (gj = 0; gj < 3; gj = gj + 1) begin : g_wb
       wire [4:0] wbj = {b_wb[3], b_wb} + gj;
-      wire in_span;
-      if (gj == 0) begin : g_first
-        assign in_span = 1'b1;
-      end else begin : g_later
-        assign in_span = (b_jlim >= gj);
-      end
+      wire in_span = ({1'b0, b_jlim} + 3'd1 > gj);
       assign wb_ok[gj]   = !wbj[4] && (wbj < {2'b00, rin_s1}) && in_span;
       assign wb_last[gj] = (wbj == {2'b00, rin_s1} - 5'd1);
     end
@@ -430,7 +422,8 @@ module qn_dist_conv #(
   // block walk
   always @(posedge clk) begin
     if (state == S_SETUP) begin
-      ct <= 7'd0;
+      ct <= {TILE_W{1'b0}};
+      slice <= {SLICE_W{1'b0}};
       gy <= 5'd0;
       xt <= 7'd0;
       in_partial <= (full_s1 == 7'd0);
@@ -438,14 +431,17 @@ module qn_dist_conv #(
       dct <= f_c;
       dg <= f_c;
       ay <= a_off_s2;
+    end else if (emit && last_ky && last_ci && outer_s1 && !last_slice) begin
+      slice <= slice + 1'b1;
     end else if (emit && last_ky && last_ci && outer_s1) begin
       // outer product, column tiles in blocks of four and a block of its own for a partial tile
+      slice <= {SLICE_W{1'b0}};
       if (last_itile) begin
         xt <= 7'd0;
         in_partial <= (full_s1 == 7'd0);
-        ct <= ct + 7'd1;
-        dct <= dct + {{(AW - 12) {1'b0}}, rc16_s2};
-        dg <= dct + {{(AW - 12) {1'b0}}, rc16_s2};
+        ct <= ct + 1'b1;
+        dct <= dct + rc_tile_s2;
+        dg <= dct + rc_tile_s2;
         if (co_next == 4'd0) kbase <= kbase + 1'b1;
       end else if (!in_partial && xt_next4 < full_s1) begin
         xt <= xt_next4;
@@ -458,7 +454,7 @@ module qn_dist_conv #(
         xt <= 7'd0;
         if (last_gy) begin
           gy  <= 5'd0;
-          ct  <= ct + 7'd1;
+          ct  <= ct + 1'b1;
           ay  <= a_off_s2;
           dct <= dct + cstep_s5;
           dg  <= dct + cstep_s5;
@@ -476,17 +472,19 @@ module qn_dist_conv #(
 
   always @(posedge clk) begin
     if (state == S_BLK0) begin
-      b_rem_rows <= co_s1 - ct_lane;
+      b_rem_rows <= co_s1 - ct_lane[6:0];
       b_rem_phases <= oh_s2 - {gy, 2'b00};
       b_rem_cols <= ow_s2 - xt_col;
-      b_xs <= {1'b0, xt_col} - {5'd0, pl_s1};
+      b_xs <= outer_s1 ? {4'd0, slice_first} : {1'b0, xt_col} - {5'd0, pl_s1};
       b_ys <= {1'b0, gy, 2'b00} - {5'd0, pt_s1};
-      b_xword <= outer_s1 ? {xt, 1'b0} : f_fp32 ? {4'd0, xt_col[6:3]} : {5'd0, xt_col[6:4]};
+      b_xword <= outer_s1 ? {xt, slice_first[3]} :
+          f_fp32 ? {4'd0, xt_col[6:3]} : {5'd0, xt_col[6:4]};
       b_klane <= ct_lane[3:0];
-      b_last <= outer_s1 ? last_ct && last_itile : last_ct && last_gy && last_xt;
-      b_lane_tile <= outer_s1 ? 2'd0 : lane_tile[1:0];
-      b_complete <= outer_s1 || last_xt || (tile_end >= word_lanes);
-      b_rem_neurons <= nout_s1 - {4'd0, ct_lane};
+      b_last <= outer_s1 ? last_ct && last_itile && last_slice : last_ct && last_gy && last_xt;
+      b_lane_tile <= outer_s1 ? slice_lane_tile : lane_tile;
+      b_complete <= outer_s1 ? slice_complete : last_xt || (tile_end >= word_lanes);
+      b_rem_neurons <= nout_s1 - ct_lane;
+      b_rem_slice <= rem_s1 - slice_first;
       b_rem_tiles <= full_s1 - xt;
     end
     if (state == S_BLK1) begin
@@ -494,7 +492,7 @@ module qn_dist_conv #(
         b_row_cnt <= (b_rem_neurons >= {4'd0, N_CH}) ? N_CNT : b_rem_neurons[CNT_W-1:0];
         b_phases <= in_partial ? 3'd1 : (b_rem_tiles >= PHASE_CNT) ? PHASE_CNT[2:0] :
             b_rem_tiles[2:0];
-        b_cols <= in_partial ? {1'b0, rem_s1} : N_CH[4:0];
+        b_cols <= (in_partial && {1'b0, b_rem_slice} < N_CH[4:0]) ? {1'b0, b_rem_slice} : N_CH[4:0];
       end else begin
         b_row_cnt <= (b_rem_rows >= N_CH) ? N_CNT : b_rem_rows[CNT_W-1:0];
         b_phases <= (b_rem_phases >= PHASE_CNT) ? PHASE_CNT[2:0] : b_rem_phases[2:0];

@@ -9,20 +9,21 @@
 module qn_dist_ktrans #(
     parameter integer N = 16,
     parameter integer AW = 13,
-    parameter integer WORD_W = 256
+    parameter integer WORD_W = 256,
+    parameter integer TILE_W = 7
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire          start,
-    input wire [AW-1:0] cst_kernel,
-    input wire [   4:0] cst_k,
-    input wire [   8:0] cst_k2,
-    input wire [AW-1:0] cst_kct,
-    input wire [   6:0] cst_cin,
-    input wire [   6:0] cst_cout,
-    input wire [   6:0] cst_ctiles,
-    input wire [   8:0] cst_blocks,
+    input wire              start,
+    input wire [    AW-1:0] cst_kernel,
+    input wire [       4:0] cst_k,
+    input wire [       8:0] cst_k2,
+    input wire [    AW-1:0] cst_kct,
+    input wire [       6:0] cst_cin,
+    input wire [       6:0] cst_cout,
+    input wire [TILE_W-1:0] cst_ctiles,
+    input wire [       8:0] cst_blocks,
 
     // scratchpad reads through the row fetcher
     output wire [         1:0] tr_req,
@@ -66,7 +67,7 @@ module qn_dist_ktrans #(
 
   // load engine
   reg [1:0] l_state;
-  reg [6:0] l_ct;
+  reg [TILE_W-1:0] l_ct;
   reg [6:0] l_ci0;
   reg [8:0] l_blk;
   reg [2:0] l_tile;
@@ -91,7 +92,7 @@ module qn_dist_ktrans #(
 
   // serve engine
   reg [1:0] s_state;
-  reg [6:0] s_ct;
+  reg [TILE_W-1:0] s_ct;
   reg [8:0] s_blk;
   reg [2:0] s_tile;
   reg [RAM_AW-1:0] s_ring;
@@ -114,7 +115,7 @@ module qn_dist_ktrans #(
   wire l_m_last = (l_m == k2 - 1'b1);
   wire l_last_tile = (l_tile == tiles - 3'd1);
   wire l_last_blk = (l_blk == cst_blocks - 9'd1);
-  wire l_last_ct = (l_ct == cst_ctiles - 7'd1);
+  wire l_last_ct = (l_ct == cst_ctiles - 1'b1);
   wire l_read_done = (got == rows_ci);
   wire drain_last = (dcol == 4'd15);
   wire l_last_load = resident ? l_last_ct : (l_last_tile && l_last_blk && l_last_ct);
@@ -124,7 +125,7 @@ module qn_dist_ktrans #(
   wire [6:0] rows_t_last = (rem_co >= 7'd16) ? 7'd15 : rem_co - 7'd1;
   wire s_last_tile = (s_tile == tiles - 3'd1);
   wire s_last_blk = (s_blk == cst_blocks - 9'd1);
-  wire s_last_ct = (s_ct == cst_ctiles - 7'd1);
+  wire s_last_ct = (s_ct == cst_ctiles - 1'b1);
   wire serve_read = (s_state == S_SERVE) && kern_avail;
   wire serve_last = serve_read && (s_co == s_co_last) && (s_m == k2 - 1'b1);
   wire pick = (s_state == S_WAIT) && loaded;
@@ -259,7 +260,7 @@ module qn_dist_ktrans #(
           k2 <= cst_k2;
           ct_step <= {{(AW - 9) {1'b0}}, cst_k2} << NW;
           tile_size <= {cst_k2[4:0], 4'd0};
-          l_ct <= 7'd0;
+          l_ct <= {TILE_W{1'b0}};
           l_ci0 <= 7'd0;
           l_blk <= 9'd0;
           l_tile <= 3'd0;
@@ -309,7 +310,7 @@ module qn_dist_ktrans #(
           end else begin
             l_tile <= 3'd0;
             l_blk <= 9'd0;
-            l_ct <= l_ct + 7'd1;
+            l_ct <= l_ct + 1'b1;
             l_ci0 <= l_ci0 + N_CH;
             l_ct_base <= l_ct_base + ct_step;
             l_tile_base <= l_ct_base + ct_step;
@@ -345,7 +346,7 @@ module qn_dist_ktrans #(
 
   always @(posedge clk) begin
     if (s_state == S_IDLE) begin
-      s_ct   <= 7'd0;
+      s_ct   <= {TILE_W{1'b0}};
       s_blk  <= 9'd0;
       s_tile <= 3'd0;
     end
@@ -374,7 +375,7 @@ module qn_dist_ktrans #(
           s_blk <= s_blk + 9'd1;
         end else begin
           s_blk <= 9'd0;
-          s_ct  <= s_ct + 7'd1;
+          s_ct  <= s_ct + 1'b1;
         end
       end else if (!s_last_tile) begin
         s_tile <= s_tile + 3'd1;
@@ -384,7 +385,7 @@ module qn_dist_ktrans #(
       end else begin
         s_tile <= 3'd0;
         s_blk  <= 9'd0;
-        s_ct   <= s_ct + 7'd1;
+        s_ct   <= s_ct + 1'b1;
       end
     end
   end

@@ -2,22 +2,23 @@
 // For every block we read the FP32 target values of its 4N accumulators from the scratchpad and
 // hand them out as preload vectors in the order the chain takes them, (row N-1, phase 3) first.
 // Rows and phases outside the block give empty vectors without a read. All reads use port 0, so
-// the words come back in order and a vector takes one or two of them.
+// the words come back in order and a vector takes one or two of them, or half of one for N = 4.
 module qn_dist_pre #(
     parameter integer N = 16,
     parameter integer AW = 13,
-    parameter integer WORD_W = 256
+    parameter integer WORD_W = 256,
+    parameter integer TILE_W = 7
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire          start,
-    input wire [AW-1:0] cst_target,
-    input wire [   7:0] cst_rc,
-    input wire [  10:0] cst_nout,
-    input wire [   6:0] cst_otiles,
-    input wire [   6:0] cst_full,
-    input wire [   3:0] cst_rem,
+    input wire              start,
+    input wire [    AW-1:0] cst_target,
+    input wire [       7:0] cst_rc,
+    input wire [      10:0] cst_nout,
+    input wire [TILE_W-1:0] cst_otiles,
+    input wire [       6:0] cst_full,
+    input wire [       3:0] cst_rem,
 
     // scratchpad reads
     output wire              pre_req,
@@ -46,17 +47,22 @@ module qn_dist_pre #(
   localparam [10:0] N_NEURONS = N[10:0];
   localparam [4:0] N_ROWS = N[4:0];
   localparam [6:0] PHASE_CNT = QN_PHASES[6:0];
-  localparam integer DESC_W = N + 2;
+  localparam integer SLICE_W = (N < 16) ? $clog2(16 / N) : 1;
+  localparam integer SLICES = 16 / N;
+  localparam [SLICE_W-1:0] SLICE_LAST = SLICES[SLICE_W-1:0] - 1'b1;
+  localparam integer DESC_W = N + 4;
 
   // block walk
   reg gen;
-  reg [6:0] ot;
+  reg [TILE_W-1:0] ot;
+  reg [SLICE_W-1:0] slice;
   reg [6:0] it0;
   reg in_partial;
   reg [AW-1:0] o_base;
   reg [4:0] b_rows;
   reg [2:0] b_phases;
   reg [4:0] b_cols;
+  reg [1:0] b_lane_tile;
   reg b_ready;
 
   // vector walk
@@ -67,8 +73,12 @@ module qn_dist_pre #(
 
   wire [6:0] it_next4 = it0 + 7'd4;
   wire last_itile = in_partial || (it_next4 >= cst_full && cst_rem == 4'd0);
-  wire last_ot = (ot == cst_otiles - 7'd1);
-  wire [10:0] o0 = {4'd0, ot} << NW;
+  wire last_ot = (ot == cst_otiles - 1'b1);
+  wire [10:0] o0 = {{(11 - TILE_W) {1'b0}}, ot} << NW;
+  wire [3:0] slice_first = {{(4 - SLICE_W) {1'b0}}, slice} << NW;
+  wire [3:0] slice_end = slice_first + N_ROWS[3:0];
+  wire last_slice = (slice == SLICE_LAST) || (in_partial && slice_end >= cst_rem);
+  wire [3:0] rem_slice = cst_rem - slice_first;
   wire [10:0] rem_neurons = cst_nout - o0;
   wire [6:0] rem_tiles = cst_full - it0;
   wire [AW-1:0] rc_ext = {{(AW - 8) {1'b0}}, cst_rc};
@@ -110,7 +120,7 @@ module qn_dist_pre #(
   assign pre_addr = word_addr;
   wire vec_done = walking && (second ? pre_take : (room && (!need0 || (pre_take && !need1))));
   wire desc_push = vec_done;
-  wire [DESC_W-1:0] desc_in = {need1, need0, (need0 ? col_therm : {N{1'b0}})};
+  wire [DESC_W-1:0] desc_in = {b_lane_tile, need1, need0, (need0 ? col_therm : {N{1'b0}})};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit <= Q_FULL;
@@ -134,7 +144,7 @@ module qn_dist_pre #(
         b_ready <= 1'b1;
       end else if (vec_done && vec_last) begin
         b_ready <= 1'b0;
-        if (last_ot && last_itile) gen <= 1'b0;
+        if (last_ot && last_itile && last_slice) gen <= 1'b0;
       end
       if (vec_done) second <= 1'b0;
       else if (first_take && need1) second <= 1'b1;
@@ -143,26 +153,31 @@ module qn_dist_pre #(
 
   always @(posedge clk) begin
     if (start) begin
-      ot <= 7'd0;
+      ot <= {TILE_W{1'b0}};
+      slice <= {SLICE_W{1'b0}};
       it0 <= 7'd0;
       in_partial <= (cst_full == 7'd0);
       o_base <= cst_target;
     end else if (gen && !b_ready) begin
       b_rows <= (rem_neurons >= N_NEURONS) ? N_ROWS : rem_neurons[4:0];
       b_phases <= in_partial ? 3'd1 : (rem_tiles >= PHASE_CNT) ? PHASE_CNT[2:0] : rem_tiles[2:0];
-      b_cols <= in_partial ? {1'b0, cst_rem} : N_ROWS;
+      b_cols <= (in_partial && {1'b0, rem_slice} < N_ROWS) ? {1'b0, rem_slice} : N_ROWS;
+      b_lane_tile <= {1'b0, slice_first[2]};
       vrow <= ROW_LAST;
       vphase <= 2'd3;
-      row_addr <= o_base + rc_rows - rc_ext + {{(AW - 8) {1'b0}}, it0, 1'b0};
+      row_addr <= o_base + rc_rows - rc_ext + {{(AW - 8) {1'b0}}, it0, slice_first[3]};
     end else if (vec_done) begin
       vphase <= vphase - 2'd1;
       if (vphase == 2'd0) begin
         vrow <= vrow - 1'b1;
         row_addr <= row_addr - rc_ext;
       end
-      if (vec_last) begin
+      if (vec_last && !last_slice) begin
+        slice <= slice + 1'b1;
+      end else if (vec_last) begin
+        slice <= {SLICE_W{1'b0}};
         if (last_itile) begin
-          ot <= ot + 7'd1;
+          ot <= ot + 1'b1;
           it0 <= 7'd0;
           in_partial <= (cst_full == 7'd0);
           o_base <= o_base + rc_rows;
@@ -210,6 +225,7 @@ module qn_dist_pre #(
   // vector assembly, low word first
   reg               high;
   reg  [WORD_W-1:0] low_word;
+  wire [       1:0] d_lane_tile = desc_head[N+2+:2];
   wire              d_need1 = desc_head[N+1];
   wire              d_need0 = desc_head[N];
   wire [     N-1:0] d_full = desc_head[N-1:0];
@@ -222,11 +238,12 @@ module qn_dist_pre #(
 
   generate
     if (N * 32 == 2 * WORD_W) begin : g_two_words
+      wire unused_lane_tile = ^d_lane_tile;
       assign pair = emit_high ? {word_data, low_word} : {{WORD_W{1'b0}}, word_data};
     end else begin : g_one_word
-      // a narrow array takes its lanes from the low word only
-      wire unused_high = ^{word_data[WORD_W-1:N*32], low_word};
-      assign pair = word_data[N*32-1:0];
+      // a narrow array takes its lanes from one word, at the block's lane tile
+      wire unused_high = ^low_word;
+      assign pair = word_data[d_lane_tile*N*32+:N*32];
     end
   endgenerate
 

@@ -257,9 +257,9 @@ struct Bench {
   int desc_count = 0;
   uint64_t first_accept = 0, busy_cycles = 0;
 
+  // an outer product block covers N features of up to four column tiles of 16
   static int blocks_of(const Conv& c) {
-
-    if (c.outer) return c.rs * ((c.nin / 16 + 3) / 4 + (c.nin % 16 ? 1 : 0));
+    if (c.outer) return (c.nout + N - 1) / N * ((c.nin / 16 + 3) / 4 * (16 / N) + (c.nin % 16 + N - 1) / N);
     return ((c.co + N - 1) / N) * ((c.oh + 3) / 4) * ((c.ow + N - 1) / N);
   }
 
@@ -670,7 +670,7 @@ static Conv outer(int img, int nin, int nout) {
 }
 
 static Conv random_conv(bool bwd) {
-  if (N == 16 && urand(0, 5) == 0) {
+  if (urand(0, 5) == 0) {
     while (true) {
       Conv c = outer(urand(1, 16), urand(1, 90), urand(1, 40));
       c.acc = urand(0, 1);
@@ -774,7 +774,6 @@ int main(int argc, char** argv) {
     }
 
     // outer products
-    if (N == 16) {
     run_one(tb, outer(16, 64, 16));
     run_one(tb, outer(1, 1, 1));
     run_one(tb, outer(5, 40, 20));
@@ -788,11 +787,13 @@ int main(int argc, char** argv) {
       c.acc = true;
       run_one(tb, c);
     }
-    for (auto c : {outer(16, 64, 16), outer(1, 1, 1), outer(5, 40, 20), outer(16, 100, 33), outer(3, 7, 40)}) {
+    for (auto c : {outer(16, 64, 16), outer(1, 1, 1), outer(5, 40, 20), outer(16, 100, 33), outer(3, 7, 40),
+                   outer(2, 13, 6), outer(4, 22, 9)}) {
       c.acc = true;
       run_one(tb, c);
     }
-    }
+    run_one(tb, outer(2, 13, 6));
+    run_one(tb, outer(6, 150, 130));
 
     // slow scratchpad and writeback
     tb.p_grant = 0.25;
@@ -802,7 +803,7 @@ int main(int argc, char** argv) {
     run_one(tb, conv(false, 5, 17, 11, 35, 3, 1, 0x6, false));
     run_one(tb, conv(true, 18, 20, 7, 19, 3, 1, 0xF, true));
     run_one(tb, conv(false, 1, 16, 8, 64, 1, 0, 0x0, true));
-    if (N == 16) run_one(tb, outer(11, 70, 21));
+    run_one(tb, outer(11, 70, 21));
     tb.p_grant = 0.7;
     tb.p_wb = 0.7;
     tb.p_desc = 0.5;

@@ -55,6 +55,7 @@ check.
 | conv_layer | Two training steps of a 16-to-16 channel 3x3 layer on 32x32 maps in bands of 8 rows |
 | conv_layer_long | The same over eight images |
 | conv_fwd_fp32 | Full-map forward pass with FP32 output, also checked by dv/numpy/qn_ref.py |
+| outer | OUTER with and without ACC, 1 to 16 images, IN and OUT not multiples of 16, every result also checked by dv/numpy/qn_ref.py |
 | malformed | One command per validation rule, discarding inside a step, the pending-fault flag |
 | axi_errors | SLVERR and DECERR on loads, stores and ring fetches, HALT_CLEAR, work afterwards |
 | hard_reset | rst_n in mid-traffic, doorbell as the first access after reset, one step afterwards |
