@@ -970,9 +970,8 @@ scratchpad, memory, the masters or the registers apart from the error record.
    * - 0x07
      - FIELD
      - FMT = 3, LOAD_CVT with FMT other than BF16, a load into the master region with FMT other than
-       FP32 or with LOAD_CVT, P > K − 1, an output map wider or taller than 64, CONV_BWD with
-       K > 4, FC_BWD with more than 16 neurons, ACC without FP32 output, a pooling command with odd
-       H or W
+       FP32 or with LOAD_CVT, P > K − 1, an output map wider or taller than 64, FC_BWD with more
+       than 16 neurons, ACC without FP32 output, a pooling command with odd H or W
    * - 0x08
      - STEP_NESTED
      - STEP_BEGIN while a step is open

@@ -205,6 +205,13 @@ qn_dist takes array commands (convolution, fully connected, outer product) in or
 processor and generates the slots above, reading the scratchpad through read ports DIST_A0 and
 DIST_A1. For every swap group it pushes one descriptor to the writeback, in swap order.
 
+CONV_BWD needs the kernel rotated and channel-transposed, so its row lanes come from a transposer
+with a RAM of 256 words of N lanes. We load the kernel into the RAM in units of 16 output channels
+(16·K² words) while K ≤ 4, and in units of 8, 4, 2 or 1 output channel for larger K, which keeps
+the 3×3 rate and lets K go up to 16. A unit is reloaded for every block unless all units fit the
+RAM at once. A large kernel is therefore limited by the transposer reads (N words per kernel tap and
+unit) rather than by the array.
+
 .. list-table::
    :header-rows: 1
 

@@ -546,7 +546,6 @@ int QnModel::validate(const Command& cmd) const {
     if (f.k > f.h + f.pt + f.pb || f.k > f.w + f.pl + f.pr) causes.push_back(QN_CAUSE_KERNEL);
     if (f.pad > f.k - 1) causes.push_back(QN_CAUSE_FIELD);
     if (f.oh > 64 || f.ow > 64) causes.push_back(QN_CAUSE_FIELD);
-    if (op == QN_OP_CONV_BWD && f.k > 4) causes.push_back(QN_CAUSE_FIELD);
   }
 
   if (fc_opcode(op)) {

@@ -785,7 +785,7 @@ static void test_validation() {
   check_eq(cause_of(bench, conv(QN_OP_CONV_FWD, 0, 100, 200, 1, 1, 64, 64, 3, 0xF, 2)), QN_CAUSE_FIELD,
            "FIELD output above 64");
   check_eq(cause_of(bench, conv(QN_OP_CONV_FWD, 0, 100, 200, 1, 1, 64, 64, 3, 0xF, 1)), 0, "64 output ok");
-  check_eq(cause_of(bench, conv(QN_OP_CONV_BWD, 0, 100, 200, 1, 1, 8, 8, 5)), QN_CAUSE_FIELD, "FIELD bwd K");
+  check_eq(cause_of(bench, conv(QN_OP_CONV_BWD, 0, 100, 200, 1, 1, 8, 8, 5)), 0, "bwd K 5 ok");
   check_eq(cause_of(bench, fc(QN_OP_FC_BWD, 0, 100, 200, 1, 4, 17, true)), QN_CAUSE_FIELD, "FIELD fc_bwd");
   check_eq(cause_of(bench, fc(QN_OP_FC_FWD, 0, 100, 200, 1, 4, 4, false, true)), QN_CAUSE_FIELD, "FIELD acc");
   check_eq(cause_of(bench, fc(QN_OP_OUTER, 0, 100, 200, 1, 4, 4, false, true)), 0, "outer acc");

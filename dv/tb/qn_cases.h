@@ -77,9 +77,6 @@ inline std::vector<MalformedCase> malformed_cases() {
       {qn_conv_fwd(QN_EDGE_LEFT | QN_EDGE_RIGHT, 1, false, kSpB, kSpB + 32, kSpA, 1, 1, 2,
                    64, 2)},
       0, QN_CAUSE_FIELD, true});
-  cases.push_back({"CONV_BWD with K 5",
-      {qn_conv_bwd(0, 0, false, kSpB, kSpB + 16, kSpA, 1, 1, 8, 8, 5)}, 0, QN_CAUSE_FIELD,
-      true});
   cases.push_back({"FC_BWD with 17 neurons",
       {qn_fc_bwd(true, kSpB, kSpB + 40, kSpA, false, 1, 16, 17)}, 0, QN_CAUSE_FIELD, true});
   cases.push_back({"ACC without FP32", {qn_fc_fwd(false, kSpB, kSpB + 40, kSpA, true, 1, 16, 4)}, 0,

@@ -279,7 +279,6 @@ module qn_cmd_shape (
       end
       if ({1'b0, pad} > conv_k_m1) field_bad = 1'b1;
       if (map_big) field_bad = 1'b1;
-      if ((op == QN_OP_CONV_BWD) && (conv_k_m1 > 4'd3)) field_bad = 1'b1;
     end
 
     if (is_fc) begin

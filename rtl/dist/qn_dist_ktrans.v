@@ -2,10 +2,11 @@
 // For a tile of input channels we read the forward kernel words (16 output channels each) of one
 // (ky, kx) into a register tile and write its columns into the RAM, so that each RAM word holds the
 // row lanes of one (co, ky, kx) with the kernel already rotated by 180 degrees. A serve engine reads
-// the RAM in the reduction order (co, ky, kx) into the kernel queue, once per block. When all output
-// channel tiles fit (K <= 2 or COUT <= 16) they are loaded once per input channel tile. Otherwise
-// every output channel tile is loaded again for each block into the next part of the RAM, used as
-// a ring, while the previous tile is still being served.
+// the RAM in the reduction order (co, ky, kx) into the kernel queue, once per block. We move the
+// kernel in units of 16 output channels while 16 K^2 words fit the RAM (K <= 4), else in units of
+// 8, 4, 2 or 1 channels. When all units fit (K <= 2, or COUT <= 16 with K <= 4) they are loaded
+// once per input channel tile. Otherwise every unit is loaded again for each block into the next
+// part of the RAM, used as a ring, while the previous unit is still being served.
 module qn_dist_ktrans #(
     parameter integer N = 16,
     parameter integer AW = 13,
@@ -59,18 +60,19 @@ module qn_dist_ktrans #(
   localparam [1:0] S_SERVE = 2'd2;
 
   // command constants
-  reg [2:0] tiles;
   reg resident;
   reg [RAM_AW:0] k2;
   reg [AW-1:0] ct_step;
   reg [RAM_AW:0] tile_size;
+  reg [4:0] unit_channels;
+  reg [3:0] unit_mask;
 
   // load engine
   reg [1:0] l_state;
   reg [TILE_W-1:0] l_ct;
   reg [6:0] l_ci0;
   reg [8:0] l_blk;
-  reg [2:0] l_tile;
+  reg [6:0] l_unit_co;
   reg [AW-1:0] l_ct_base;
   reg [AW-1:0] l_tile_base;
   reg [RAM_AW-1:0] l_ring;
@@ -94,7 +96,7 @@ module qn_dist_ktrans #(
   reg [1:0] s_state;
   reg [TILE_W-1:0] s_ct;
   reg [8:0] s_blk;
-  reg [2:0] s_tile;
+  reg [6:0] s_unit_co;
   reg [RAM_AW-1:0] s_ring;
   reg [RAM_AW:0] s_off;
   reg [6:0] s_co;
@@ -113,17 +115,19 @@ module qn_dist_ktrans #(
   wire [6:0] rem_ci = cst_cin - l_ci0;
   wire [4:0] rows_ci = (rem_ci >= N_CH) ? N_ROWS : rem_ci[4:0];
   wire l_m_last = (l_m == k2 - 1'b1);
-  wire l_last_tile = (l_tile == tiles - 3'd1);
+  wire [6:0] l_next_co = l_unit_co + {2'b00, unit_channels};
+  wire l_last_unit = (l_next_co >= cst_cout);
+  wire l_tile_end = l_last_unit || (l_next_co[3:0] == 4'd0);
   wire l_last_blk = (l_blk == cst_blocks - 9'd1);
   wire l_last_ct = (l_ct == cst_ctiles - 1'b1);
   wire l_read_done = (got == rows_ci);
-  wire drain_last = (dcol == 4'd15);
-  wire l_last_load = resident ? l_last_ct : (l_last_tile && l_last_blk && l_last_ct);
+  wire drain_last = ((dcol & unit_mask) == unit_mask);
+  wire l_last_load = resident ? l_last_ct : (l_last_unit && l_last_blk && l_last_ct);
 
   // serve walk
-  wire [6:0] rem_co = cst_cout - {s_tile, 4'd0};
-  wire [6:0] rows_t_last = (rem_co >= 7'd16) ? 7'd15 : rem_co - 7'd1;
-  wire s_last_tile = (s_tile == tiles - 3'd1);
+  wire [6:0] rem_co = cst_cout - s_unit_co;
+  wire [6:0] unit_last_co = (rem_co >= {2'b00, unit_channels}) ? {3'd0, unit_mask} : rem_co - 7'd1;
+  wire s_last_unit = (s_unit_co + {2'b00, unit_channels} >= cst_cout);
   wire s_last_blk = (s_blk == cst_blocks - 9'd1);
   wire s_last_ct = (s_ct == cst_ctiles - 1'b1);
   wire serve_read = (s_state == S_SERVE) && kern_avail;
@@ -166,7 +170,7 @@ module qn_dist_ktrans #(
 
   // Two tile buffers let the reads of the next (ky, kx) overlap the drain of the current one.
   // The walk position always names the batch being read, which is at most one ahead of the drain.
-  wire l_batch_last = l_m_last && (!resident || l_last_tile);
+  wire l_batch_last = l_m_last && (!resident || l_last_unit);
 
   task automatic read_next;
     begin
@@ -176,7 +180,7 @@ module qn_dist_ktrans #(
         start_reads(l_m_base + 1'b1);
       end else begin
         l_m <= {(RAM_AW + 1) {1'b0}};
-        l_tile <= l_tile + 3'd1;
+        l_unit_co <= l_next_co;
         l_tile_base <= l_tile_base + cst_kct;
         l_set_off <= l_set_off + tile_size;
         start_reads(l_tile_base + cst_kct);
@@ -187,7 +191,7 @@ module qn_dist_ktrans #(
   task automatic drain_current;
     begin
       dbuf  <= rbuf;
-      dcol  <= 4'd0;
+      dcol  <= l_unit_co[3:0];
       doff  <= col0_off;
       dlast <= l_batch_last;
     end
@@ -255,15 +259,34 @@ module qn_dist_ktrans #(
     case (l_state)
       L_IDLE: begin
         if (start) begin
-          tiles <= cst_cout[6:4] + {2'b00, cst_cout[3:0] != 4'd0};
-          resident <= (cst_k <= 5'd2) || (cst_cout <= 7'd16);
+          resident <= (cst_k <= 5'd2) || (cst_cout <= 7'd16 && cst_k <= 5'd4);
           k2 <= cst_k2;
           ct_step <= {{(AW - 9) {1'b0}}, cst_k2} << NW;
-          tile_size <= {cst_k2[4:0], 4'd0};
+          if (cst_k2 <= 9'd16) begin
+            unit_channels <= 5'd16;
+            unit_mask <= 4'd15;
+            tile_size <= {cst_k2[4:0], 4'd0};
+          end else if (cst_k2 <= 9'd32) begin
+            unit_channels <= 5'd8;
+            unit_mask <= 4'd7;
+            tile_size <= {cst_k2[5:0], 3'd0};
+          end else if (cst_k2 <= 9'd64) begin
+            unit_channels <= 5'd4;
+            unit_mask <= 4'd3;
+            tile_size <= {cst_k2[6:0], 2'd0};
+          end else if (cst_k2 <= 9'd128) begin
+            unit_channels <= 5'd2;
+            unit_mask <= 4'd1;
+            tile_size <= {cst_k2[7:0], 1'b0};
+          end else begin
+            unit_channels <= 5'd1;
+            unit_mask <= 4'd0;
+            tile_size <= cst_k2;
+          end
           l_ct <= {TILE_W{1'b0}};
           l_ci0 <= 7'd0;
           l_blk <= 9'd0;
-          l_tile <= 3'd0;
+          l_unit_co <= 7'd0;
           l_ct_base <= cst_kernel;
           l_tile_base <= cst_kernel;
           l_ring <= {RAM_AW{1'b0}};
@@ -298,17 +321,20 @@ module qn_dist_ktrans #(
           l_m <= {(RAM_AW + 1) {1'b0}};
           l_set_off <= {(RAM_AW + 1) {1'b0}};
           if (!resident) l_ring <= l_ring + tile_size[RAM_AW-1:0];
-          if (!resident && !l_last_tile) begin
-            l_tile <= l_tile + 3'd1;
+          if (!resident && !l_tile_end) begin
+            l_unit_co <= l_next_co;
+            start_reads(l_tile_base);
+          end else if (!resident && !l_last_unit) begin
+            l_unit_co   <= l_next_co;
             l_tile_base <= l_tile_base + cst_kct;
             start_reads(l_tile_base + cst_kct);
           end else if (!resident && !l_last_blk) begin
-            l_tile <= 3'd0;
+            l_unit_co <= 7'd0;
             l_blk <= l_blk + 9'd1;
             l_tile_base <= l_ct_base;
             start_reads(l_ct_base);
           end else begin
-            l_tile <= 3'd0;
+            l_unit_co <= 7'd0;
             l_blk <= 9'd0;
             l_ct <= l_ct + 1'b1;
             l_ci0 <= l_ci0 + N_CH;
@@ -335,7 +361,7 @@ module qn_dist_ktrans #(
             if (resident) begin
               if (s_last_blk) s_state <= s_last_ct ? S_IDLE : S_WAIT;
             end else begin
-              s_state <= (s_last_tile && s_last_blk && s_last_ct) ? S_IDLE : S_WAIT;
+              s_state <= (s_last_unit && s_last_blk && s_last_ct) ? S_IDLE : S_WAIT;
             end
           end
         end
@@ -346,16 +372,16 @@ module qn_dist_ktrans #(
 
   always @(posedge clk) begin
     if (s_state == S_IDLE) begin
-      s_ct   <= {TILE_W{1'b0}};
-      s_blk  <= 9'd0;
-      s_tile <= 3'd0;
+      s_ct <= {TILE_W{1'b0}};
+      s_blk <= 9'd0;
+      s_unit_co <= 7'd0;
     end
     if (pick) begin
       s_ring <= loaded_ring;
       s_off <= {(RAM_AW + 1) {1'b0}};
       s_co <= 7'd0;
       s_m <= {(RAM_AW + 1) {1'b0}};
-      s_co_last <= resident ? cst_cout - 7'd1 : rows_t_last;
+      s_co_last <= resident ? cst_cout - 7'd1 : unit_last_co;
     end
     if (serve_read) begin
       s_off <= s_off + 1'b1;
@@ -377,15 +403,15 @@ module qn_dist_ktrans #(
           s_blk <= 9'd0;
           s_ct  <= s_ct + 1'b1;
         end
-      end else if (!s_last_tile) begin
-        s_tile <= s_tile + 3'd1;
+      end else if (!s_last_unit) begin
+        s_unit_co <= s_unit_co + {2'b00, unit_channels};
       end else if (!s_last_blk) begin
-        s_tile <= 3'd0;
-        s_blk  <= s_blk + 9'd1;
+        s_unit_co <= 7'd0;
+        s_blk <= s_blk + 9'd1;
       end else begin
-        s_tile <= 3'd0;
-        s_blk  <= 9'd0;
-        s_ct   <= s_ct + 1'b1;
+        s_unit_co <= 7'd0;
+        s_blk <= 9'd0;
+        s_ct <= s_ct + 1'b1;
       end
     end
   end

@@ -177,7 +177,6 @@ Judge judge(const Cmd& c) {
       int64_t oh = h + pt + pb - k + 1, ow = w + pl + pr - k + 1;
       if (k > h + pt + pb || k > w + pl + pr) j.kernel = true;
       if (p > k - 1 || oh > 64 || ow > 64) j.field = true;
-      if (op == OP_CONV_BWD && k > 4) j.field = true;
       auto map = [&](int64_t ch, int64_t rows, int64_t cols, int64_t lanes) {
         if (rows <= 0 || cols <= 0) return (int64_t)0;
         return ch * rows * ceil_div(cols, lanes);

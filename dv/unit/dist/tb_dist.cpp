@@ -681,7 +681,7 @@ static Conv random_conv(bool bwd) {
   while (true) {
     Conv c;
     c.bwd = bwd;
-    c.k = bwd ? urand(1, 4) : urand(1, 6);
+    c.k = urand(1, 6);
     c.pad = urand(0, c.k - 1);
     c.edge = urand(0, 15);
     c.cin = urand(1, 40);
@@ -773,6 +773,18 @@ int main(int argc, char** argv) {
       run_one(tb, c);
     }
 
+    // backward data with kernels past 4, down to one output channel per transposer unit
+    run_one(tb, conv(true, 6, 20, 9, 12, 5, 2, 0xF, true));
+    run_one(tb, conv(true, 3, 40, 10, 10, 7, 3, 0xF, false));
+    run_one(tb, conv(true, 5, 3, 11, 11, 9, 4, 0x5, true));
+    run_one(tb, conv(true, 5, 18, 16, 16, 16, 0, 0x0, true));
+    run_one(tb, conv(true, 2, 5, 12, 12, 12, 6, 0xF, false));
+    {
+      Conv c = conv(true, 4, 6, 7, 9, 7, 6, 0xF, true);
+      c.specials = true;
+      run_one(tb, c);
+    }
+
     // outer products
     run_one(tb, outer(16, 64, 16));
     run_one(tb, outer(1, 1, 1));
@@ -804,6 +816,7 @@ int main(int argc, char** argv) {
     run_one(tb, conv(true, 18, 20, 7, 19, 3, 1, 0xF, true));
     run_one(tb, conv(false, 1, 16, 8, 64, 1, 0, 0x0, true));
     run_one(tb, outer(11, 70, 21));
+    run_one(tb, conv(true, 9, 20, 8, 8, 6, 2, 0xF, false));
     tb.p_grant = 0.7;
     tb.p_wb = 0.7;
     tb.p_desc = 0.5;

@@ -56,6 +56,7 @@ check.
 | conv_layer_long | The same over eight images |
 | conv_fwd_fp32 | Full-map forward pass with FP32 output, also checked by dv/numpy/qn_ref.py |
 | outer | OUTER with and without ACC, 1 to 16 images, IN and OUT not multiples of 16, every result also checked by dv/numpy/qn_ref.py |
+| conv_bwd_large_k | CONV_BWD with K 5 to 16, including kernels as large as their map, also checked by dv/numpy/qn_ref.py |
 | malformed | One command per validation rule, discarding inside a step, the pending-fault flag |
 | axi_errors | SLVERR and DECERR on loads, stores and ring fetches, HALT_CLEAR, work afterwards |
 | hard_reset | rst_n in mid-traffic, doorbell as the first access after reset, one step afterwards |
