@@ -124,20 +124,20 @@ module qn_dist #(
   // loop generator
   wire [   AW-1:0] cst_kernel;
   wire [      4:0] cst_k;
-  wire [      8:0] cst_k2;
-  wire [   AW-1:0] cst_kct;
+  wire [      8:0] cst_taps;
+  wire [   AW-1:0] cst_kernel_tile_words;
   wire [      6:0] cst_cin;
   wire [      6:0] cst_cout;
-  wire [TILE_W-1:0] cst_ctiles;
+  wire [TILE_W-1:0] cst_channel_tiles;
   wire [      8:0] cst_blocks;
-  wire [      2:0] cst_rin;
-  wire [     15:0] cst_lastmask;
+  wire [      2:0] cst_row_words;
+  wire [     15:0] cst_last_mask;
   wire             ktrans_start;
   wire             pre_start;
-  wire [      7:0] cst_rc;
-  wire [     10:0] cst_nout;
-  wire [      6:0] cst_full;
-  wire [      3:0] cst_rem;
+  wire [      7:0] cst_target_words;
+  wire [     10:0] cst_neurons;
+  wire [      6:0] cst_full_tiles;
+  wire [      3:0] cst_partial_features;
   wire [   AW-1:0] cst_target;
 
   wire             grp_valid;
@@ -185,20 +185,20 @@ module qn_dist #(
       .start_tag            (cmd_dist_tag),
       .cst_kernel           (cst_kernel),
       .cst_k                (cst_k),
-      .cst_k2               (cst_k2),
-      .cst_kct              (cst_kct),
+      .cst_taps             (cst_taps),
+      .cst_kernel_tile_words(cst_kernel_tile_words),
       .cst_cin              (cst_cin),
       .cst_cout             (cst_cout),
-      .cst_ctiles           (cst_ctiles),
+      .cst_channel_tiles    (cst_channel_tiles),
       .cst_blocks           (cst_blocks),
-      .cst_rin              (cst_rin),
-      .cst_lastmask         (cst_lastmask),
+      .cst_row_words        (cst_row_words),
+      .cst_last_mask        (cst_last_mask),
       .ktrans_start         (ktrans_start),
       .pre_start            (pre_start),
-      .cst_rc               (cst_rc),
-      .cst_nout             (cst_nout),
-      .cst_full             (cst_full),
-      .cst_rem              (cst_rem),
+      .cst_target_words     (cst_target_words),
+      .cst_neurons          (cst_neurons),
+      .cst_full_tiles       (cst_full_tiles),
+      .cst_partial_features (cst_partial_features),
       .cst_target           (cst_target),
       .grp_valid            (grp_valid),
       .grp_ready            (grp_ready),
@@ -315,8 +315,8 @@ module qn_dist #(
       .grp_last_word     (grp_last_word),
       .grp_shift         (grp_shift),
       .grp_kern_words    (grp_kern_words),
-      .cst_rin           (cst_rin),
-      .cst_lastmask      (cst_lastmask),
+      .cst_row_words     (cst_row_words),
+      .cst_last_mask     (cst_last_mask),
       .kern_avail        (kq_avail),
       .kern_take         (rows_kern_take),
       .kern_push         (rows_kern_push),
@@ -352,29 +352,29 @@ module qn_dist #(
       .WORD_W(WORD_W),
       .TILE_W(TILE_W)
   ) u_ktrans (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (ktrans_start),
-      .cst_kernel  (cst_kernel),
-      .cst_k       (cst_k),
-      .cst_k2      (cst_k2),
-      .cst_kct     (cst_kct),
-      .cst_cin     (cst_cin),
-      .cst_cout    (cst_cout),
-      .cst_ctiles  (cst_ctiles),
-      .cst_blocks  (cst_blocks),
-      .tr_req      (tr_req),
-      .tr_addr     (tr_addr),
-      .tr_row      (tr_row),
-      .tr_take     (tr_take),
-      .tr_ret_valid(tr_ret_valid),
-      .tr_ret_row  (tr_ret_row),
-      .ret_data    (ret_data),
-      .kern_avail  (kq_avail),
-      .kern_take   (tr_kern_take),
-      .kern_push   (tr_kern_push),
-      .kern_data   (tr_kern_data),
-      .idle        (ktrans_idle)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .start                (ktrans_start),
+      .cst_kernel           (cst_kernel),
+      .cst_k                (cst_k),
+      .cst_taps             (cst_taps),
+      .cst_kernel_tile_words(cst_kernel_tile_words),
+      .cst_cin              (cst_cin),
+      .cst_cout             (cst_cout),
+      .cst_channel_tiles    (cst_channel_tiles),
+      .cst_blocks           (cst_blocks),
+      .tr_req               (tr_req),
+      .tr_addr              (tr_addr),
+      .tr_row               (tr_row),
+      .tr_take              (tr_take),
+      .tr_ret_valid         (tr_ret_valid),
+      .tr_ret_row           (tr_ret_row),
+      .ret_data             (ret_data),
+      .kern_avail           (kq_avail),
+      .kern_take            (tr_kern_take),
+      .kern_push            (tr_kern_push),
+      .kern_data            (tr_kern_data),
+      .idle                 (ktrans_idle)
   );
 
   // preload stream of accumulating commands
@@ -385,25 +385,25 @@ module qn_dist #(
       .WORD_W(WORD_W),
       .TILE_W(TILE_W)
   ) u_pre (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (pre_start),
-      .cst_target   (cst_target),
-      .cst_rc       (cst_rc),
-      .cst_nout     (cst_nout),
-      .cst_otiles   (cst_ctiles),
-      .cst_full     (cst_full),
-      .cst_rem      (cst_rem),
-      .pre_req      (pre_req),
-      .pre_addr     (pre_addr),
-      .pre_take     (pre_take),
-      .pre_ret_valid(pre_ret_valid),
-      .pre_ret_data (ret_data[0+:WORD_W]),
-      .vec_valid    (pre_vec_valid),
-      .vec_data     (pre_vec_data),
-      .vec_full     (pre_vec_full),
-      .vec_pop      (pre_vec_pop),
-      .stream_left  (pre_stream_left)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .start               (pre_start),
+      .cst_target          (cst_target),
+      .cst_target_words    (cst_target_words),
+      .cst_neurons         (cst_neurons),
+      .cst_neuron_tiles    (cst_channel_tiles),
+      .cst_full_tiles      (cst_full_tiles),
+      .cst_partial_features(cst_partial_features),
+      .pre_req             (pre_req),
+      .pre_addr            (pre_addr),
+      .pre_take            (pre_take),
+      .pre_ret_valid       (pre_ret_valid),
+      .pre_ret_data        (ret_data[0+:WORD_W]),
+      .vec_valid           (pre_vec_valid),
+      .vec_data            (pre_vec_data),
+      .vec_full            (pre_vec_full),
+      .vec_pop             (pre_vec_pop),
+      .stream_left         (pre_stream_left)
   );
 
   // slot issue

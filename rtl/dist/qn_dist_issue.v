@@ -107,10 +107,10 @@ module qn_dist_issue #(
 
   localparam integer CNT_W = $clog2(N + 1);
   localparam integer MAC_W = $clog2(N * N + 1);
-  localparam integer WL = N + 16;
-  localparam integer OWE_W = $clog2(4 * N + 1);
+  localparam integer WINDOW_LANES = N + 16;
+  localparam integer OWED_W = $clog2(4 * N + 1);
   localparam integer CHAIN_ENTRIES = QN_PHASES * N;
-  localparam [OWE_W-1:0] CHAIN_LEN = CHAIN_ENTRIES[OWE_W-1:0];
+  localparam [OWED_W-1:0] CHAIN_LEN = CHAIN_ENTRIES[OWED_W-1:0];
   localparam integer INFO_DEPTH = 4;
 
   // group info queue
@@ -214,34 +214,35 @@ module qn_dist_issue #(
   assign stg_phase = next_phase;
 
   // column source, staging for kx = 0 and the sliding window after
-  reg  [WL*16-1:0] win_data                                                  [0:QN_PHASES-1];
-  reg  [   WL-1:0] win_vld                                                   [0:QN_PHASES-1];
-  wire             from_stg = (kx == 4'd0);
-  wire [WL*16-1:0] src_data = from_stg ? stg_win_data : win_data[next_phase];
-  wire [   WL-1:0] src_vld = from_stg ? stg_win_valid : win_vld[next_phase];
-  wire [    N-1:0] col_act_next = src_vld[N-1:0] & i_out_mask;
+  reg [WINDOW_LANES*16-1:0] window_data[0:QN_PHASES-1];
+  reg [WINDOW_LANES-1:0] window_valid[0:QN_PHASES-1];
+  wire from_staging = (kx == 4'd0);
+  wire [WINDOW_LANES*16-1:0] source_data = from_staging ? stg_win_data : window_data[next_phase];
+  wire [WINDOW_LANES-1:0] source_valid = from_staging ? stg_win_valid : window_valid[next_phase];
+  wire [N-1:0] col_act_next = source_valid[N-1:0] & i_out_mask;
 
   // row lanes from the kernel word
-  wire [ N*16-1:0] kern_lanes;
+  wire [N*16-1:0] kernel_lanes;
 
   generate
     if (N * 16 == WORD_W) begin : g_full_word
       wire unused_klane = ^i_klane;
-      assign kern_lanes = kern_word;
+      assign kernel_lanes = kern_word;
     end else begin : g_part_word
-      assign kern_lanes = kern_word[{i_klane, 4'd0}+:N*16];
+      assign kernel_lanes = kern_word[{i_klane, 4'd0}+:N*16];
     end
   endgenerate
 
   // active MACs
-  reg [CNT_W-1:0] col_cnt;
+  reg [CNT_W-1:0] column_count;
   integer c;
   always @* begin
-    col_cnt = {CNT_W{1'b0}};
-    for (c = 0; c < N; c = c + 1) col_cnt = col_cnt + {{(CNT_W - 1) {1'b0}}, col_act_next[c]};
+    column_count = {CNT_W{1'b0}};
+    for (c = 0; c < N; c = c + 1)
+    column_count = column_count + {{(CNT_W - 1) {1'b0}}, col_act_next[c]};
   end
   wire [MAC_W-1:0] macs_next = {{(MAC_W - CNT_W) {1'b0}}, i_row_cnt} *
-      {{(MAC_W - CNT_W) {1'b0}}, col_cnt};
+      {{(MAC_W - CNT_W) {1'b0}}, column_count};
 
   // slot registers
   always @(posedge clk or negedge rst_n) begin
@@ -271,41 +272,41 @@ module qn_dist_issue #(
   end
 
   always @(posedge clk) begin
-    if (go) dist_arr_row_data <= kern_lanes;
+    if (go) dist_arr_row_data <= kernel_lanes;
     if (slot_on) begin
-      dist_arr_col_data <= src_data[N*16-1:0];
-      win_data[next_phase] <= src_data >> 16;
+      dist_arr_col_data <= source_data[N*16-1:0];
+      window_data[next_phase] <= source_data >> 16;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_vld[0] <= {WL{1'b0}};
-      win_vld[1] <= {WL{1'b0}};
-      win_vld[2] <= {WL{1'b0}};
-      win_vld[3] <= {WL{1'b0}};
+      window_valid[0] <= {WINDOW_LANES{1'b0}};
+      window_valid[1] <= {WINDOW_LANES{1'b0}};
+      window_valid[2] <= {WINDOW_LANES{1'b0}};
+      window_valid[3] <= {WINDOW_LANES{1'b0}};
     end else if (slot_on) begin
-      win_vld[next_phase] <= src_vld >> 1;
+      window_valid[next_phase] <= source_valid >> 1;
     end
   end
 
   // Each swap owes the chain 4N preloads. They are empty unless an accumulating command has armed
   // its preload stream, which happens at its first swap, when the chain is known to be drained.
-  reg [OWE_W-1:0] owed;
+  reg [OWED_W-1:0] owed;
   reg armed;
   wire pre_take = dist_arr_pre_valid && arr_dist_pre_ready;
-  wire             pre_load = (!dist_arr_pre_valid || pre_take) && (owed != {OWE_W{1'b0}}) &&
+  wire             pre_load = (!dist_arr_pre_valid || pre_take) && (owed != {OWED_W{1'b0}}) &&
       (!armed || pre_vec_valid);
 
   assign pre_vec_pop = pre_load && armed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed <= {OWE_W{1'b0}};
+      owed <= {OWED_W{1'b0}};
       armed <= 1'b0;
       dist_arr_pre_valid <= 1'b0;
     end else begin
-      owed <= owed + (spend ? CHAIN_LEN : {OWE_W{1'b0}}) - {{(OWE_W - 1) {1'b0}}, pre_load};
+      owed <= owed + (spend ? CHAIN_LEN : {OWED_W{1'b0}}) - {{(OWED_W - 1) {1'b0}}, pre_load};
       if (spend && info[I_PRE_ARM]) armed <= 1'b1;
       else if (armed && !pre_stream_left) armed <= 1'b0;
       if (pre_load) dist_arr_pre_valid <= 1'b1;

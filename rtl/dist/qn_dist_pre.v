@@ -14,11 +14,11 @@ module qn_dist_pre #(
 
     input wire              start,
     input wire [    AW-1:0] cst_target,
-    input wire [       7:0] cst_rc,
-    input wire [      10:0] cst_nout,
-    input wire [TILE_W-1:0] cst_otiles,
-    input wire [       6:0] cst_full,
-    input wire [       3:0] cst_rem,
+    input wire [       7:0] cst_target_words,
+    input wire [      10:0] cst_neurons,
+    input wire [TILE_W-1:0] cst_neuron_tiles,
+    input wire [       6:0] cst_full_tiles,
+    input wire [       3:0] cst_partial_features,
 
     // scratchpad reads
     output wire              pre_req,
@@ -53,50 +53,51 @@ module qn_dist_pre #(
   localparam integer DESC_W = N + 4;
 
   // block walk
-  reg gen;
-  reg [TILE_W-1:0] ot;
+  reg active;
+  reg [TILE_W-1:0] neuron_tile;
   reg [SLICE_W-1:0] slice;
-  reg [6:0] it0;
-  reg in_partial;
-  reg [AW-1:0] o_base;
-  reg [4:0] b_rows;
-  reg [2:0] b_phases;
-  reg [4:0] b_cols;
-  reg [1:0] b_lane_tile;
-  reg b_ready;
+  reg [6:0] column_tile;
+  reg partial_tile;
+  reg [AW-1:0] tile_target_base;
+  reg [4:0] block_rows;
+  reg [2:0] block_phases;
+  reg [4:0] block_cols;
+  reg [1:0] block_lane_tile;
+  reg block_ready;
 
   // vector walk
-  reg [NW-1:0] vrow;
-  reg [1:0] vphase;
+  reg [NW-1:0] vector_row;
+  reg [1:0] vector_phase;
   reg [AW-1:0] row_addr;
   reg second;
 
-  wire [6:0] it_next4 = it0 + 7'd4;
-  wire last_itile = in_partial || (it_next4 >= cst_full && cst_rem == 4'd0);
-  wire last_ot = (ot == cst_otiles - 1'b1);
-  wire [10:0] o0 = {{(11 - TILE_W) {1'b0}}, ot} << NW;
-  wire [3:0] slice_first = {{(4 - SLICE_W) {1'b0}}, slice} << NW;
+  wire [6:0] next_column_block = column_tile + 7'd4;
+  wire last_tile_block = partial_tile ||
+      (next_column_block >= cst_full_tiles && cst_partial_features == 4'd0);
+  wire last_neuron_tile = (neuron_tile == cst_neuron_tiles - 1'b1);
+  wire [10:0] first_neuron = {{(11 - TILE_W) {1'b0}}, neuron_tile} << NW;
+  wire [3:0] slice_first = {{(4 - SLICE_W) {1'b0}}, slice} * N_ROWS[3:0];
   wire [3:0] slice_end = slice_first + N_ROWS[3:0];
-  wire last_slice = (slice == SLICE_LAST) || (in_partial && slice_end >= cst_rem);
-  wire [3:0] rem_slice = cst_rem - slice_first;
-  wire [10:0] rem_neurons = cst_nout - o0;
-  wire [6:0] rem_tiles = cst_full - it0;
-  wire [AW-1:0] rc_ext = {{(AW - 8) {1'b0}}, cst_rc};
-  wire [AW-1:0] rc_rows = rc_ext << NW;
+  wire last_slice = (slice == SLICE_LAST) || (partial_tile && slice_end >= cst_partial_features);
+  wire [3:0] slice_features = cst_partial_features - slice_first;
+  wire [10:0] neurons_left = cst_neurons - first_neuron;
+  wire [6:0] tiles_left = cst_full_tiles - column_tile;
+  wire [AW-1:0] row_words = {{(AW - 8) {1'b0}}, cst_target_words};
+  wire [AW-1:0] tile_words = row_words << NW;
 
-  wire row_ok = ({{(5 - NW) {1'b0}}, vrow} < b_rows);
-  wire phase_ok = ({1'b0, vphase} < b_phases);
-  wire need0 = row_ok && phase_ok;
-  wire need1 = need0 && (b_cols > 5'd8);
+  wire row_ok = ({{(5 - NW) {1'b0}}, vector_row} < block_rows);
+  wire phase_ok = ({1'b0, vector_phase} < block_phases);
+  wire need_low = row_ok && phase_ok;
+  wire need_high = need_low && (block_cols > 5'd8);
   wire [N-1:0] col_therm;
-  wire [    AW-1:0] word_addr = row_addr + {{(AW - 3) {1'b0}}, vphase, 1'b0} +
+  wire [    AW-1:0] word_addr = row_addr + {{(AW - 3) {1'b0}}, vector_phase, 1'b0} +
       {{(AW - 1) {1'b0}}, second};
-  wire vec_last = (vrow == {NW{1'b0}}) && (vphase == 2'd0);
+  wire vec_last = (vector_row == {NW{1'b0}}) && (vector_phase == 2'd0);
 
   genvar gc;
   generate
     for (gc = 0; gc < N; gc = gc + 1) begin : g_cols
-      assign col_therm[gc] = (gc < b_cols);
+      assign col_therm[gc] = (gc < block_cols);
     end
   endgenerate
 
@@ -114,78 +115,85 @@ module qn_dist_pre #(
   wire [Q_CNT_W-1:0] desc_count;
 
   wire               room = (credit >= TWO_WORDS) && desc_ready;
-  wire               walking = gen && b_ready;
-  wire               first_take = walking && !second && room && need0 && pre_take;
-  assign pre_req  = walking && (second || (room && need0));
+  wire               walking = active && block_ready;
+  wire               first_take = walking && !second && room && need_low && pre_take;
+  assign pre_req  = walking && (second || (room && need_low));
   assign pre_addr = word_addr;
-  wire vec_done = walking && (second ? pre_take : (room && (!need0 || (pre_take && !need1))));
+  wire vec_done = walking &&
+      (second ? pre_take : (room && (!need_low || (pre_take && !need_high))));
   wire desc_push = vec_done;
-  wire [DESC_W-1:0] desc_in = {b_lane_tile, need1, need0, (need0 ? col_therm : {N{1'b0}})};
+  wire [DESC_W-1:0] desc_in = {
+    block_lane_tile, need_high, need_low, (need_low ? col_therm : {N{1'b0}})
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit <= Q_FULL;
     else
-      credit <= credit - (first_take ? {{(Q_CNT_W - 2) {1'b0}}, need1, !need1} : {Q_CNT_W{1'b0}}) +
+      credit <= credit -
+          (first_take ? {{(Q_CNT_W - 2) {1'b0}}, need_high, !need_high} : {Q_CNT_W{1'b0}}) +
           {{(Q_CNT_W - 1) {1'b0}}, word_pop};
   end
 
   // walk control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gen <= 1'b0;
-      b_ready <= 1'b0;
+      active <= 1'b0;
+      block_ready <= 1'b0;
       second <= 1'b0;
     end else begin
       if (start) begin
-        gen <= 1'b1;
-        b_ready <= 1'b0;
+        active <= 1'b1;
+        block_ready <= 1'b0;
         second <= 1'b0;
-      end else if (gen && !b_ready) begin
-        b_ready <= 1'b1;
+      end else if (active && !block_ready) begin
+        block_ready <= 1'b1;
       end else if (vec_done && vec_last) begin
-        b_ready <= 1'b0;
-        if (last_ot && last_itile && last_slice) gen <= 1'b0;
+        block_ready <= 1'b0;
+        if (last_neuron_tile && last_tile_block && last_slice) active <= 1'b0;
       end
       if (vec_done) second <= 1'b0;
-      else if (first_take && need1) second <= 1'b1;
+      else if (first_take && need_high) second <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (start) begin
-      ot <= {TILE_W{1'b0}};
+      neuron_tile <= {TILE_W{1'b0}};
       slice <= {SLICE_W{1'b0}};
-      it0 <= 7'd0;
-      in_partial <= (cst_full == 7'd0);
-      o_base <= cst_target;
-    end else if (gen && !b_ready) begin
-      b_rows <= (rem_neurons >= N_NEURONS) ? N_ROWS : rem_neurons[4:0];
-      b_phases <= in_partial ? 3'd1 : (rem_tiles >= PHASE_CNT) ? PHASE_CNT[2:0] : rem_tiles[2:0];
-      b_cols <= (in_partial && {1'b0, rem_slice} < N_ROWS) ? {1'b0, rem_slice} : N_ROWS;
-      b_lane_tile <= {1'b0, slice_first[2]};
-      vrow <= ROW_LAST;
-      vphase <= 2'd3;
-      row_addr <= o_base + rc_rows - rc_ext + {{(AW - 8) {1'b0}}, it0, slice_first[3]};
+      column_tile <= 7'd0;
+      partial_tile <= (cst_full_tiles == 7'd0);
+      tile_target_base <= cst_target;
+    end else if (active && !block_ready) begin
+      block_rows <= (neurons_left >= N_NEURONS) ? N_ROWS : neurons_left[4:0];
+      block_phases <= partial_tile ? 3'd1 :
+          (tiles_left >= PHASE_CNT) ? PHASE_CNT[2:0] : tiles_left[2:0];
+      block_cols <= (partial_tile && {1'b0, slice_features} < N_ROWS) ? {1'b0, slice_features} :
+          N_ROWS;
+      block_lane_tile <= {1'b0, slice_first[2]};
+      vector_row <= ROW_LAST;
+      vector_phase <= 2'd3;
+      row_addr <= tile_target_base + tile_words - row_words +
+          {{(AW - 8) {1'b0}}, column_tile, slice_first[3]};
     end else if (vec_done) begin
-      vphase <= vphase - 2'd1;
-      if (vphase == 2'd0) begin
-        vrow <= vrow - 1'b1;
-        row_addr <= row_addr - rc_ext;
+      vector_phase <= vector_phase - 2'd1;
+      if (vector_phase == 2'd0) begin
+        vector_row <= vector_row - 1'b1;
+        row_addr   <= row_addr - row_words;
       end
       if (vec_last && !last_slice) begin
         slice <= slice + 1'b1;
       end else if (vec_last) begin
         slice <= {SLICE_W{1'b0}};
-        if (last_itile) begin
-          ot <= ot + 1'b1;
-          it0 <= 7'd0;
-          in_partial <= (cst_full == 7'd0);
-          o_base <= o_base + rc_rows;
-        end else if (!in_partial && it_next4 < cst_full) begin
-          it0 <= it_next4;
+        if (last_tile_block) begin
+          neuron_tile <= neuron_tile + 1'b1;
+          column_tile <= 7'd0;
+          partial_tile <= (cst_full_tiles == 7'd0);
+          tile_target_base <= tile_target_base + tile_words;
+        end else if (!partial_tile && next_column_block < cst_full_tiles) begin
+          column_tile <= next_column_block;
         end else begin
-          it0 <= cst_full;
-          in_partial <= 1'b1;
+          column_tile  <= cst_full_tiles;
+          partial_tile <= 1'b1;
         end
       end
     end
@@ -223,27 +231,27 @@ module qn_dist_pre #(
   );
 
   // vector assembly, low word first
-  reg               high;
-  reg  [WORD_W-1:0] low_word;
-  wire [       1:0] d_lane_tile = desc_head[N+2+:2];
-  wire              d_need1 = desc_head[N+1];
-  wire              d_need0 = desc_head[N];
-  wire [     N-1:0] d_full = desc_head[N-1:0];
-  wire              out_free = !vec_valid || vec_pop;
-  wire              emit_empty = !high && desc_valid && out_free && !d_need0;
-  wire              emit_low = !high && desc_valid && out_free && d_need0 && !d_need1 && word_valid;
-  wire              take_low = !high && desc_valid && d_need0 && d_need1 && word_valid;
-  wire              emit_high = high && desc_valid && out_free && word_valid;
-  wire [  N*32-1:0] pair;
+  reg high;
+  reg [WORD_W-1:0] low_word;
+  wire [1:0] head_lane_tile = desc_head[N+2+:2];
+  wire head_need_high = desc_head[N+1];
+  wire head_need_low = desc_head[N];
+  wire [N-1:0] head_full = desc_head[N-1:0];
+  wire out_free = !vec_valid || vec_pop;
+  wire emit_empty = !high && desc_valid && out_free && !head_need_low;
+  wire emit_low = !high && desc_valid && out_free && head_need_low && !head_need_high && word_valid;
+  wire take_low = !high && desc_valid && head_need_low && head_need_high && word_valid;
+  wire emit_high = high && desc_valid && out_free && word_valid;
+  wire [N*32-1:0] pair;
 
   generate
     if (N * 32 == 2 * WORD_W) begin : g_two_words
-      wire unused_lane_tile = ^d_lane_tile;
+      wire unused_lane_tile = ^head_lane_tile;
       assign pair = emit_high ? {word_data, low_word} : {{WORD_W{1'b0}}, word_data};
     end else begin : g_one_word
       // a narrow array takes its lanes from one word, at the block's lane tile
       wire unused_high = ^low_word;
-      assign pair = word_data[d_lane_tile*N*32+:N*32];
+      assign pair = word_data[head_lane_tile*N*32+:N*32];
     end
   endgenerate
 
@@ -266,11 +274,11 @@ module qn_dist_pre #(
     if (take_low) low_word <= word_data;
     if (emit_empty || emit_low || emit_high) begin
       vec_data <= emit_empty ? {(N * 32) {1'b0}} : pair;
-      vec_full <= d_full;
+      vec_full <= head_full;
     end
   end
 
-  assign stream_left = gen || desc_valid || high || vec_valid;
+  assign stream_left = active || desc_valid || high || vec_valid;
 
   // queue fills are bounded by the reservations above
   wire unused_counts = ^{word_count, desc_count, word_push_ready};

@@ -21,8 +21,8 @@ module qn_dist_rows #(
     input  wire [   2:0] grp_last_word,
     input  wire [   3:0] grp_shift,
     input  wire [   4:0] grp_kern_words,
-    input  wire [   2:0] cst_rin,
-    input  wire [  15:0] cst_lastmask,
+    input  wire [   2:0] cst_row_words,
+    input  wire [  15:0] cst_last_mask,
 
     // kernel words
     input  wire              kern_avail,
@@ -65,48 +65,48 @@ module qn_dist_rows #(
   `include "qn_params.vh"
 
   localparam integer LANES = 16;
-  localparam integer WL = N + LANES;
-  localparam integer BW = (STAGES > 1) ? $clog2(STAGES) : 1;
+  localparam integer WINDOW_LANES = N + LANES;
+  localparam integer BUF_W = (STAGES > 1) ? $clog2(STAGES) : 1;
   localparam integer ENTRIES = STAGES * QN_PHASES;
-  localparam integer UW = $clog2(STAGES + 1);
+  localparam integer USED_W = $clog2(STAGES + 1);
 
   // tag fields
   localparam integer T_KIND = 0;
   localparam integer T_BUF = 2;
-  localparam integer T_PH = T_BUF + BW;
-  localparam integer T_J = T_PH + 2;
-  localparam integer T_LASTW = T_J + 2;
-  localparam integer T_ROW = T_LASTW + 1;
-  localparam integer TW = T_ROW + 4;
-  localparam [1:0] K_PRE = 2'd0;
-  localparam [1:0] K_ROW = 2'd1;
-  localparam [1:0] K_KERN = 2'd2;
-  localparam [1:0] K_TRANS = 2'd3;
-  localparam [BW-1:0] BUF_LAST = STAGES[BW-1:0] - 1'b1;
-  localparam [UW-1:0] STAGES_U = STAGES[UW-1:0];
+  localparam integer T_PHASE = T_BUF + BUF_W;
+  localparam integer T_WORD = T_PHASE + 2;
+  localparam integer T_LAST_WORD = T_WORD + 2;
+  localparam integer T_ROW = T_LAST_WORD + 1;
+  localparam integer RET_TAG_W = T_ROW + 4;
+  localparam [1:0] KIND_PRE = 2'd0;
+  localparam [1:0] KIND_ROW = 2'd1;
+  localparam [1:0] KIND_KERNEL = 2'd2;
+  localparam [1:0] KIND_TRANS = 2'd3;
+  localparam [BUF_W-1:0] BUF_LAST = STAGES[BUF_W-1:0] - 1'b1;
+  localparam [USED_W-1:0] STAGES_U = STAGES[USED_W-1:0];
 
   // staging ring
-  reg [BW-1:0] wp;
-  reg [BW-1:0] rp;
-  reg [UW-1:0] used;
+  reg [BUF_W-1:0] write_buffer;
+  reg [BUF_W-1:0] read_buffer;
+  reg [USED_W-1:0] buffers_used;
   reg [3:0] buf_need[0:STAGES-1];
   reg [3:0] buf_got[0:STAGES-1];
   reg [3:0] buf_shift[0:STAGES-1];
 
   // group being fetched
   reg cur_valid;
-  reg [BW-1:0] cur_buf;
+  reg [BUF_W-1:0] cur_buf;
   reg [AW-1:0] cur_row_addr;
   reg [AW-1:0] cur_kern_addr;
   reg [4:0] cur_kern_left;
-  reg [15:0] cur_pend;
+  reg [15:0] cur_pending;
   reg [2:0] cur_last_word;
 
   // port registers
-  reg [TW-1:0] port_tag[0:1];
-  reg [TW-1:0] delay_tag[0:1][0:QN_SPAD_RD_LAT-1];
+  reg [RET_TAG_W-1:0] port_tag[0:1];
+  reg [RET_TAG_W-1:0] delay_tag[0:1][0:QN_SPAD_RD_LAT-1];
   reg [1:0] delay_vld[0:QN_SPAD_RD_LAT-1];
-  reg [TW-1:0] ret_tag[0:1];
+  reg [RET_TAG_W-1:0] ret_tag[0:1];
   reg [WORD_W-1:0] ret_word[0:1];
   reg [1:0] ret_vld;
 
@@ -120,7 +120,7 @@ module qn_dist_rows #(
     for (n = 0; n < 16; n = n + 1) need_count = need_count + {3'd0, grp_need[n]};
   end
 
-  assign grp_ready = !cur_valid && (used != STAGES_U);
+  assign grp_ready = !cur_valid && (buffers_used != STAGES_U);
   wire grp_take = grp_valid && grp_ready;
 
   // row picks, lowest for port 1 and highest for port 0
@@ -130,18 +130,19 @@ module qn_dist_rows #(
   always @* begin
     pick_lo = 4'd0;
     pick_hi = 4'd0;
-    for (m = 15; m >= 0; m = m - 1) if (cur_pend[m]) pick_lo = m[3:0];
-    for (m = 0; m < 16; m = m + 1) if (cur_pend[m]) pick_hi = m[3:0];
+    for (m = 15; m >= 0; m = m - 1) if (cur_pending[m]) pick_lo = m[3:0];
+    for (m = 0; m < 16; m = m + 1) if (cur_pending[m]) pick_hi = m[3:0];
   end
 
-  wire any_row = cur_valid && (cur_pend != 16'd0);
-  wire p1_row = port_free[1] && !tr_req[1] && any_row;
-  wire p0_kern = port_free[0] && !tr_req[0] && !pre_req && cur_valid && (cur_kern_left != 5'd0) && kern_avail;
-  wire       p0_row = port_free[0] && !tr_req[0] && !pre_req && !p0_kern && any_row &&
-      !(p1_row && pick_lo == pick_hi);
+  wire any_row = cur_valid && (cur_pending != 16'd0);
+  wire port1_row = port_free[1] && !tr_req[1] && any_row;
+  wire port0_kernel = port_free[0] && !tr_req[0] && !pre_req && cur_valid &&
+      (cur_kern_left != 5'd0) && kern_avail;
+  wire       port0_row = port_free[0] && !tr_req[0] && !pre_req && !port0_kernel && any_row &&
+      !(port1_row && pick_lo == pick_hi);
 
   assign tr_take   = port_free & tr_req;
-  assign kern_take = p0_kern;
+  assign kern_take = port0_kernel;
   assign pre_take  = port_free[0] && !tr_req[0] && pre_req;
 
   // row word address, phase times row pitch plus word
@@ -161,71 +162,72 @@ module qn_dist_rows #(
     end
   endfunction
 
-  function [TW-1:0] row_tag;
-    input [BW-1:0] buffer;
+  function [RET_TAG_W-1:0] row_tag;
+    input [BUF_W-1:0] buffer;
     input [3:0] pick;
     input [2:0] last_word;
     begin
-      row_tag = {TW{1'b0}};
-      row_tag[T_KIND+:2] = K_ROW;
-      row_tag[T_BUF+:BW] = buffer;
-      row_tag[T_PH+:2] = pick[3:2];
-      row_tag[T_J+:2] = pick[1:0];
-      row_tag[T_LASTW] = last_word[pick[1:0]];
+      row_tag = {RET_TAG_W{1'b0}};
+      row_tag[T_KIND+:2] = KIND_ROW;
+      row_tag[T_BUF+:BUF_W] = buffer;
+      row_tag[T_PHASE+:2] = pick[3:2];
+      row_tag[T_WORD+:2] = pick[1:0];
+      row_tag[T_LAST_WORD] = last_word[pick[1:0]];
     end
   endfunction
 
-  function [TW-1:0] trans_tag;
+  function [RET_TAG_W-1:0] trans_tag;
     input [3:0] row;
     begin
-      trans_tag = {TW{1'b0}};
-      trans_tag[T_KIND+:2] = K_TRANS;
+      trans_tag = {RET_TAG_W{1'b0}};
+      trans_tag[T_KIND+:2] = KIND_TRANS;
       trans_tag[T_ROW+:4] = row;
     end
   endfunction
 
   // fetch control
-  wire [15:0] pend_clear = (p1_row ? (16'd1 << pick_lo) : 16'd0) |
-      (p0_row ? (16'd1 << pick_hi) : 16'd0);
-  wire [15:0] pend_next = cur_pend & ~pend_clear;
-  wire [4:0] kern_left_next = cur_kern_left - {4'd0, p0_kern};
+  wire [15:0] pending_clear = (port1_row ? (16'd1 << pick_lo) : 16'd0) |
+      (port0_row ? (16'd1 << pick_hi) : 16'd0);
+  wire [15:0] pending_next = cur_pending & ~pending_clear;
+  wire [4:0] kern_left_next = cur_kern_left - {4'd0, port0_kernel};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid <= 1'b0;
-      wp <= {BW{1'b0}};
-      rp <= {BW{1'b0}};
-      used <= {UW{1'b0}};
+      write_buffer <= {BUF_W{1'b0}};
+      read_buffer <= {BUF_W{1'b0}};
+      buffers_used <= {USED_W{1'b0}};
       dist_spad_rd_req <= 2'b00;
     end else begin
       if (grp_take) begin
         cur_valid <= 1'b1;
-        wp <= (wp == BUF_LAST) ? {BW{1'b0}} : wp + 1'b1;
-      end else if (cur_valid && pend_next == 16'd0 && kern_left_next == 5'd0) begin
+        write_buffer <= (write_buffer == BUF_LAST) ? {BUF_W{1'b0}} : write_buffer + 1'b1;
+      end else if (cur_valid && pending_next == 16'd0 && kern_left_next == 5'd0) begin
         cur_valid <= 1'b0;
       end
-      if (stg_release) rp <= (rp == BUF_LAST) ? {BW{1'b0}} : rp + 1'b1;
-      if (grp_take && !stg_release) used <= used + 1'b1;
-      else if (!grp_take && stg_release) used <= used - 1'b1;
-      if (port_free[0]) dist_spad_rd_req[0] <= tr_req[0] || pre_req || p0_kern || p0_row;
-      if (port_free[1]) dist_spad_rd_req[1] <= tr_req[1] || p1_row;
+      if (stg_release)
+        read_buffer <= (read_buffer == BUF_LAST) ? {BUF_W{1'b0}} : read_buffer + 1'b1;
+      if (grp_take && !stg_release) buffers_used <= buffers_used + 1'b1;
+      else if (!grp_take && stg_release) buffers_used <= buffers_used - 1'b1;
+      if (port_free[0]) dist_spad_rd_req[0] <= tr_req[0] || pre_req || port0_kernel || port0_row;
+      if (port_free[1]) dist_spad_rd_req[1] <= tr_req[1] || port1_row;
     end
   end
 
   always @(posedge clk) begin
     if (grp_take) begin
-      cur_buf <= wp;
+      cur_buf <= write_buffer;
       cur_row_addr <= grp_row_addr;
       cur_kern_addr <= grp_kern_addr;
       cur_kern_left <= grp_kern_words;
-      cur_pend <= grp_need;
+      cur_pending <= grp_need;
       cur_last_word <= grp_last_word;
-      buf_shift[wp] <= grp_shift;
-      buf_need[wp] <= need_count;
+      buf_shift[write_buffer] <= grp_shift;
+      buf_need[write_buffer] <= need_count;
     end else begin
-      cur_pend <= pend_next;
+      cur_pending   <= pending_next;
       cur_kern_left <= kern_left_next;
-      if (p0_kern) cur_kern_addr <= cur_kern_addr + 1'b1;
+      if (port0_kernel) cur_kern_addr <= cur_kern_addr + 1'b1;
     end
 
     if (port_free[0]) begin
@@ -234,12 +236,12 @@ module qn_dist_rows #(
         port_tag[0] <= trans_tag(tr_row[0+:4]);
       end else if (pre_req) begin
         dist_spad_rd_addr[0+:AW] <= pre_addr;
-        port_tag[0] <= {{(TW - 2) {1'b0}}, K_PRE};
-      end else if (p0_kern) begin
+        port_tag[0] <= {{(RET_TAG_W - 2) {1'b0}}, KIND_PRE};
+      end else if (port0_kernel) begin
         dist_spad_rd_addr[0+:AW] <= cur_kern_addr;
-        port_tag[0] <= {{(TW - 2) {1'b0}}, K_KERN};
+        port_tag[0] <= {{(RET_TAG_W - 2) {1'b0}}, KIND_KERNEL};
       end else begin
-        dist_spad_rd_addr[0+:AW] <= row_word_addr(cur_row_addr, cst_rin, pick_hi);
+        dist_spad_rd_addr[0+:AW] <= row_word_addr(cur_row_addr, cst_row_words, pick_hi);
         port_tag[0] <= row_tag(cur_buf, pick_hi, cur_last_word);
       end
     end
@@ -248,7 +250,7 @@ module qn_dist_rows #(
         dist_spad_rd_addr[AW+:AW] <= tr_addr[AW+:AW];
         port_tag[1] <= trans_tag(tr_row[4+:4]);
       end else begin
-        dist_spad_rd_addr[AW+:AW] <= row_word_addr(cur_row_addr, cst_rin, pick_lo);
+        dist_spad_rd_addr[AW+:AW] <= row_word_addr(cur_row_addr, cst_row_words, pick_lo);
         port_tag[1] <= row_tag(cur_buf, pick_lo, cur_last_word);
       end
     end
@@ -278,8 +280,8 @@ module qn_dist_rows #(
   end
 
   // kernel words and transposer returns
-  wire ret_row0 = ret_vld[0] && ret_tag[0][T_KIND+:2] == K_ROW;
-  wire ret_row1 = ret_vld[1] && ret_tag[1][T_KIND+:2] == K_ROW;
+  wire ret_row0 = ret_vld[0] && ret_tag[0][T_KIND+:2] == KIND_ROW;
+  wire ret_row1 = ret_vld[1] && ret_tag[1][T_KIND+:2] == KIND_ROW;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,12 +289,14 @@ module qn_dist_rows #(
       pre_ret_valid <= 1'b0;
       tr_ret_valid <= 2'b00;
     end else begin
-      kern_push <= spad_dist_rd_valid[0] && delay_tag[0][QN_SPAD_RD_LAT-1][T_KIND+:2] == K_KERN;
-      pre_ret_valid <= spad_dist_rd_valid[0] && delay_tag[0][QN_SPAD_RD_LAT-1][T_KIND+:2] == K_PRE;
+      kern_push <= spad_dist_rd_valid[0] &&
+          delay_tag[0][QN_SPAD_RD_LAT-1][T_KIND+:2] == KIND_KERNEL;
+      pre_ret_valid <= spad_dist_rd_valid[0] &&
+          delay_tag[0][QN_SPAD_RD_LAT-1][T_KIND+:2] == KIND_PRE;
       tr_ret_valid[0] <= spad_dist_rd_valid[0] &&
-          delay_tag[0][QN_SPAD_RD_LAT-1][T_KIND+:2] == K_TRANS;
+          delay_tag[0][QN_SPAD_RD_LAT-1][T_KIND+:2] == KIND_TRANS;
       tr_ret_valid[1] <= spad_dist_rd_valid[1] &&
-          delay_tag[1][QN_SPAD_RD_LAT-1][T_KIND+:2] == K_TRANS;
+          delay_tag[1][QN_SPAD_RD_LAT-1][T_KIND+:2] == KIND_TRANS;
     end
   end
 
@@ -301,63 +305,63 @@ module qn_dist_rows #(
   assign ret_data   = {ret_word[1], ret_word[0]};
 
   // rotate returned words by the block shift
-  wire [    BW-1:0] ret_buf0 = ret_tag[0][T_BUF+:BW];
-  wire [    BW-1:0] ret_buf1 = ret_tag[1][T_BUF+:BW];
+  wire [ BUF_W-1:0] ret_buf0 = ret_tag[0][T_BUF+:BUF_W];
+  wire [ BUF_W-1:0] ret_buf1 = ret_tag[1][T_BUF+:BUF_W];
   wire [       3:0] shift0 = buf_shift[ret_buf0];
   wire [       3:0] shift1 = buf_shift[ret_buf1];
-  wire [WORD_W-1:0] rot0;
-  wire [WORD_W-1:0] rot1;
-  wire [      15:0] mask0 = ret_tag[0][T_LASTW] ? cst_lastmask : 16'hFFFF;
-  wire [      15:0] mask1 = ret_tag[1][T_LASTW] ? cst_lastmask : 16'hFFFF;
-  wire [      15:0] vrot0;
-  wire [      15:0] vrot1;
-  wire [       5:0] pos0 = {ret_tag[0][T_J+:2], 4'd0} - {2'b00, shift0};
-  wire [       5:0] pos1 = {ret_tag[1][T_J+:2], 4'd0} - {2'b00, shift1};
-  wire [    BW+1:0] ent0 = {ret_buf0, ret_tag[0][T_PH+:2]};
-  wire [    BW+1:0] ent1 = {ret_buf1, ret_tag[1][T_PH+:2]};
+  wire [WORD_W-1:0] rotated0;
+  wire [WORD_W-1:0] rotated1;
+  wire [      15:0] mask0 = ret_tag[0][T_LAST_WORD] ? cst_last_mask : 16'hFFFF;
+  wire [      15:0] mask1 = ret_tag[1][T_LAST_WORD] ? cst_last_mask : 16'hFFFF;
+  wire [      15:0] rotated_valid0;
+  wire [      15:0] rotated_valid1;
+  wire [       5:0] position0 = {ret_tag[0][T_WORD+:2], 4'd0} - {2'b00, shift0};
+  wire [       5:0] position1 = {ret_tag[1][T_WORD+:2], 4'd0} - {2'b00, shift1};
+  wire [ BUF_W+1:0] entry0 = {ret_buf0, ret_tag[0][T_PHASE+:2]};
+  wire [ BUF_W+1:0] entry1 = {ret_buf1, ret_tag[1][T_PHASE+:2]};
 
   genvar gr;
   generate
     for (gr = 0; gr < LANES; gr = gr + 1) begin : g_rot
       localparam [3:0] LANE = gr[3:0];
-      wire [3:0] src0 = LANE + shift0;
-      wire [3:0] src1 = LANE + shift1;
-      assign rot0[gr*16+:16] = ret_word[0][src0*16+:16];
-      assign rot1[gr*16+:16] = ret_word[1][src1*16+:16];
-      assign vrot0[gr] = mask0[src0];
-      assign vrot1[gr] = mask1[src1];
+      wire [3:0] source0 = LANE + shift0;
+      wire [3:0] source1 = LANE + shift1;
+      assign rotated0[gr*16+:16] = ret_word[0][source0*16+:16];
+      assign rotated1[gr*16+:16] = ret_word[1][source1*16+:16];
+      assign rotated_valid0[gr]  = mask0[source0];
+      assign rotated_valid1[gr]  = mask1[source1];
     end
   endgenerate
 
   // staging entries, one per buffer and phase
-  reg [WL*16-1:0] stg_data[0:ENTRIES-1];
-  reg [   WL-1:0] stg_vld [0:ENTRIES-1];
+  reg [WINDOW_LANES*16-1:0] stg_data[0:ENTRIES-1];
+  reg [   WINDOW_LANES-1:0] stg_vld [0:ENTRIES-1];
 
   genvar ge;
   genvar gl;
   generate
     for (ge = 0; ge < ENTRIES; ge = ge + 1) begin : g_entry
-      localparam [BW+1:0] ENT = ge[BW+1:0];
-      localparam [BW-1:0] ENT_BUF = ENT[BW+1:2];
-      wire hit0 = ret_row0 && (ent0 == ENT);
-      wire hit1 = ret_row1 && (ent1 == ENT);
-      wire clear = grp_take && (wp == ENT_BUF);
-      for (gl = 0; gl < WL; gl = gl + 1) begin : g_lane
+      localparam [BUF_W+1:0] ENTRY = ge[BUF_W+1:0];
+      localparam [BUF_W-1:0] ENTRY_BUF = ENTRY[BUF_W+1:2];
+      wire hit0 = ret_row0 && (entry0 == ENTRY);
+      wire hit1 = ret_row1 && (entry1 == ENTRY);
+      wire clear = grp_take && (write_buffer == ENTRY_BUF);
+      for (gl = 0; gl < WINDOW_LANES; gl = gl + 1) begin : g_lane
         // lane gl takes word lane gl - pos when that lies in 0..15
         localparam [5:0] LANE = gl[5:0];
-        wire [5:0] off0 = LANE - pos0;
-        wire [5:0] off1 = LANE - pos1;
+        wire [5:0] off0 = LANE - position0;
+        wire [5:0] off1 = LANE - position1;
         wire       wr0 = hit0 && (off0 < 6'd16);
         wire       wr1 = hit1 && (off1 < 6'd16);
         always @(posedge clk) begin
-          if (wr0) stg_data[ge][gl*16+:16] <= rot0[(gl%LANES)*16+:16];
-          else if (wr1) stg_data[ge][gl*16+:16] <= rot1[(gl%LANES)*16+:16];
+          if (wr0) stg_data[ge][gl*16+:16] <= rotated0[(gl%LANES)*16+:16];
+          else if (wr1) stg_data[ge][gl*16+:16] <= rotated1[(gl%LANES)*16+:16];
         end
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) stg_vld[ge][gl] <= 1'b0;
           else if (clear) stg_vld[ge][gl] <= 1'b0;
-          else if (wr0) stg_vld[ge][gl] <= vrot0[gl%LANES];
-          else if (wr1) stg_vld[ge][gl] <= vrot1[gl%LANES];
+          else if (wr0) stg_vld[ge][gl] <= rotated_valid0[gl%LANES];
+          else if (wr1) stg_vld[ge][gl] <= rotated_valid1[gl%LANES];
         end
       end
     end
@@ -367,10 +371,10 @@ module qn_dist_rows #(
   genvar gb;
   generate
     for (gb = 0; gb < STAGES; gb = gb + 1) begin : g_count
-      localparam [BW-1:0] BUF = gb[BW-1:0];
+      localparam [BUF_W-1:0] BUF = gb[BUF_W-1:0];
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) buf_got[gb] <= 4'd0;
-        else if (grp_take && wp == BUF) buf_got[gb] <= 4'd0;
+        else if (grp_take && write_buffer == BUF) buf_got[gb] <= 4'd0;
         else
           buf_got[gb] <= buf_got[gb] + {3'd0, ret_row0 && ret_buf0 == BUF} +
               {3'd0, ret_row1 && ret_buf1 == BUF};
@@ -378,9 +382,10 @@ module qn_dist_rows #(
     end
   endgenerate
 
-  assign stg_complete = (used != {UW{1'b0}}) && (buf_got[rp] == buf_need[rp]);
-  assign stg_win_data = stg_data[{rp, stg_phase}];
-  assign stg_win_valid = stg_vld[{rp, stg_phase}];
-  assign idle = !cur_valid && (used == {UW{1'b0}});
+  assign stg_complete = (buffers_used != {USED_W{1'b0}}) &&
+      (buf_got[read_buffer] == buf_need[read_buffer]);
+  assign stg_win_data = stg_data[{read_buffer, stg_phase}];
+  assign stg_win_valid = stg_vld[{read_buffer, stg_phase}];
+  assign idle = !cur_valid && (buffers_used == {USED_W{1'b0}});
 
 endmodule
