@@ -205,6 +205,13 @@ qn_dist takes array commands (convolution, fully connected, outer product) in or
 processor and generates the slots above, reading the scratchpad through read ports DIST_A0 and
 DIST_A1. For every swap group it pushes one descriptor to the writeback, in swap order.
 
+CONV_BWD needs the kernel rotated and channel-transposed, so its row lanes come from a transposer
+with a RAM of 256 words of N lanes. We load the kernel into the RAM in units of 16 output channels
+(16·K² words) while K ≤ 4, and in units of 8, 4, 2 or 1 output channel for larger K, which keeps
+the 3×3 rate and lets K go up to 16. A unit is reloaded for every block unless all units fit the
+RAM at once. A large kernel is therefore limited by the transposer reads (N words per kernel tap and
+unit) rather than by the array.
+
 .. list-table::
    :header-rows: 1
 
@@ -344,9 +351,16 @@ merges each vector into it at lane lane_tile × N. Words are written only with t
 and lanes that no tile covered are written as +0. For example, a BF16 output row of 6 columns at
 N = 4 takes two blocks, lane_tile 0 with cols = 4 and lane_tile 1 with cols = 2, and the second
 block writes the word with lanes 6 to 15 at +0. A transposed word is assembled in the same way from
-row tiles, with lane_tile counting rows and cols the same in every block of the word. At N = 4 a BF16 column word takes the four blocks of rows 0
-to 15, and an FP32 one the two blocks of rows 0 to 7. The buffer and its pipeline stage are
-generated only for N < 16. Outer products do not use column tiles yet and are not correct at N = 4.
+row tiles, with lane_tile counting rows and cols the same in every block of the word. At N = 4 a
+BF16 column word takes the four blocks of rows 0 to 15, and an FP32 one the two blocks of rows 0 to
+7. The buffer and its pipeline stage are generated only for N < 16.
+
+Outer products follow the same rule. The distributor splits each column tile of 16 features into
+slices of N features and issues the slices of a tile as consecutive blocks, so at N = 4 an FP32
+output word of 8 features is written by two blocks (lane_tile 0 and 1). For example, IN = 13 at
+N = 4 gives four blocks per neuron tile, with cols = 4, 4, 4 and 1, and the second and the fourth
+block complete the two words of the row. With ACC set, each block preloads its accumulators from the
+lanes of the target word that it covers.
 
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent
