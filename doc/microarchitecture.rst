@@ -331,10 +331,11 @@ N-1, phase 3) down to (column 0, phase 0), to the same word packing as untranspo
 column vector carries the address that the sequencer computed for the row with the same number,
 which is the column's address above. To avoid a second store, the next transposed group is written
 in the other orientation, row r of a phase going to the line that held column r, and a row waits
-until that column has been read. Back-to-back transposed groups therefore still drain at one vector
-a cycle. A group that is not transposed waits until the reader is done. For example, at
-N = 16 an FP32 group with combine and transpose and words = 2 takes 64 drained vectors and writes 32
-words, rows 0 to 7 of column c at base + c × row_stride and rows 8 to 15 at the next address.
+until that column has been read, or is read in the same cycle. A transposed group therefore does not
+wait for the previous one to be read out. A group that is not transposed waits until the reader is
+done. For example, at N = 16 an FP32 group with combine and transpose and words = 2 takes 64 drained
+vectors and writes 32 words, rows 0 to 7 of column c at base + c × row_stride and rows 8 to 15 at
+the next address.
 
 With N < 16 a drained vector fills only part of a word (4 of the 16 BF16 lanes, or half of an
 FP32 word, for N = 4), and the scratchpad has no write mask. The distributor therefore issues the
