@@ -344,10 +344,12 @@ of them complete. The writeback keeps an assembly buffer of 4N words, one per (r
 merges each vector into it at lane lane_tile × N. Words are written only with the complete block,
 and lanes that no tile covered are written as +0. For example, a BF16 output row of 6 columns at
 N = 4 takes two blocks, lane_tile 0 with cols = 4 and lane_tile 1 with cols = 2, and the second
-block writes the word with lanes 6 to 15 at +0. A transposed word is assembled in the same way from
-row tiles, with lane_tile counting rows and cols the same in every block of the word. At N = 4 a BF16 column word takes the four blocks of rows 0
-to 15, and an FP32 one the two blocks of rows 0 to 7. The buffer and its pipeline stage are
-generated only for N < 16. Outer products do not use column tiles yet and are not correct at N = 4.
+block writes the word with lanes 6 to 15 at +0. A transposed word is assembled in the same way
+from row tiles, with lane_tile counting rows and cols the same in every block of the word. At
+N = 4 a BF16 column word takes the four blocks of rows 0 to 15. An FP32 column word takes the two
+blocks of rows 0 to 7, and rows 8 to 15 form a second pair of blocks with base one higher. The
+buffer and its pipeline stage are generated only for N < 16. Outer products do not use column
+tiles yet and are not correct at N = 4.
 
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent
