@@ -57,6 +57,7 @@ test-unit:
 	@$(MAKE) -s -C dv/unit/vec run BUILD=$(BUILD)/unit/vec
 	@$(MAKE) -s -f dv/unit/dma/Makefile run BUILD=$(BUILD)/unit/dma
 	@$(MAKE) -s -f dv/unit/cmd/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/cmd run
+	@$(MAKE) -s -f dv/unit/regs/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/regs run
 
 test-top:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)

@@ -264,7 +264,7 @@ error. Fields not listed read as 0.
      - REC_LOG2
      - RW
      - 0
-     - [3:0] log2 of the number of record slots, 0 to 12
+     - [3:0] log2 of the number of record slots, 0 to 12. Writes outside that range are ignored.
    * - 0x064
      - STEP_COUNT
      - RO
@@ -338,13 +338,15 @@ Where an APB write and a hardware update meet on one register in the same cycle,
        the clear takes effect stays set.
    * - LS_EXP, LS_MIN, LS_MAX, LS_INTERVAL
      - Writes are held and applied at the next STEP_BEGIN, so they never meet an update of e or of the
-       clean counter. A later write before that STEP_BEGIN replaces an earlier one. LS_MIN, LS_MAX
-       and LS_INTERVAL read back the written value.
+       clean counter. A later write before that STEP_BEGIN replaces an earlier one. A write in the
+       cycle in which a STEP_BEGIN takes the held values is applied at the STEP_BEGIN after it.
+       LS_MIN, LS_MAX and LS_INTERVAL read back the written value.
    * - PERF_* (PERF_CTRL.CLEAR)
      - The counter reads 0 after the cycle of the clear, dropping that cycle's increment.
    * - RING_TAIL
      - A write while CTRL.ENABLE is 1 is ignored. While ENABLE is 0 the engine does not move the tail,
-       except the soft reset itself.
+       except the soft reset itself. A write while STATUS.SOFT_RESET is 1 is ignored, because the
+       soft reset sets the tail.
    * - ERR_INDEX, ERR_CAUSE
      - Two errors in one cycle record the one of the older command.
    * - CTRL.ENABLE

@@ -64,6 +64,11 @@ Unit testbenches
    * - Scratchpad, vector path
      - dv/unit/spad, dv/unit/vec
      - Arbitration and latency, every vector operation
+   * - Register file
+     - dv/unit/regs
+     - Reset values, access types, PSLVERR on unmapped and unaligned offsets, every interrupt cause,
+       the counters, and the same-cycle outcomes of the interface specification, with the
+       command processor and update unit played by the testbench
    * - Writeback
      - dv/unit/wb
      - Random descriptors in row order, combine, transpose and both, BF16 and FP32, partial rows,

@@ -2,41 +2,41 @@
 #ifndef QN_REGS_H
 #define QN_REGS_H
 
-/* APB register offsets */
-#define QN_REG_ID             0x000u
-#define QN_REG_CTRL           0x004u
-#define QN_REG_STATUS         0x008u
-#define QN_REG_RING_BASE_LO   0x010u
-#define QN_REG_RING_BASE_HI   0x014u
-#define QN_REG_RING_LOG2      0x018u
-#define QN_REG_RING_HEAD      0x01Cu
-#define QN_REG_RING_TAIL      0x020u
-#define QN_REG_ERR_INDEX      0x024u
-#define QN_REG_ERR_CAUSE      0x028u
-#define QN_REG_IRQ_STATUS     0x030u
-#define QN_REG_IRQ_ENABLE     0x034u
-#define QN_REG_LS_EXP         0x040u
-#define QN_REG_LS_MIN         0x044u
-#define QN_REG_LS_MAX         0x048u
-#define QN_REG_LS_INTERVAL    0x04Cu
-#define QN_REG_LS_CLEAN       0x050u
-#define QN_REG_CLIP           0x054u
-#define QN_REG_REC_BASE_LO    0x058u
-#define QN_REG_REC_BASE_HI    0x05Cu
-#define QN_REG_REC_LOG2       0x060u
-#define QN_REG_STEP_COUNT     0x064u
-#define QN_REG_SKIP_STEP      0x068u
-#define QN_REG_H_STEP         0x070u
-#define QN_REG_H_NORM         0x074u
-#define QN_REG_H_NONFINITE    0x078u
-#define QN_REG_H_FLAGS        0x07Cu
-#define QN_REG_PERF_CTRL      0x080u
-#define QN_REG_PERF_CYC_LO    0x084u
-#define QN_REG_PERF_CYC_HI    0x088u
-#define QN_REG_PERF_BUSY_LO   0x08Cu
-#define QN_REG_PERF_BUSY_HI   0x090u
-#define QN_REG_PERF_MAC_LO    0x094u
-#define QN_REG_PERF_MAC_HI    0x098u
+/* APB register offsets, with access type and reset value. Unlisted offsets answer with PSLVERR. */
+#define QN_REG_ID             0x000u /* RO   0x514E0100 */
+#define QN_REG_CTRL           0x004u /* RW, write-one pulses, 0 */
+#define QN_REG_STATUS         0x008u /* RO   0 */
+#define QN_REG_RING_BASE_LO   0x010u /* RW   0 */
+#define QN_REG_RING_BASE_HI   0x014u /* RW   0 */
+#define QN_REG_RING_LOG2      0x018u /* RW   4 */
+#define QN_REG_RING_HEAD      0x01Cu /* RW   0, a write is the doorbell */
+#define QN_REG_RING_TAIL      0x020u /* RW   0, only while CTRL.ENABLE is 0 */
+#define QN_REG_ERR_INDEX      0x024u /* RO   0 */
+#define QN_REG_ERR_CAUSE      0x028u /* RO   0 */
+#define QN_REG_IRQ_STATUS     0x030u /* W1C  0 */
+#define QN_REG_IRQ_ENABLE     0x034u /* RW   0 */
+#define QN_REG_LS_EXP         0x040u /* RW   16, held until the next STEP_BEGIN */
+#define QN_REG_LS_MIN         0x044u /* RW   0, held until the next STEP_BEGIN */
+#define QN_REG_LS_MAX         0x048u /* RW   24, held until the next STEP_BEGIN */
+#define QN_REG_LS_INTERVAL    0x04Cu /* RW   1000, held until the next STEP_BEGIN */
+#define QN_REG_LS_CLEAN       0x050u /* RO   0 */
+#define QN_REG_CLIP           0x054u /* RW   0x7F800000 */
+#define QN_REG_REC_BASE_LO    0x058u /* RW   0 */
+#define QN_REG_REC_BASE_HI    0x05Cu /* RW   0 */
+#define QN_REG_REC_LOG2       0x060u /* RW   0 */
+#define QN_REG_STEP_COUNT     0x064u /* RO   0 */
+#define QN_REG_SKIP_STEP      0x068u /* RO   0 */
+#define QN_REG_H_STEP         0x070u /* RO   0 */
+#define QN_REG_H_NORM         0x074u /* RO   0 */
+#define QN_REG_H_NONFINITE    0x078u /* RO   0 */
+#define QN_REG_H_FLAGS        0x07Cu /* RO   0 */
+#define QN_REG_PERF_CTRL      0x080u /* write-one pulse, reads 0 */
+#define QN_REG_PERF_CYC_LO    0x084u /* RO   0, read LO before HI */
+#define QN_REG_PERF_CYC_HI    0x088u /* RO   0 */
+#define QN_REG_PERF_BUSY_LO   0x08Cu /* RO   0 */
+#define QN_REG_PERF_BUSY_HI   0x090u /* RO   0 */
+#define QN_REG_PERF_MAC_LO    0x094u /* RO   0 */
+#define QN_REG_PERF_MAC_HI    0x098u /* RO   0 */
 
 #define QN_ID_VALUE           0x514E0100u
 
@@ -56,6 +56,31 @@
 #define QN_STAT_STEP_FAULTED  (1u << 5)
 #define QN_STAT_COMMITTING    (1u << 6)
 
+/* RING_BASE, RING_LOG2, RING_HEAD, RING_TAIL */
+#define QN_RING_BASE_ALIGN    256u
+#define QN_RING_BASE_LO_MASK  0xFFFFFF00u
+#define QN_RING_BASE_HI_MASK  0xFFu
+#define QN_RING_LOG2_MIN      4u
+#define QN_RING_LOG2_MAX      16u
+#define QN_RING_INDEX_MASK    0xFFFFu
+
+/* REC_BASE, REC_LOG2 */
+#define QN_REC_BASE_ALIGN     32u
+#define QN_REC_BASE_LO_MASK   0xFFFFFFE0u
+#define QN_REC_BASE_HI_MASK   0xFFu
+#define QN_REC_LOG2_MAX       12u
+
+/* ERR_CAUSE, loss-scale registers */
+#define QN_ERR_CAUSE_MASK     0xFFu
+#define QN_LS_EXP_MASK        0xFFu
+#define QN_LS_EXP_FLOOR       (-126)
+#define QN_LS_EXP_CEIL        127
+#define QN_LS_INTERVAL_MASK   0xFFFFu
+#define QN_LS_CLEAN_MASK      0xFFFFu
+
+/* PERF_CTRL */
+#define QN_PERF_CLEAR         (1u << 0)
+
 /* IRQ_STATUS and IRQ_ENABLE */
 #define QN_IRQ_STEP_DONE      (1u << 0)
 #define QN_IRQ_STEP_SKIPPED   (1u << 1)
@@ -63,12 +88,14 @@
 #define QN_IRQ_FETCH_HALT     (1u << 3)
 #define QN_IRQ_IDLE           (1u << 4)
 #define QN_IRQ_SOFT_RESET     (1u << 5)
+#define QN_IRQ_ALL            0x3Fu
 
 /* H_FLAGS */
 #define QN_HF_SKIPPED         (1u << 0)
 #define QN_HF_CAUSE_SHIFT     8
 #define QN_HF_CAUSE_MASK      0x3Fu
 #define QN_HF_EXP_SHIFT       16
+#define QN_HF_EXP_MASK        0xFFu
 #define QN_HF_NEXT_EXP_SHIFT  24
 #define QN_SKIP_NONFINITE     (1u << 0)
 #define QN_SKIP_OVERFLOW      (1u << 1)
@@ -84,6 +111,7 @@
 #define QN_LS_INTERVAL_RESET  1000
 #define QN_CLIP_RESET         0x7F800000u
 #define QN_RING_LOG2_RESET    4
+#define QN_REC_LOG2_RESET     0
 
 /* error causes (ERR_CAUSE) */
 #define QN_CAUSE_NONE          0x00u

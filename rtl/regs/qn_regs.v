@@ -100,6 +100,7 @@ module qn_regs #(
   reg  [63:0] perf_macs;
   reg  [31:0] perf_high;
   reg         busy_seen;
+  reg         exp_written;
 
   // the tail lives in the command processor, which a soft reset clears, so we keep it here and
   // write it back once the unit reset is over
@@ -110,6 +111,7 @@ module qn_regs #(
   reg  [ 1:0] restore_state;
   reg  [15:0] kept_tail;
   wire        restoring = (restore_state != RESTORE_IDLE);
+  wire        soft_resetting = cmd_regs_soft_reset_busy || restoring;
 
   assign regs_cmd_ring_base = ring_base;
   assign regs_upd_rec_base  = rec_base;
@@ -132,7 +134,7 @@ module qn_regs #(
         read_value[QN_STAT_BUSY]         = cmd_regs_busy;
         read_value[QN_STAT_IN_STEP]      = upd_regs_in_step;
         read_value[QN_STAT_HALTED]       = cmd_regs_halted;
-        read_value[QN_STAT_SOFT_RESET]   = cmd_regs_soft_reset_busy || restoring;
+        read_value[QN_STAT_SOFT_RESET]   = soft_resetting;
         read_value[QN_STAT_PENDING]      = upd_regs_pending;
         read_value[QN_STAT_STEP_FAULTED] = upd_regs_step_faulted;
         read_value[QN_STAT_COMMITTING]   = upd_regs_committing;
@@ -190,6 +192,7 @@ module qn_regs #(
   wire       ring_log2_legal = (ring_log2_write >= RING_LOG2_MIN) &&
                                (ring_log2_write <= RING_LOG2_MAX);
   wire       perf_clear = write_ok && (offset == QN_REG_PERF_CTRL) && apb_pwdata[0];
+  wire       exp_write = write_ok && (offset == QN_REG_LS_EXP);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,6 +231,7 @@ module qn_regs #(
       perf_macs           <= 64'd0;
       perf_high           <= 32'd0;
       busy_seen           <= 1'b0;
+      exp_written         <= 1'b0;
       restore_state       <= RESTORE_IDLE;
       kept_tail           <= 16'd0;
     end else begin
@@ -239,6 +243,7 @@ module qn_regs #(
       regs_cmd_soft_reset <= 1'b0;
       regs_upd_pend_clear <= 1'b0;
       busy_seen           <= cmd_regs_busy;
+      exp_written         <= exp_write;
 
       // register writes
       if (write_ok) begin
@@ -259,7 +264,7 @@ module qn_regs #(
           end
           QN_REG_RING_HEAD: regs_cmd_head <= apb_pwdata[15:0];
           QN_REG_RING_TAIL: begin
-            if (!regs_cmd_enable) begin
+            if (!regs_cmd_enable && !soft_resetting) begin
               regs_cmd_tail_wr    <= 1'b1;
               regs_cmd_tail_wdata <= apb_pwdata[15:0];
             end
@@ -311,11 +316,12 @@ module qn_regs #(
         regs_cmd_enable <= 1'b0;
       end
 
-      // held loss-scale write, a new write outlives a take in the same cycle
-      if (write_ok && offset == QN_REG_LS_EXP) begin
+      // The update unit reports a take one cycle after it sampled the held value, so a write in
+      // the sampling cycle stays held for the next STEP_BEGIN.
+      if (exp_write) begin
         regs_upd_exp_held  <= 1'b1;
         regs_upd_exp_value <= apb_pwdata[7:0];
-      end else if (upd_regs_exp_taken) begin
+      end else if (upd_regs_exp_taken && !exp_written) begin
         regs_upd_exp_held <= 1'b0;
       end
 

@@ -1,0 +1,427 @@
+// Register file unit test: reset values, access types and the same-cycle outcomes of the
+// interface specification, with the command processor and the update unit played here
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <string>
+
+#include "Vqn_regs.h"
+#include "qn_regs.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr uint32_t kIrqAll = QN_IRQ_ALL;
+
+struct Reset {
+  uint32_t offset;
+  const char* name;
+  uint32_t value;
+};
+
+// LS_EXP reads the exponent the update unit reports, which we hold at its reset value
+const Reset kResetValues[] = {
+    {QN_REG_ID, "ID", QN_ID_VALUE},
+    {QN_REG_CTRL, "CTRL", 0},
+    {QN_REG_STATUS, "STATUS", 0},
+    {QN_REG_RING_BASE_LO, "RING_BASE_LO", 0},
+    {QN_REG_RING_BASE_HI, "RING_BASE_HI", 0},
+    {QN_REG_RING_LOG2, "RING_LOG2", QN_RING_LOG2_RESET},
+    {QN_REG_RING_HEAD, "RING_HEAD", 0},
+    {QN_REG_RING_TAIL, "RING_TAIL", 0},
+    {QN_REG_ERR_INDEX, "ERR_INDEX", 0},
+    {QN_REG_ERR_CAUSE, "ERR_CAUSE", 0},
+    {QN_REG_IRQ_STATUS, "IRQ_STATUS", 0},
+    {QN_REG_IRQ_ENABLE, "IRQ_ENABLE", 0},
+    {QN_REG_LS_EXP, "LS_EXP", QN_LS_EXP_RESET},
+    {QN_REG_LS_MIN, "LS_MIN", QN_LS_MIN_RESET},
+    {QN_REG_LS_MAX, "LS_MAX", QN_LS_MAX_RESET},
+    {QN_REG_LS_INTERVAL, "LS_INTERVAL", QN_LS_INTERVAL_RESET},
+    {QN_REG_LS_CLEAN, "LS_CLEAN", 0},
+    {QN_REG_CLIP, "CLIP", QN_CLIP_RESET},
+    {QN_REG_REC_BASE_LO, "REC_BASE_LO", 0},
+    {QN_REG_REC_BASE_HI, "REC_BASE_HI", 0},
+    {QN_REG_REC_LOG2, "REC_LOG2", QN_REC_LOG2_RESET},
+    {QN_REG_STEP_COUNT, "STEP_COUNT", 0},
+    {QN_REG_SKIP_STEP, "SKIP_STEP", 0},
+    {QN_REG_H_STEP, "H_STEP", 0},
+    {QN_REG_H_NORM, "H_NORM", 0},
+    {QN_REG_H_NONFINITE, "H_NONFINITE", 0},
+    {QN_REG_H_FLAGS, "H_FLAGS", 0},
+    {QN_REG_PERF_CTRL, "PERF_CTRL", 0},
+    {QN_REG_PERF_CYC_LO, "PERF_CYC_LO", 0},
+    {QN_REG_PERF_CYC_HI, "PERF_CYC_HI", 0},
+    {QN_REG_PERF_BUSY_LO, "PERF_BUSY_LO", 0},
+    {QN_REG_PERF_BUSY_HI, "PERF_BUSY_HI", 0},
+    {QN_REG_PERF_MAC_LO, "PERF_MAC_LO", 0},
+    {QN_REG_PERF_MAC_HI, "PERF_MAC_HI", 0},
+};
+
+const uint32_t kUnmapped[] = {0x00C, 0x02C, 0x038, 0x03C, 0x06C, 0x09C, 0x100, 0xFFC,
+                              0x005, 0x006, 0x007, 0x041, 0x086};
+
+class Bench {
+ public:
+  Bench() {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->apb_psel = 0;
+    top_->apb_penable = 0;
+    top_->apb_pwrite = 0;
+    top_->apb_paddr = 0;
+    top_->apb_pwdata = 0;
+    top_->cmd_regs_busy = 0;
+    top_->cmd_regs_soft_reset_busy = 0;
+    top_->cmd_regs_halted = 0;
+    top_->cmd_regs_tail = 0;
+    top_->unit_rst_n = 1;
+    top_->upd_regs_exp = QN_LS_EXP_RESET;
+    top_->upd_regs_clean = 0;
+    top_->upd_regs_step = 0;
+    top_->upd_regs_pending = 0;
+    top_->upd_regs_in_step = 0;
+    top_->upd_regs_step_faulted = 0;
+    top_->upd_regs_committing = 0;
+    top_->dist_regs_busy = 0;
+    top_->dist_regs_macs = 0;
+    clear_pulses();
+    for (int i = 0; i < 4; i++) tick();
+    top_->rst_n = 1;
+    top_->eval();
+    tick();
+  }
+  ~Bench() { delete top_; }
+
+  int errors() const { return errors_; }
+
+  void check(bool ok, const std::string& what) {
+    if (ok) return;
+    if (errors_ < 40) std::printf("ERROR cycle %llu: %s\n", (unsigned long long)cycle_, what.c_str());
+    errors_++;
+  }
+
+  void expect(uint32_t seen, uint32_t expected, const std::string& what) {
+    char text[64];
+    std::snprintf(text, sizeof(text), ": 0x%08x, expected 0x%08x", seen, expected);
+    check(seen == expected, what + text);
+  }
+
+  void tick() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    cycle_++;
+    clear_pulses();
+  }
+
+  // One APB transfer. same_cycle runs with the access phase driven, before its clock edge, so
+  // hardware inputs can meet the write in that cycle.
+  uint32_t access(uint32_t addr, bool write, uint32_t data, bool* error,
+                  const std::function<void()>& same_cycle = nullptr) {
+    top_->apb_paddr = addr;
+    top_->apb_pwrite = write;
+    top_->apb_pwdata = write ? data : 0;
+    top_->apb_psel = 1;
+    top_->apb_penable = 0;
+    top_->eval();
+    tick();
+    top_->apb_penable = 1;
+    if (same_cycle) same_cycle();
+    top_->eval();
+    check(top_->apb_pready, "PREADY low in the access phase");
+    uint32_t value = top_->apb_prdata;
+    *error = top_->apb_pslverr;
+    tick();
+    top_->apb_psel = 0;
+    top_->apb_penable = 0;
+    top_->apb_pwrite = 0;
+    top_->eval();
+    return value;
+  }
+
+  uint32_t read(uint32_t addr) {
+    bool error;
+    uint32_t value = access(addr, false, 0, &error);
+    check(!error, "PSLVERR on a read of a mapped register");
+    return value;
+  }
+
+  void write(uint32_t addr, uint32_t data, const std::function<void()>& same_cycle = nullptr) {
+    bool error;
+    access(addr, true, data, &error, same_cycle);
+    check(!error, "PSLVERR on a write of a mapped register");
+  }
+
+  Vqn_regs* top() { return top_; }
+
+ private:
+  // event inputs are one-cycle pulses
+  void clear_pulses() {
+    top_->cmd_regs_err_valid = 0;
+    top_->cmd_regs_fetch_halt = 0;
+    top_->cmd_regs_tail_load = 0;
+    top_->cmd_regs_enable_clear = 0;
+    top_->upd_regs_exp_taken = 0;
+    top_->upd_regs_step_skipped = 0;
+    top_->upd_regs_step_done = 0;
+    top_->upd_regs_err_valid = 0;
+    top_->eval();
+  }
+
+  Vqn_regs* top_ = new Vqn_regs;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+};
+
+void reset_values(Bench& b) {
+  for (const Reset& r : kResetValues) b.expect(b.read(r.offset), r.value, std::string(r.name) + " after reset");
+}
+
+void unmapped(Bench& b) {
+  for (uint32_t addr : kUnmapped) {
+    bool error = false;
+    uint32_t value = b.access(addr, false, 0, &error);
+    b.check(error, "no PSLVERR on a read of " + std::to_string(addr));
+    b.expect(value, 0, "read of unmapped " + std::to_string(addr));
+    b.access(addr, true, 0xFFFFFFFFu, &error);
+    b.check(error, "no PSLVERR on a write of " + std::to_string(addr));
+  }
+
+  // the unaligned writes above must not have reached CTRL, LS_EXP or PERF_CTRL
+  b.expect(b.read(QN_REG_CTRL), 0, "CTRL after unaligned writes");
+  b.check(!b.top()->regs_upd_exp_held, "LS_EXP held after an unaligned write");
+}
+
+void access_types(Bench& b) {
+  // read-only registers ignore writes without an error
+  b.write(QN_REG_ID, 0);
+  b.expect(b.read(QN_REG_ID), QN_ID_VALUE, "ID after a write");
+  b.write(QN_REG_ERR_CAUSE, 0xFF);
+  b.expect(b.read(QN_REG_ERR_CAUSE), 0, "ERR_CAUSE after a write");
+  b.write(QN_REG_H_FLAGS, 0xFFFFFFFFu);
+  b.expect(b.read(QN_REG_H_FLAGS), 0, "H_FLAGS after a write");
+
+  // read-write fields
+  b.write(QN_REG_RING_BASE_LO, 0xFFFFFFFFu);
+  b.expect(b.read(QN_REG_RING_BASE_LO), QN_RING_BASE_LO_MASK, "RING_BASE_LO");
+  b.write(QN_REG_RING_BASE_HI, 0xFFFFFFFFu);
+  b.expect(b.read(QN_REG_RING_BASE_HI), QN_RING_BASE_HI_MASK, "RING_BASE_HI");
+  b.write(QN_REG_REC_BASE_LO, 0xFFFFFFFFu);
+  b.expect(b.read(QN_REG_REC_BASE_LO), QN_REC_BASE_LO_MASK, "REC_BASE_LO");
+  b.write(QN_REG_REC_BASE_HI, 0xFFFFFFFFu);
+  b.expect(b.read(QN_REG_REC_BASE_HI), QN_REC_BASE_HI_MASK, "REC_BASE_HI");
+  b.write(QN_REG_IRQ_ENABLE, 0xFFFFFFFFu);
+  b.expect(b.read(QN_REG_IRQ_ENABLE), kIrqAll, "IRQ_ENABLE");
+  b.write(QN_REG_IRQ_ENABLE, 0);
+  b.write(QN_REG_RING_HEAD, 0x12345u);
+  b.expect(b.read(QN_REG_RING_HEAD), 0x2345u, "RING_HEAD");
+  b.write(QN_REG_LS_MIN, 0x1F6u);
+  b.expect(b.read(QN_REG_LS_MIN), 0xF6u, "LS_MIN");
+  b.write(QN_REG_LS_MAX, 30);
+  b.expect(b.read(QN_REG_LS_MAX), 30, "LS_MAX");
+  b.write(QN_REG_LS_INTERVAL, 0x10007u);
+  b.expect(b.read(QN_REG_LS_INTERVAL), 7, "LS_INTERVAL");
+  b.write(QN_REG_CLIP, 0x40490FDBu);
+  b.expect(b.read(QN_REG_CLIP), 0x40490FDBu, "CLIP");
+
+  // log2 sizes outside their range are ignored
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MIN - 1);
+  b.expect(b.read(QN_REG_RING_LOG2), QN_RING_LOG2_RESET, "RING_LOG2 after a write below 4");
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MAX + 1);
+  b.expect(b.read(QN_REG_RING_LOG2), QN_RING_LOG2_RESET, "RING_LOG2 after a write above 16");
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MAX);
+  b.expect(b.read(QN_REG_RING_LOG2), QN_RING_LOG2_MAX, "RING_LOG2 after a write of 16");
+  b.write(QN_REG_REC_LOG2, QN_REC_LOG2_MAX + 1);
+  b.expect(b.read(QN_REG_REC_LOG2), 0, "REC_LOG2 after a write above 12");
+  b.write(QN_REG_REC_LOG2, QN_REC_LOG2_MAX);
+  b.expect(b.read(QN_REG_REC_LOG2), QN_REC_LOG2_MAX, "REC_LOG2 after a write of 12");
+
+  // CTRL keeps ENABLE, and the other bits are one-cycle pulses that read as 0
+  Vqn_regs* t = b.top();
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_ABORT | QN_CTRL_SOFT_RESET | QN_CTRL_HALT_CLEAR |
+                           QN_CTRL_PEND_CLEAR);
+  b.check(t->regs_cmd_abort && t->regs_cmd_soft_reset && t->regs_cmd_halt_clear &&
+              t->regs_upd_pend_clear,
+          "CTRL pulses missing after the write");
+  b.check(t->regs_cmd_enable, "CTRL.ENABLE not set");
+  b.expect(b.read(QN_REG_CTRL), QN_CTRL_ENABLE, "CTRL read");
+  b.check(!t->regs_cmd_abort && !t->regs_cmd_soft_reset && !t->regs_cmd_halt_clear &&
+              !t->regs_upd_pend_clear,
+          "CTRL pulses longer than one cycle");
+  b.write(QN_REG_CTRL, 0);
+  b.expect(b.read(QN_REG_PERF_CTRL), 0, "PERF_CTRL read");
+}
+
+void interrupts(Bench& b) {
+  Vqn_regs* t = b.top();
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+  b.write(QN_REG_IRQ_ENABLE, QN_IRQ_STEP_DONE);
+
+  // every cause sets its own bit
+  struct Cause {
+    uint32_t bit;
+    std::function<void()> raise;
+  } causes[] = {
+      {QN_IRQ_STEP_DONE, [t] { t->upd_regs_step_done = 1; }},
+      {QN_IRQ_STEP_SKIPPED, [t] { t->upd_regs_step_skipped = 1; }},
+      {QN_IRQ_ERROR, [t] { t->cmd_regs_err_valid = 1; }},
+      {QN_IRQ_ERROR, [t] { t->upd_regs_err_valid = 1; }},
+      {QN_IRQ_FETCH_HALT, [t] { t->cmd_regs_fetch_halt = 1; }},
+  };
+  for (const Cause& c : causes) {
+    c.raise();
+    t->eval();
+    b.tick();
+    b.expect(b.read(QN_REG_IRQ_STATUS), c.bit, "IRQ_STATUS after one cause");
+    b.write(QN_REG_IRQ_STATUS, c.bit);
+    b.expect(b.read(QN_REG_IRQ_STATUS), 0, "IRQ_STATUS after clearing it");
+  }
+
+  // IDLE when BUSY falls
+  t->cmd_regs_busy = 1;
+  b.tick();
+  b.tick();
+  t->cmd_regs_busy = 0;
+  b.tick();
+  b.tick();
+  b.expect(b.read(QN_REG_IRQ_STATUS), QN_IRQ_IDLE, "IRQ_STATUS after BUSY fell");
+  b.write(QN_REG_IRQ_STATUS, QN_IRQ_IDLE);
+
+  // irq rises one cycle after an enabled cause is set
+  t->upd_regs_step_done = 1;
+  t->eval();
+  b.tick();
+  b.check(!t->irq, "irq in the cycle its cause is set");
+  b.tick();
+  b.check(t->irq, "irq not high one cycle after its cause");
+
+  // a cause set by hardware in the cycle of a write-one-to-clear stays set
+  b.write(QN_REG_IRQ_STATUS, kIrqAll, [t] { t->cmd_regs_fetch_halt = 1; });
+  b.expect(b.read(QN_REG_IRQ_STATUS), QN_IRQ_FETCH_HALT, "IRQ_STATUS after a clear that met a cause");
+  b.tick();
+  b.check(!t->irq, "irq high with only a disabled cause");
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+  b.write(QN_REG_IRQ_ENABLE, 0);
+}
+
+void counters(Bench& b) {
+  Vqn_regs* t = b.top();
+  b.write(QN_REG_PERF_CTRL, QN_PERF_CLEAR);
+  t->cmd_regs_busy = 1;
+  t->dist_regs_busy = 1;
+  t->dist_regs_macs = 256;
+  for (int i = 0; i < 10; i++) b.tick();
+  t->cmd_regs_busy = 0;
+  t->dist_regs_busy = 0;
+  t->dist_regs_macs = 0;
+  b.tick();
+  b.expect(b.read(QN_REG_PERF_CYC_LO), 10, "PERF_CYC_LO");
+  b.expect(b.read(QN_REG_PERF_CYC_HI), 0, "PERF_CYC_HI");
+  b.expect(b.read(QN_REG_PERF_BUSY_LO), 10, "PERF_BUSY_LO");
+  b.expect(b.read(QN_REG_PERF_MAC_LO), 2560, "PERF_MAC_LO");
+
+  // the clear drops the increment of its own cycle
+  b.write(QN_REG_PERF_CTRL, QN_PERF_CLEAR, [t] {
+    t->cmd_regs_busy = 1;
+    t->dist_regs_busy = 1;
+    t->dist_regs_macs = 5;
+  });
+  t->cmd_regs_busy = 0;
+  t->dist_regs_busy = 0;
+  t->dist_regs_macs = 0;
+  b.expect(b.read(QN_REG_PERF_CYC_LO), 0, "PERF_CYC_LO after a clear in a busy cycle");
+  b.expect(b.read(QN_REG_PERF_BUSY_LO), 0, "PERF_BUSY_LO after a clear in a busy cycle");
+  b.expect(b.read(QN_REG_PERF_MAC_LO), 0, "PERF_MAC_LO after a clear in a busy cycle");
+}
+
+void loss_scale(Bench& b) {
+  Vqn_regs* t = b.top();
+
+  // a write is held until a STEP_BEGIN takes it
+  b.write(QN_REG_LS_EXP, 5);
+  b.check(t->regs_upd_exp_held && t->regs_upd_exp_value == 5, "LS_EXP write not held");
+  b.expect(b.read(QN_REG_LS_EXP), QN_LS_EXP_RESET, "LS_EXP read before the STEP_BEGIN");
+  t->upd_regs_exp_taken = 1;
+  b.tick();
+  b.check(!t->regs_upd_exp_held, "LS_EXP still held after the take");
+
+  // The update unit samples in one cycle and reports the take in the next. A write in the
+  // sampling cycle belongs to the following STEP_BEGIN.
+  b.write(QN_REG_LS_EXP, 6);
+  uint32_t sampled = 0;
+  b.write(QN_REG_LS_EXP, 9, [&] { sampled = t->regs_upd_exp_value; });
+  b.expect(sampled, 6, "value sampled in the cycle of a new write");
+  t->upd_regs_exp_taken = 1;
+  b.tick();
+  b.check(t->regs_upd_exp_held && t->regs_upd_exp_value == 9,
+          "LS_EXP written in the sampling cycle was dropped");
+
+  // a write in the cycle of the take report stays held too
+  b.write(QN_REG_LS_EXP, 11, [t] { t->upd_regs_exp_taken = 1; });
+  b.check(t->regs_upd_exp_held && t->regs_upd_exp_value == 11,
+          "LS_EXP written in the take cycle was dropped");
+  b.tick();
+  t->upd_regs_exp_taken = 1;
+  b.tick();
+  b.check(!t->regs_upd_exp_held, "LS_EXP still held after the last take");
+}
+
+void ring_tail(Bench& b) {
+  Vqn_regs* t = b.top();
+  b.write(QN_REG_RING_TAIL, 5);
+  b.check(t->regs_cmd_tail_wr && t->regs_cmd_tail_wdata == 5, "RING_TAIL write with ENABLE clear");
+  b.tick();
+
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.write(QN_REG_RING_TAIL, 6);
+  b.check(!t->regs_cmd_tail_wr, "RING_TAIL written while ENABLE is set");
+  b.write(QN_REG_CTRL, 0);
+
+  t->cmd_regs_soft_reset_busy = 1;
+  b.expect(b.read(QN_REG_STATUS) & QN_STAT_SOFT_RESET, QN_STAT_SOFT_RESET, "STATUS.SOFT_RESET");
+  b.write(QN_REG_RING_TAIL, 7);
+  b.check(!t->regs_cmd_tail_wr, "RING_TAIL written during a soft reset");
+  t->cmd_regs_soft_reset_busy = 0;
+  b.tick();
+
+  // a soft reset clears ENABLE against a write of 1 in the same cycle
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE, [t] { t->cmd_regs_enable_clear = 1; });
+  b.expect(b.read(QN_REG_CTRL), 0, "CTRL.ENABLE after a write that met a soft reset");
+}
+
+void errors(Bench& b) {
+  Vqn_regs* t = b.top();
+  t->cmd_regs_err_valid = 1;
+  t->cmd_regs_err_index = 21;
+  t->cmd_regs_err_cause = QN_CAUSE_OPCODE;
+  t->upd_regs_err_valid = 1;
+  t->upd_regs_err_index = 20;
+  t->upd_regs_err_cause = QN_CAUSE_REC_WRITE;
+  t->eval();
+  b.tick();
+  b.expect(b.read(QN_REG_ERR_INDEX), 20, "ERR_INDEX after two errors in one cycle");
+  b.expect(b.read(QN_REG_ERR_CAUSE), QN_CAUSE_REC_WRITE, "ERR_CAUSE after two errors in one cycle");
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Bench bench;
+  reset_values(bench);
+  unmapped(bench);
+  access_types(bench);
+  interrupts(bench);
+  counters(bench);
+  loss_scale(bench);
+  ring_tail(bench);
+  errors(bench);
+  if (bench.errors()) {
+    std::printf("FAIL tb_regs: %d errors\n", bench.errors());
+    return 1;
+  }
+  std::printf("PASS tb_regs\n");
+  return 0;
+}
