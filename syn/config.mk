@@ -23,8 +23,9 @@ export HOLD_SLACK_MARGIN   = 0
 export SKIP_LAST_GASP      = 1
 
 # Staging windows, the command queue and the sigmoid coefficient tables are read in parallel or
-# every cycle, so they stay in flops. The largest is 8 kbit (distributor row staging).
-export SYNTH_MEMORY_MAX_BITS = 8192
+# every cycle, so they stay in flops. The largest is the writeback transpose tile store, 32 kbit
+# at N = 16, which is written by rows and read by columns.
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 # SRAM macros of the scratchpad banks, the kernel transposer and the DMA read buffer
 ifneq ($(filter qn_top qn_spad qn_dist qn_dma,$(UNIT)),)
