@@ -6,4 +6,10 @@ rtl/dist/qn_dist_rows.v
 rtl/dist/qn_dist_ktrans.v
 rtl/dist/qn_dist_pre.v
 rtl/dist/qn_dist_issue.v
+rtl/dist/qn_dist_wgrad_stream.v
+rtl/dist/qn_dist_wgrad_feed.v
+rtl/dist/qn_dist_wgrad_err.v
+rtl/dist/qn_dist_wgrad_pre.v
+rtl/dist/qn_dist_wgrad_issue.v
+rtl/dist/qn_dist_wgrad.v
 rtl/dist/qn_dist.v

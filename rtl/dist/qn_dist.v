@@ -2,8 +2,8 @@
 // We take one array command at a time, walk it in qn_dist_conv and turn its group records into
 // scratchpad reads (qn_dist_rows) and slots (qn_dist_issue). Kernel words of CONV_FWD and error
 // words of OUTER come straight from the scratchpad, those of CONV_BWD from the transposer
-// (qn_dist_ktrans), and all of them pass through one kernel queue in reduction order. CONV_WGRAD,
-// FC_FWD and FC_BWD are not sequenced here, they are accepted and dropped.
+// (qn_dist_ktrans), and all of them pass through one kernel queue in reduction order. CONV_WGRAD
+// has its own sequencer (qn_dist_wgrad). FC_FWD and FC_BWD are accepted and dropped.
 module qn_dist #(
     parameter integer N = 16,
     parameter integer AW = 13,
@@ -92,14 +92,16 @@ module qn_dist #(
   wire cmd_take = cmd_dist_valid && !dist_regs_busy;
   wire                 cmd_known = (opcode == QN_OP_CONV_FWD) || (opcode == QN_OP_CONV_BWD) ||
       (opcode == QN_OP_OUTER);
+  wire cmd_wgrad = (opcode == QN_OP_CONV_WGRAD);
   wire cmd_done;
+  wire wg_done;
 
   assign dist_cmd_ready = !dist_regs_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dist_regs_busy <= 1'b0;
-    else if (cmd_take && cmd_known) dist_regs_busy <= 1'b1;
-    else if (cmd_done) dist_regs_busy <= 1'b0;
+    else if (cmd_take && (cmd_known || cmd_wgrad)) dist_regs_busy <= 1'b1;
+    else if (cmd_done || wg_done) dist_regs_busy <= 1'b0;
   end
 
   // Slot rotation and chain credit, shared by every pattern sequencer. Slot t of the array is in
@@ -119,6 +121,43 @@ module qn_dist #(
       else if (arr_dist_chain_credit) chain_credit <= 1'b1;
     end
   end
+
+  // outputs of the convolution path, merged with the weight-gradient sequencer below
+  wire [          1:0] cv_rd_req;
+  wire [     2*AW-1:0] cv_rd_addr;
+  wire [          1:0] cv_rd_gnt;
+  wire [          1:0] cv_rd_valid;
+  wire                 cv_arr_valid;
+  wire                 cv_arr_mode;
+  wire                 cv_arr_last;
+  wire [     N*16-1:0] cv_arr_row_data;
+  wire [        N-1:0] cv_arr_row_act;
+  wire [     N*16-1:0] cv_arr_col_data;
+  wire [        N-1:0] cv_arr_col_act;
+  wire                 cv_arr_stat_load;
+  wire [$clog2(N)-1:0] cv_arr_stat_row;
+  wire                 cv_arr_pre_valid;
+  wire [     N*32-1:0] cv_arr_pre_data;
+  wire [        N-1:0] cv_arr_pre_full;
+  wire                 cv_desc_valid;
+  wire [       AW-1:0] cv_desc_base;
+  wire [       AW-1:0] cv_desc_row_stride;
+  wire [       AW-1:0] cv_desc_phase_stride;
+  wire                 cv_desc_fp32;
+  wire [          1:0] cv_desc_words;
+  wire [          4:0] cv_desc_rows;
+  wire [          2:0] cv_desc_phases;
+  wire [          4:0] cv_desc_cols;
+  wire [          1:0] cv_desc_lane_tile;
+  wire                 cv_desc_complete;
+  wire                 cv_desc_combine;
+  wire                 cv_desc_transpose;
+  wire                 cv_desc_discard;
+  wire                 cv_desc_grad;
+  wire                 cv_desc_last;
+  wire [    TAG_W-1:0] cv_desc_tag;
+  wire [$clog2(N*N+1)-1:0] cv_macs;
+  wire                 cv_credit_spend;
 
   // loop generator
   wire [   AW-1:0] cst_kernel;
@@ -330,10 +369,10 @@ module qn_dist #(
       .tr_ret_valid      (tr_ret_valid),
       .tr_ret_row        (tr_ret_row),
       .ret_data          (ret_data),
-      .dist_spad_rd_req  (dist_spad_rd_req),
-      .dist_spad_rd_addr (dist_spad_rd_addr),
-      .spad_dist_rd_gnt  (spad_dist_rd_gnt),
-      .spad_dist_rd_valid(spad_dist_rd_valid),
+      .dist_spad_rd_req  (cv_rd_req),
+      .dist_spad_rd_addr (cv_rd_addr),
+      .spad_dist_rd_gnt  (cv_rd_gnt),
+      .spad_dist_rd_valid(cv_rd_valid),
       .spad_dist_rd_data (spad_dist_rd_data),
       .stg_release       (stg_release),
       .stg_phase         (stg_phase),
@@ -444,48 +483,174 @@ module qn_dist #(
       .kern_valid               (kq_valid),
       .kern_word                (kq_data),
       .kern_pop                 (kq_pop),
-      .dist_arr_valid           (dist_arr_valid),
-      .dist_arr_mode            (dist_arr_mode),
-      .dist_arr_last            (dist_arr_last),
-      .dist_arr_row_data        (dist_arr_row_data),
-      .dist_arr_row_act         (dist_arr_row_act),
-      .dist_arr_col_data        (dist_arr_col_data),
-      .dist_arr_col_act         (dist_arr_col_act),
-      .dist_arr_stat_load       (dist_arr_stat_load),
-      .dist_arr_stat_row        (dist_arr_stat_row),
-      .dist_arr_pre_valid       (dist_arr_pre_valid),
-      .dist_arr_pre_data        (dist_arr_pre_data),
-      .dist_arr_pre_full        (dist_arr_pre_full),
+      .dist_arr_valid           (cv_arr_valid),
+      .dist_arr_mode            (cv_arr_mode),
+      .dist_arr_last            (cv_arr_last),
+      .dist_arr_row_data        (cv_arr_row_data),
+      .dist_arr_row_act         (cv_arr_row_act),
+      .dist_arr_col_data        (cv_arr_col_data),
+      .dist_arr_col_act         (cv_arr_col_act),
+      .dist_arr_stat_load       (cv_arr_stat_load),
+      .dist_arr_stat_row        (cv_arr_stat_row),
+      .dist_arr_pre_valid       (cv_arr_pre_valid),
+      .dist_arr_pre_data        (cv_arr_pre_data),
+      .dist_arr_pre_full        (cv_arr_pre_full),
       .arr_dist_pre_ready       (arr_dist_pre_ready),
       .pre_vec_valid            (pre_vec_valid),
       .pre_vec_data             (pre_vec_data),
       .pre_vec_full             (pre_vec_full),
       .pre_vec_pop              (pre_vec_pop),
       .pre_stream_left          (pre_stream_left),
-      .dist_wb_desc_valid       (dist_wb_desc_valid),
+      .dist_wb_desc_valid       (cv_desc_valid),
       .wb_dist_desc_ready       (wb_dist_desc_ready),
-      .dist_wb_desc_base        (dist_wb_desc_base),
-      .dist_wb_desc_row_stride  (dist_wb_desc_row_stride),
-      .dist_wb_desc_phase_stride(dist_wb_desc_phase_stride),
-      .dist_wb_desc_fp32        (dist_wb_desc_fp32),
-      .dist_wb_desc_words       (dist_wb_desc_words),
-      .dist_wb_desc_rows        (dist_wb_desc_rows),
-      .dist_wb_desc_phases      (dist_wb_desc_phases),
-      .dist_wb_desc_cols        (dist_wb_desc_cols),
-      .dist_wb_desc_lane_tile   (dist_wb_desc_lane_tile),
-      .dist_wb_desc_complete    (dist_wb_desc_complete),
-      .dist_wb_desc_combine     (dist_wb_desc_combine),
-      .dist_wb_desc_transpose   (dist_wb_desc_transpose),
-      .dist_wb_desc_discard     (dist_wb_desc_discard),
-      .dist_wb_desc_grad        (dist_wb_desc_grad),
-      .dist_wb_desc_last        (dist_wb_desc_last),
-      .dist_wb_desc_tag         (dist_wb_desc_tag),
-      .dist_regs_macs           (dist_regs_macs),
+      .dist_wb_desc_base        (cv_desc_base),
+      .dist_wb_desc_row_stride  (cv_desc_row_stride),
+      .dist_wb_desc_phase_stride(cv_desc_phase_stride),
+      .dist_wb_desc_fp32        (cv_desc_fp32),
+      .dist_wb_desc_words       (cv_desc_words),
+      .dist_wb_desc_rows        (cv_desc_rows),
+      .dist_wb_desc_phases      (cv_desc_phases),
+      .dist_wb_desc_cols        (cv_desc_cols),
+      .dist_wb_desc_lane_tile   (cv_desc_lane_tile),
+      .dist_wb_desc_complete    (cv_desc_complete),
+      .dist_wb_desc_combine     (cv_desc_combine),
+      .dist_wb_desc_transpose   (cv_desc_transpose),
+      .dist_wb_desc_discard     (cv_desc_discard),
+      .dist_wb_desc_grad        (cv_desc_grad),
+      .dist_wb_desc_last        (cv_desc_last),
+      .dist_wb_desc_tag         (cv_desc_tag),
+      .dist_regs_macs           (cv_macs),
       .slot_phase               (slot_phase),
       .chain_credit             (chain_credit),
-      .credit_spend             (credit_spend),
+      .credit_spend             (cv_credit_spend),
       .cmd_done                 (cmd_done),
       .idle                     (issue_idle)
   );
+
+  // weight-gradient sequencer
+  wire [          1:0] wg_rd_req;
+  wire [     2*AW-1:0] wg_rd_addr;
+  wire [          1:0] wg_rd_mine;
+  wire                 wg_arr_valid;
+  wire                 wg_arr_last;
+  wire [     N*16-1:0] wg_arr_row_data;
+  wire [        N-1:0] wg_arr_row_act;
+  wire [     N*16-1:0] wg_arr_col_data;
+  wire [        N-1:0] wg_arr_col_act;
+  wire                 wg_arr_pre_valid;
+  wire [     N*32-1:0] wg_arr_pre_data;
+  wire [        N-1:0] wg_arr_pre_full;
+  wire                 wg_desc_valid;
+  wire [       AW-1:0] wg_desc_base;
+  wire [          4:0] wg_desc_rows;
+  wire [          2:0] wg_desc_phases;
+  wire [          4:0] wg_desc_cols;
+  wire [          1:0] wg_desc_lane_tile;
+  wire                 wg_desc_complete;
+  wire                 wg_desc_combine;
+  wire                 wg_desc_discard;
+  wire                 wg_desc_last;
+  wire [    TAG_W-1:0] wg_desc_tag;
+  wire [$clog2(N*N+1)-1:0] wg_macs;
+  wire                 wg_spend;
+  // verilator lint_off UNUSEDSIGNAL
+  // observed by the bound checker only
+  wire                 wg_idle;
+  // verilator lint_on UNUSEDSIGNAL
+
+  qn_dist_wgrad #(
+      .N     (N),
+      .AW    (AW),
+      .WORD_W(WORD_W),
+      .CMD_W (CMD_W),
+      .TAG_W (TAG_W)
+  ) u_wgrad (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .start                 (cmd_take && cmd_wgrad),
+      .start_cmd             (cmd_dist_cmd),
+      .start_tag             (cmd_dist_tag),
+      .port_idle             (rows_idle),
+      .dist_spad_rd_req      (wg_rd_req),
+      .dist_spad_rd_addr     (wg_rd_addr),
+      .spad_dist_rd_gnt      (spad_dist_rd_gnt & wg_rd_req),
+      .spad_dist_rd_valid    (spad_dist_rd_valid & wg_rd_mine),
+      .spad_dist_rd_data     (spad_dist_rd_data),
+      .rd_mine               (wg_rd_mine),
+      .dist_arr_valid        (wg_arr_valid),
+      .dist_arr_last         (wg_arr_last),
+      .dist_arr_row_data     (wg_arr_row_data),
+      .dist_arr_row_act      (wg_arr_row_act),
+      .dist_arr_col_data     (wg_arr_col_data),
+      .dist_arr_col_act      (wg_arr_col_act),
+      .dist_arr_pre_valid    (wg_arr_pre_valid),
+      .dist_arr_pre_data     (wg_arr_pre_data),
+      .dist_arr_pre_full     (wg_arr_pre_full),
+      .arr_dist_pre_ready    (arr_dist_pre_ready),
+      .dist_wb_desc_valid    (wg_desc_valid),
+      .wb_dist_desc_ready    (wb_dist_desc_ready),
+      .dist_wb_desc_base     (wg_desc_base),
+      .dist_wb_desc_rows     (wg_desc_rows),
+      .dist_wb_desc_phases   (wg_desc_phases),
+      .dist_wb_desc_cols     (wg_desc_cols),
+      .dist_wb_desc_lane_tile(wg_desc_lane_tile),
+      .dist_wb_desc_complete (wg_desc_complete),
+      .dist_wb_desc_combine  (wg_desc_combine),
+      .dist_wb_desc_discard  (wg_desc_discard),
+      .dist_wb_desc_last     (wg_desc_last),
+      .dist_wb_desc_tag      (wg_desc_tag),
+      .dist_regs_macs        (wg_macs),
+      .slot_phase            (slot_phase),
+      .chain_credit          (chain_credit),
+      .credit_spend          (wg_spend),
+      .cmd_done              (wg_done),
+      .idle                  (wg_idle)
+  );
+
+  // Output merge. Each sequencer drives its outputs from registers and holds them at zero while
+  // it has nothing to send, so we select by its own valid bits. Read ports change hands only
+  // between commands, after the convolution path has gone idle.
+  localparam [AW-1:0] WG_COL_STRIDE = 2;
+  localparam [AW-1:0] WG_PHASE_STRIDE = N[AW-2:0] << 1;
+
+  assign credit_spend = cv_credit_spend || wg_spend;
+
+  assign dist_spad_rd_req = cv_rd_req | wg_rd_req;
+  assign dist_spad_rd_addr[0+:AW] = wg_rd_req[0] ? wg_rd_addr[0+:AW] : cv_rd_addr[0+:AW];
+  assign dist_spad_rd_addr[AW+:AW] = wg_rd_req[1] ? wg_rd_addr[AW+:AW] : cv_rd_addr[AW+:AW];
+  assign cv_rd_gnt = spad_dist_rd_gnt & ~wg_rd_req;
+  assign cv_rd_valid = spad_dist_rd_valid & ~wg_rd_mine;
+
+  assign dist_arr_valid = cv_arr_valid || wg_arr_valid;
+  assign dist_arr_mode = cv_arr_mode;
+  assign dist_arr_last = cv_arr_last || wg_arr_last;
+  assign dist_arr_row_data = wg_arr_valid ? wg_arr_row_data : cv_arr_row_data;
+  assign dist_arr_row_act = cv_arr_row_act | wg_arr_row_act;
+  assign dist_arr_col_data = wg_arr_valid ? wg_arr_col_data : cv_arr_col_data;
+  assign dist_arr_col_act = cv_arr_col_act | wg_arr_col_act;
+  assign dist_arr_stat_load = cv_arr_stat_load;
+  assign dist_arr_stat_row = cv_arr_stat_row;
+  assign dist_arr_pre_valid = cv_arr_pre_valid || wg_arr_pre_valid;
+  assign dist_arr_pre_data = wg_arr_pre_valid ? wg_arr_pre_data : cv_arr_pre_data;
+  assign dist_arr_pre_full = wg_arr_pre_valid ? wg_arr_pre_full : cv_arr_pre_full;
+  assign dist_regs_macs = cv_macs | wg_macs;
+
+  assign dist_wb_desc_valid = cv_desc_valid || wg_desc_valid;
+  assign dist_wb_desc_base = wg_desc_valid ? wg_desc_base : cv_desc_base;
+  assign dist_wb_desc_row_stride = wg_desc_valid ? WG_COL_STRIDE : cv_desc_row_stride;
+  assign dist_wb_desc_phase_stride = wg_desc_valid ? WG_PHASE_STRIDE : cv_desc_phase_stride;
+  assign dist_wb_desc_fp32 = wg_desc_valid || cv_desc_fp32;
+  assign dist_wb_desc_words = wg_desc_valid ? 2'd2 : cv_desc_words;
+  assign dist_wb_desc_rows = wg_desc_valid ? wg_desc_rows : cv_desc_rows;
+  assign dist_wb_desc_phases = wg_desc_valid ? wg_desc_phases : cv_desc_phases;
+  assign dist_wb_desc_cols = wg_desc_valid ? wg_desc_cols : cv_desc_cols;
+  assign dist_wb_desc_lane_tile = wg_desc_valid ? wg_desc_lane_tile : cv_desc_lane_tile;
+  assign dist_wb_desc_complete = wg_desc_valid ? wg_desc_complete : cv_desc_complete;
+  assign dist_wb_desc_combine = wg_desc_valid ? wg_desc_combine : cv_desc_combine;
+  assign dist_wb_desc_transpose = wg_desc_valid || cv_desc_transpose;
+  assign dist_wb_desc_discard = wg_desc_valid ? wg_desc_discard : cv_desc_discard;
+  assign dist_wb_desc_grad = wg_desc_valid || cv_desc_grad;
+  assign dist_wb_desc_last = wg_desc_valid ? wg_desc_last : cv_desc_last;
+  assign dist_wb_desc_tag = wg_desc_valid ? wg_desc_tag : cv_desc_tag;
 
 endmodule

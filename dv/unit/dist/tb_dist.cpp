@@ -2,6 +2,7 @@
 #include "Vqn_dist.h"
 #include "verilated.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -63,13 +64,13 @@ static uint16_t rand_bf16(bool specials) {
 
 // one convolution command
 struct Conv {
-  bool bwd = false, fp32 = false, outer = false, acc = false;
+  bool bwd = false, fp32 = false, outer = false, acc = false, wgrad = false;
   int img = 1, nin = 1, nout = 1, rs = 1, rx = 1, rc = 1;
   int cin = 1, cout = 1, h = 1, w = 1, k = 1, pad = 0, edge = 0;
   int a = 0, b = 0, c = 0, tag = 0;
   bool specials = false;
   // derived
-  int pt, pb, pl, pr, oh, ow, rin, rout, cr, co;
+  int pt, pb, pl, pr, oh, ow, rin, rout, cr, co, rerr, slots;
   std::vector<Word> expect;
   void derive() {
     pt = (edge & 1) ? pad : 0;
@@ -82,6 +83,9 @@ struct Conv {
     rout = fp32 ? (ow + 7) / 8 : (ow + 15) / 16;
     cr = bwd ? cout : cin;
     co = bwd ? cin : cout;
+    rerr = (ow + 15) / 16;
+    slots = cin * k * k;
+    if (wgrad) fp32 = true;
     if (outer) {
       fp32 = true;
       rs = (nout + 15) / 16;
@@ -90,17 +94,31 @@ struct Conv {
     }
   }
   int in_words() const { return outer ? img * rx : cr * h * rin; }
-  int kern_words() const { return outer ? img * rs : ((cout + 15) / 16) * cin * k * k; }
-  int out_words() const { return outer ? nout * rc : co * oh * rout; }
+  int kern_words() const {
+    if (wgrad) return cout * oh * rerr;
+    return outer ? img * rs : ((cout + 15) / 16) * cin * k * k;
+  }
+  int out_words() const {
+    if (wgrad) return 2 * ((cout + 15) / 16) * slots;
+    return outer ? nout * rc : co * oh * rout;
+  }
   // lanes of the A and B regions that hold values, the rest are pad lanes
   bool a_lane(int word, int lane) const {
     return outer ? (word % rx) * 16 + lane < nin : (word % rin) * 16 + lane < w;
   }
-  bool b_lane(int word, int lane) const { return outer ? (word % rs) * 16 + lane < nout : true; }
+  bool b_lane(int word, int lane) const {
+    if (wgrad) return (word % rerr) * 16 + lane < ow;
+    return outer ? (word % rs) * 16 + lane < nout : true;
+  }
   std::string name() const {
     char s[200];
     if (outer) {
       snprintf(s, sizeof s, "OUTER img=%d in=%d out=%d%s", img, nin, nout, acc ? " acc" : "");
+      return s;
+    }
+    if (wgrad) {
+      snprintf(s, sizeof s, "CONV_WGRAD cin=%d cout=%d h=%d w=%d k=%d p=%d edge=%x%s", cin, cout, h, w, k, pad, edge,
+               acc ? " acc" : "");
       return s;
     }
     snprintf(s, sizeof s, "%s cin=%d cout=%d h=%d w=%d k=%d p=%d edge=%x %s", bwd ? "CONV_BWD" : "CONV_FWD",
@@ -125,7 +143,8 @@ struct Conv {
       for (int i = 0; i < 4; i++) words[i] = (uint32_t)(v >> (32 * i));
       return;
     }
-    put(0, 8, bwd ? 0x11 : 0x10);
+    put(0, 8, wgrad ? 0x12 : bwd ? 0x11 : 0x10);
+    put(55, 1, wgrad && acc);
     put(8, 4, edge);
     put(12, 3, pad);
     put(15, 1, fp32);
@@ -164,10 +183,58 @@ struct Conv {
         wd.lane[2 * (i % 8) + 1] = (uint16_t)(acc >> 16);
       }
   }
+  // weight gradient: B is the error map and C the FP32 kernel gradient
+  uint16_t err(int ch, int y, int x) const { return spad[b + (ch * oh + y) * rerr + x / 16].lane[x % 16]; }
+  void reference_wgrad() {
+    expect.assign(out_words(), Word{});
+    for (auto& wd : expect) memset(wd.lane, 0, sizeof wd.lane);
+    int pass = 4 * N;
+    int last_first = (slots - 1) / pass * pass;
+    bool split = slots - last_first <= N;
+    for (int o = 0; o < cout; o++)
+      for (int s = 0; s < slots; s++) {
+        int ci = s / (k * k), ky = s / k % k, kx = s % k;
+        int word = 2 * (((o / 16) * cin) * k * k + s) + (o % 16) / 8;
+        int lane = o % 8;
+        bool full[4] = {false, false, false, false};
+        uint32_t sum[4] = {0, 0, 0, 0};
+        if (acc) {
+          const Word& old = spad[c + word];
+          sum[0] = (uint32_t)old.lane[2 * lane] | ((uint32_t)old.lane[2 * lane + 1] << 16);
+          full[0] = true;
+        }
+        bool phased = split && s >= last_first;
+        for (int q = 0; q < oh * ow; q++) {
+          int oy = q / ow, ox = q % ow;
+          int iy = oy + ky - pt, ix = ox + kx - pl;
+          if (iy < 0 || iy >= h || ix < 0 || ix >= w) continue;
+          uint32_t t = mul_bf16(err(o, oy, ox), in(ci, iy, ix));
+          int p = phased ? q % 4 : 0;
+          sum[p] = full[p] ? add_f32(sum[p], t) : t;
+          full[p] = true;
+        }
+        auto comb = [](bool fa, uint32_t a, bool fb, uint32_t b, bool& f) {
+          f = fa || fb;
+          if (fa && fb) return add_f32(a, b);
+          return fa ? a : fb ? b : 0u;
+        };
+        bool f01, f23, fall;
+        uint32_t s01 = comb(full[0], sum[0], full[1], sum[1], f01);
+        uint32_t s23 = comb(full[2], sum[2], full[3], sum[3], f23);
+        uint32_t total = comb(f01, s01, f23, s23, fall);
+        if (!fall) total = 0;
+        expect[word].lane[2 * lane] = (uint16_t)total;
+        expect[word].lane[2 * lane + 1] = (uint16_t)(total >> 16);
+      }
+  }
   // direct evaluation of the interface formulas
   void reference() {
     if (outer) {
       reference_outer();
+      return;
+    }
+    if (wgrad) {
+      reference_wgrad();
       return;
     }
     expect.assign(out_words(), Word{});
@@ -243,6 +310,10 @@ struct Bench {
   // words that wait for their remaining column tiles, by address
   struct Partial { Word word; int next_tile; };
   std::map<int, Partial> partial;
+  // transposed blocks: the drained vectors of one block, and word pairs that wait for row tiles
+  std::vector<std::vector<Acc>> block_vec[4];
+  struct PairPartial { uint32_t lane[16]; int next_tile; };
+  std::map<int, PairPartial> pair_partial;
 
   // scratchpad port model
   struct Pending { uint64_t due; int addr; };
@@ -258,7 +329,11 @@ struct Bench {
   uint64_t first_accept = 0, busy_cycles = 0;
 
   static int blocks_of(const Conv& c) {
-
+    if (c.wgrad) {
+      int passes = (c.slots + 4 * N - 1) / (4 * N), n = 0;
+      for (int t = 0; t < (c.cout + 15) / 16; t++) n += passes * ((std::min(16, c.cout - 16 * t) + N - 1) / N);
+      return n;
+    }
     if (c.outer) return c.rs * ((c.nin / 16 + 3) / 4 + (c.nin % 16 ? 1 : 0));
     return ((c.co + N - 1) / N) * ((c.oh + 3) / 4) * ((c.ow + N - 1) / N);
   }
@@ -333,7 +408,77 @@ struct Bench {
     }
   }
 
+  // Transposed write: word pair c of a phase holds column c of every row, as FP32 lanes
+  // lane_tile * N + row over the two words. Rows past rows are +0. Phases before the last written
+  // phase write every column and the last one writes cols columns. With combine the four phases
+  // of a row and column are added as ((a0 + a1) + (a2 + a3)) into one pair per column.
+  void write_block_transposed(const Desc& d) {
+    if (d.discard) return;
+    if (!d.fp32 || d.words != 2) fail("transposed descriptor not FP32 with two words");
+    auto put_pair = [&](int addr, int col, const uint32_t* rows_val) {
+      auto it = pair_partial.find(addr);
+      if (d.lane_tile == 0) {
+        if (it != pair_partial.end()) fail("row tile 0 of a word pair that is still open");
+        PairPartial pp;
+        memset(pp.lane, 0, sizeof pp.lane);
+        pp.next_tile = 0;
+        it = pair_partial.emplace(addr, pp).first;
+      } else if (it == pair_partial.end() || it->second.next_tile != d.lane_tile) {
+        fail("row tile out of order");
+        return;
+      }
+      for (int r = 0; r < N; r++) it->second.lane[d.lane_tile * N + r] = r < d.rows ? rows_val[r] : 0;
+      it->second.next_tile = d.lane_tile + 1;
+      if (d.complete) {
+        for (int wdi = 0; wdi < 2; wdi++) {
+          int a = (addr + wdi) & (WORDS - 1);
+          Word wd;
+          for (int l = 0; l < 8; l++) {
+            wd.lane[2 * l] = (uint16_t)it->second.lane[8 * wdi + l];
+            wd.lane[2 * l + 1] = (uint16_t)(it->second.lane[8 * wdi + l] >> 16);
+          }
+          spad[a] = wd;
+          written[a]++;
+        }
+        pair_partial.erase(it);
+      }
+      (void)col;
+    };
+    uint32_t val[16];
+    if (d.combine) {
+      if (d.cols > N) fail("combine with more columns than the array");
+      for (int c = 0; c < d.cols; c++) {
+        for (int r = 0; r < N; r++) {
+          auto comb = [](const Acc& a, const Acc& b) {
+            if (a.full && b.full) return Acc{true, add_f32(a.v, b.v)};
+            return a.full ? a : b;
+          };
+          Acc t = comb(comb(block_vec[0][r][c], block_vec[1][r][c]), comb(block_vec[2][r][c], block_vec[3][r][c]));
+          val[r] = t.full ? t.v : 0;
+        }
+        put_pair((d.base + c * d.row_stride) & (WORDS - 1), c, val);
+      }
+      return;
+    }
+    for (int p = 0; p < d.phases; p++) {
+      int cols = p == d.phases - 1 ? d.cols : N;
+      for (int c = 0; c < cols; c++) {
+        for (int r = 0; r < N; r++) val[r] = block_vec[p][r][c].full ? block_vec[p][r][c].v : 0;
+        put_pair((d.base + c * d.row_stride + p * d.phase_stride) & (WORDS - 1), c, val);
+      }
+    }
+  }
+
   void write_result(const Desc& d, int row, int phase, const std::vector<Acc>& v) {
+    if (d.transpose) {
+      if (block_vec[phase].size() != (size_t)N) block_vec[phase].assign(N, std::vector<Acc>());
+      block_vec[phase][row] = v;
+      if (row == 0 && phase == 0) {
+        write_block_transposed(d);
+        for (int p = 0; p < 4; p++) block_vec[p].clear();
+      }
+      return;
+    }
     if (d.discard) return;
     if (d.combine || d.transpose) {
       fail("descriptor mode not expected for convolution");
@@ -442,12 +587,14 @@ struct Bench {
         fail("descriptor without a command");
       } else if (d.discard) {
         if (d.tag != (*cmds)[desc_cmd].tag || d.last || !(*cmds)[desc_cmd].acc) fail("discard descriptor");
+        if ((*cmds)[desc_cmd].wgrad && !d.transpose) fail("weight-gradient discard descriptor not transposed");
       } else {
         const Conv& c = (*cmds)[desc_cmd];
         desc_count++;
         bool last = desc_count == blocks_of(c);
-        if (d.tag != c.tag || d.last != (int)last || d.grad != (int)(c.bwd || c.outer) || d.fp32 != (int)c.fp32)
-          fail("descriptor tag, last, grad or fp32");
+        if (d.tag != c.tag || d.last != (int)last || d.grad != (int)(c.bwd || c.outer || c.wgrad) ||
+            d.fp32 != (int)c.fp32 || d.transpose != (int)c.wgrad)
+          fail("descriptor tag, last, grad, fp32 or transpose");
         if (last) {
           desc_cmd++;
           desc_count = 0;
@@ -600,8 +747,9 @@ static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, dou
   }
   tb.cmds = nullptr;
   if (tb.desc_cmd != cmds.size()) tb.fail("missing descriptors");
-  if (!tb.partial.empty()) tb.fail("words left without their completing column tile");
+  if (!tb.partial.empty() || !tb.pair_partial.empty()) tb.fail("words left without their completing tile");
   tb.partial.clear();
+  tb.pair_partial.clear();
   if ((long long)tb.macs_total != terms) {
     char m[120];
     snprintf(m, sizeof m, "dist_regs_macs total %llu, expected %lld", (unsigned long long)tb.macs_total, terms);
@@ -669,6 +817,24 @@ static Conv outer(int img, int nin, int nout) {
   return c;
 }
 
+static Conv wgrad(int cin, int cout, int h, int w, int k, int pad, int edge, bool acc) {
+  Conv c = conv(false, cin, cout, h, w, k, pad, edge, true);
+  c.wgrad = true;
+  c.acc = acc;
+  return c;
+}
+
+static Conv random_wgrad() {
+  while (true) {
+    Conv c = wgrad(urand(1, 40), urand(1, 40), urand(1, 20), urand(1, 40), urand(1, 5), 0, urand(0, 15), urand(0, 1));
+    c.pad = urand(0, c.k - 1);
+    c.derive();
+    if (c.oh < 1 || c.ow < 1) continue;
+    if (c.in_words() + c.kern_words() + c.out_words() > 1500) continue;
+    return c;
+  }
+}
+
 static Conv random_conv(bool bwd) {
   if (N == 16 && urand(0, 5) == 0) {
     while (true) {
@@ -714,6 +880,73 @@ int main(int argc, char** argv) {
       printf("%s errors=%d\n", tb.errors ? "FAIL" : "PASS", tb.errors);
       return tb.errors ? 1 : 0;
     }
+    if (sscanf(argv[i], "wcfg=%d,%d,%d,%d,%d,%d,%x,%d", &v[0], &v[1], &v[2], &v[3], &v[4], &v[5], &v[6], &v[7]) == 8) {
+      run_one(tb, wgrad(v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]));
+      printf("%s errors=%d\n", tb.errors ? "FAIL" : "PASS", tb.errors);
+      return tb.errors ? 1 : 0;
+    }
+  }
+  bool only_wgrad = argc > 1 && std::string(argv[argc - 1]) == "wgrad";
+
+  // weight gradient
+  double util_wgrad = 0, util_wgrad_acc = 0;
+  tb.p_grant = 1.0;
+  tb.p_wb = 1.0;
+  tb.p_desc = 1.0;
+  run_one(tb, wgrad(16, 16, 32, 32, 3, 1, 0xF, false), &util_wgrad);
+  tb.p_grant = 0.8;
+  tb.p_wb = 0.7;
+  tb.p_desc = 0.5;
+  run_one(tb, wgrad(16, 16, 32, 32, 3, 1, 0xF, true), &util_wgrad_acc);
+  if (!only_util) {
+    run_one(tb, wgrad(1, 1, 1, 1, 1, 0, 0x0, false));
+    run_one(tb, wgrad(1, 1, 4, 4, 1, 0, 0x0, true));
+    run_one(tb, wgrad(3, 5, 6, 7, 1, 0, 0x0, false));
+    run_one(tb, wgrad(2, 3, 6, 9, 2, 1, 0x5, false));
+    run_one(tb, wgrad(4, 16, 8, 8, 3, 1, 0xF, false));
+    run_one(tb, wgrad(4, 16, 8, 8, 3, 1, 0xF, true));
+    run_one(tb, wgrad(5, 20, 9, 11, 4, 2, 0xA, false));
+    run_one(tb, wgrad(2, 7, 10, 10, 5, 2, 0xF, true));
+    run_one(tb, wgrad(3, 4, 9, 12, 7, 3, 0x3, false));
+    run_one(tb, wgrad(2, 3, 5, 5, 5, 0, 0x0, false));
+    run_one(tb, wgrad(3, 17, 6, 6, 6, 0, 0x0, true));
+    run_one(tb, wgrad(1, 2, 16, 16, 16, 0, 0x0, false));
+    run_one(tb, wgrad(16, 32, 6, 20, 3, 1, 0xF, false));
+    run_one(tb, wgrad(17, 33, 5, 18, 3, 1, 0xC, true));
+    run_one(tb, wgrad(32, 16, 4, 4, 1, 0, 0x0, false));
+    run_one(tb, wgrad(7, 40, 5, 35, 2, 1, 0x9, false));
+    run_one(tb, wgrad(9, 9, 3, 64, 3, 1, 0xF, true));
+    {
+      Conv c = wgrad(6, 9, 9, 19, 3, 1, 0xF, false);
+      c.specials = true;
+      run_one(tb, c);
+    }
+    tb.p_grant = 0.25;
+    tb.p_wb = 0.3;
+    tb.p_desc = 0.2;
+    tb.credit_delay_max = 40;
+    run_one(tb, wgrad(5, 18, 7, 13, 3, 1, 0x6, true));
+    run_one(tb, wgrad(20, 3, 5, 9, 2, 0, 0x0, false));
+    tb.p_grant = 0.7;
+    tb.p_wb = 0.7;
+    tb.p_desc = 0.5;
+    tb.credit_delay_max = 8;
+    for (int bi = 0; bi < 12; bi++) {
+      std::vector<Conv> v{random_wgrad(), random_conv(urand(0, 1)), random_wgrad()};
+      char label[64];
+      snprintf(label, sizeof label, "random weight-gradient batch %d", bi);
+      if (!run_batch(tb, v, label)) {
+        for (auto& c : v) printf("    %s\n", c.name().c_str());
+      }
+    }
+  }
+  if (only_wgrad) {
+    printf("utilization 16->16 3x3 32x32 CONV_WGRAD: %.1f%% without stalls, %.1f%% with ACC and random stalls\n",
+           100.0 * util_wgrad, 100.0 * util_wgrad_acc);
+    printf("%s errors=%d cycles=%llu\n", tb.errors ? "FAIL" : "PASS", tb.errors, (unsigned long long)tb.cycle);
+    top->final();
+    delete top;
+    return tb.errors ? 1 : 0;
   }
 
   // utilization of the 16->16 3x3 32x32 forward layer
@@ -821,6 +1054,8 @@ int main(int argc, char** argv) {
     }
   }
 
+  printf("utilization 16->16 3x3 32x32 CONV_WGRAD: %.1f%% without stalls, %.1f%% with ACC and random stalls\n",
+         100.0 * util_wgrad, 100.0 * util_wgrad_acc);
   printf("utilization 16->16 3x3 32x32 CONV_FWD: %.1f%% without stalls, %.1f%% with random stalls\n",
          100.0 * util_full, 100.0 * util_stall);
   printf("utilization 3x3 32x32 CONV_BWD with random stalls: %.1f%% (CIN 16, COUT 16), %.1f%% (CIN 16, COUT 32)\n",

@@ -1,0 +1,74 @@
+// Word streams of the weight-gradient sequencer, one current and one next word per stream.
+// The fetcher fills the next words of every stream for one iteration, and the consumer moves
+// them to the current words in one step. Every stream then hands out one lane a step in lockstep.
+module qn_dist_wgrad_stream #(
+    parameter integer STREAMS = 16,
+    parameter integer WORD_W = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire restart,
+
+    // fetcher side
+    input wire                       wr_valid,
+    input wire [$clog2(STREAMS)-1:0] wr_index,
+    input wire [         WORD_W-1:0] wr_data,
+    input wire                       wr_row_valid,
+    input wire                       wr_iter_last,
+    output reg                       next_full,
+    output wire                      adv_pulse,
+
+    // consumer side
+    input  wire                    advance,
+    input  wire                    shift,
+    output wire                    primed_out,
+    output wire [STREAMS*16-1:0]   head_data,
+    output wire [     STREAMS-1:0] head_valid
+);
+
+  reg [WORD_W-1:0] cur_word[0:STREAMS-1];
+  reg [WORD_W-1:0] next_word[0:STREAMS-1];
+  reg [STREAMS-1:0] cur_valid;
+  reg [STREAMS-1:0] next_valid;
+  reg primed;
+
+  // the first iteration of a command moves in without the consumer
+  wire prime = !primed && next_full;
+  wire move = advance || prime;
+
+  assign adv_pulse = move;
+  assign primed_out = primed;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_full <= 1'b0;
+      primed <= 1'b0;
+      cur_valid <= {STREAMS{1'b0}};
+      next_valid <= {STREAMS{1'b0}};
+    end else begin
+      if (restart) primed <= 1'b0;
+      else if (prime) primed <= 1'b1;
+
+      if (wr_valid && wr_iter_last) next_full <= 1'b1;
+      else if (move) next_full <= 1'b0;
+
+      if (move) cur_valid <= next_valid;
+      if (wr_valid) next_valid[wr_index] <= wr_row_valid;
+    end
+  end
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < STREAMS; gs = gs + 1) begin : g_stream
+      always @(posedge clk) begin
+        if (move) cur_word[gs] <= next_word[gs];
+        else if (shift) cur_word[gs] <= {16'd0, cur_word[gs][WORD_W-1:16]};
+        if (wr_valid && wr_index == gs) next_word[gs] <= wr_data;
+      end
+      assign head_data[gs*16+:16] = cur_word[gs][15:0];
+      assign head_valid[gs] = cur_valid[gs];
+    end
+  endgenerate
+
+endmodule
