@@ -254,6 +254,79 @@ qn_dist also reports to qn_regs the number of active MAC operations of each slot
 (``dist_regs_macs``, popcount of active rows times popcount of active columns, 9 bits for N = 16)
 and ``dist_regs_busy`` for every cycle in which it has a command.
 
+Weight-gradient sequencer (qn_dist_wgrad)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CONV_WGRAD has its own sequencer beside the convolution path, and qn_dist merges the outputs of the
+two by their valid bits. A PE row holds one output channel of a 16-channel output-channel tile (at
+N = 4 a row tile of four of them). The 4N slots s = (ci·K + ky)·K + kx of a pass sit on the columns
+and phases, slot pass_base + p·N + c in column c of phase p. In a full pass, or a last pass of more
+than N slots, one output position q goes through the array per quad, all four phases taking the
+error of the same position. A last pass of at most N slots uses only the columns, and position q
+goes in the slot of phase q mod 4, so each slot then advances one position per cycle. Blocks come in
+the order output-channel tile, pass, row tile, so the row tiles that share a gradient word are
+consecutive. Every block ends with a quad of last slots that has no active lane. For a 16-channel
+3×3 layer at N = 16 that gives blocks of 64, 64 and 16 slots, the last one split.
+
+The column lanes come from a chain of slot registers (the skewed window). Every position shifts
+the chain by one. A register holding the last kx tap of a (ci, ky) group takes the next value of
+that group's input row, and every other register takes the value of its neighbour, which is the
+same row one column further on. A group that the end of the pass cuts short continues into up to
+K − 1 registers past the pass, which are never issued. Each output row needs K shifts before its
+first position (the window fill). The fill costs one idle quad per output row in a full pass for
+K up to 5, and about K cycles per row in the split pass. A tap that falls on padding or past the
+edge of the map gives an inactive column lane, never a +0 operand.
+
+The input rows are read into a feed stream at the register of each group's last kx tap. A stream
+holds the word in use and the next word, and the fetcher reads one iteration ahead, meaning one
+word of the row of every group in the pass. A group row outside the map gets an empty word without
+a read. Each group reads its own row, so an input row is read once per kernel row that uses it.
+The error rows come the same way, one stream per PE row, each word serving 16 positions in turn.
+This is the transpose buffer of the error map. Input rows use read port DIST_A0, and error rows and
+preload words share DIST_A1 in alternation. The feed streams are the largest part of the sequencer,
+two words for each of 4N + 1 streams (about 33 kbit at N = 16).
+
+With ACC the sequencer first issues two discard swap groups, as an accumulating outer product
+does, and the first of them arms the preload stream. The preload transposer reads the gradient
+words of a block into a buffer of 4N words, first the words of channels 8 to 15 and then those of
+channels 0 to 7, and sends the vectors in chain order. At N = 4 the row tile lies inside one of
+the two halves, so one fill serves the block. Only phase 0 of a split block gets preloads. Every
+gradient word belongs to exactly one (output-channel tile, slot), and within a command no block
+reads a word that an earlier block writes, so a preload never overtakes a write of the same command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor field
+     - CONV_WGRAD value
+   * - base
+     - C + 2·(tile·S + pass_base), with S = CIN·K² and tile the output-channel tile. At N = 4 row
+       tiles 2 and 3 (channels 8 to 15) add 1.
+   * - row_stride, phase_stride
+     - 2 and 2N (the address step per column and per phase)
+   * - fp32, transpose, grad
+     - 1, 1, 1
+   * - words
+     - 2 at N = 16, 1 at N = 4
+   * - rows
+     - Output channels of the row tile that exist, at most N
+   * - phases, cols
+     - Phases holding slots and the columns of the last of them. A split block has combine set,
+       phases 4 and cols equal to its slots.
+   * - lane_tile, complete
+     - 0 and 1 at N = 16. At N = 4 the row tile mod 2, and complete on odd row tiles and on the
+       last row tile of the output-channel tile.
+
+At N = 4 an output-channel tile of at most eight channels never reaches its second word, so each
+of its passes ends with a zero block. It has no rows and no positions, only the quad of last slots,
+and its descriptor (lane_tile 0, complete, rows 0) writes the second words as +0.
+
+The sequencer relies on one rule that the descriptor table does not state. In a transposed group
+the phases before the last written one write all N columns and only the last one stops at cols.
+A last pass of more than N slots that are not a multiple of N needs it, for example 27 slots at
+N = 16 fill phase 0 and 11 columns of phase 1. With combine, or with cols = N, the rule gives the
+same result as stopping every phase at cols.
+
 Vector sequencer (qn_vseq) and vector unit (qn_vec)
 ---------------------------------------------------
 

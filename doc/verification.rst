@@ -60,7 +60,8 @@ Unit testbenches
        16 outstanding writes, errors mid-burst, the load/store interlock, health records
    * - Distributor
      - dv/unit/dist
-     - CONV_FWD, CONV_BWD and OUTER against the formulas, with a model of the array protocol
+     - CONV_FWD, CONV_BWD, CONV_WGRAD and OUTER against the formulas, with a model of the array
+       protocol and of the transposed and combined writeback descriptors
    * - Scratchpad, writeback, vector path
      - dv/unit/spad, dv/unit/wb, dv/unit/vec
      - Arbitration and latency, descriptors and screening, every vector operation

@@ -29,6 +29,7 @@ module qn_dist_chk #(
     input logic [              1:0] dist_wb_desc_lane_tile,
     input logic                     dist_wb_desc_complete,
     input logic                     dist_wb_desc_fp32,
+    input logic                     dist_wb_desc_transpose,
     input logic                     dist_wb_desc_discard,
     input logic                     dist_wb_desc_last,
     input logic [        TAG_W-1:0] dist_wb_desc_tag,
@@ -42,7 +43,27 @@ module qn_dist_chk #(
     input logic                     issue_idle,
     input logic                     kq_push_ready,
     input logic                     rows_kern_push,
-    input logic                     tr_kern_push
+    input logic                     tr_kern_push,
+    input logic [              1:0] spad_dist_rd_valid,
+    input logic [              1:0] cv_rd_req,
+    input logic [              1:0] wg_rd_req,
+    input logic [              1:0] wg_rd_mine,
+    input logic                     cv_arr_valid,
+    input logic                     cv_arr_last,
+    input logic [            N-1:0] cv_arr_row_act,
+    input logic [            N-1:0] cv_arr_col_act,
+    input logic                     cv_arr_pre_valid,
+    input logic                     cv_desc_valid,
+    input logic                     cv_credit_spend,
+    input logic                     wg_arr_valid,
+    input logic                     wg_arr_last,
+    input logic [            N-1:0] wg_arr_row_act,
+    input logic [            N-1:0] wg_arr_col_act,
+    input logic                     wg_arr_pre_valid,
+    input logic                     wg_desc_valid,
+    input logic                     wg_spend,
+    input logic                     wg_done,
+    input logic                     wg_idle
 );
 
   logic first_last;
@@ -158,9 +179,10 @@ module qn_dist_chk #(
 
   a_tile_fits :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      desc_take |-> (int'(dist_wb_desc_lane_tile) + 1) * N <= (dist_wb_desc_fp32 ? 8 : 16) ||
+      desc_take |-> (int'(dist_wb_desc_lane_tile) + 1) * N <=
+                    ((dist_wb_desc_fp32 && !dist_wb_desc_transpose) ? 8 : 16) ||
                     (N == 16 && dist_wb_desc_lane_tile == 2'd0 && dist_wb_desc_complete))
-  else $error("qn_dist: column tile past the end of its word");
+  else $error("qn_dist: column or row tile past the end of its word");
 
   a_last_complete :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -214,6 +236,54 @@ module qn_dist_chk #(
       dist_arr_col_act
   ) : 0))
   else $error("qn_dist: dist_regs_macs differs from the slot");
+
+  // The sequencers share the outputs through OR and select by their own valid bits, so at most
+  // one drives each group and an idle one holds its activity bits low.
+  a_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(cv_arr_valid && wg_arr_valid))
+  else $error("qn_dist: two sequencers issue the same slot");
+
+  a_idle_lanes_conv :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !cv_arr_valid |-> !cv_arr_last && cv_arr_row_act == '0 && cv_arr_col_act == '0)
+  else $error("qn_dist: idle convolution path drives lanes");
+
+  a_idle_lanes_wgrad :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !wg_arr_valid |-> !wg_arr_last && wg_arr_row_act == '0 && wg_arr_col_act == '0)
+  else $error("qn_dist: idle weight-gradient sequencer drives lanes");
+
+  a_one_desc :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(cv_desc_valid && wg_desc_valid))
+  else $error("qn_dist: two sequencers offer a descriptor");
+
+  a_one_pre :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !(cv_arr_pre_valid && wg_arr_pre_valid))
+  else $error("qn_dist: two sequencers offer a preload");
+
+  a_one_spend :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(cv_credit_spend && wg_spend));
+
+  // read ports change hands only between commands, with nothing in flight
+  a_one_reader :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (cv_rd_req & wg_rd_req) == 2'b00 && (wg_rd_req == 2'b00 || rows_idle))
+  else $error("qn_dist: read port shared between sequencers");
+
+  a_wgrad_returns :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (wg_rd_mine & ~spad_dist_rd_valid) == 2'b00)
+  else $error("qn_dist: weight-gradient read returned without data");
+
+  a_wgrad_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) wg_done |-> dist_regs_busy)
+  else $error("qn_dist: weight-gradient completion without a command");
+
+  a_wgrad_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !dist_regs_busy && !$past(dist_regs_busy) |-> wg_idle && wg_rd_req == 2'b00)
+  else $error("qn_dist: weight-gradient sequencer works without a command");
   // verilator lint_on SYNCASYNCNET
 
 endmodule

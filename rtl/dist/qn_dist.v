@@ -640,7 +640,7 @@ module qn_dist #(
   assign dist_wb_desc_row_stride = wg_desc_valid ? WG_COL_STRIDE : cv_desc_row_stride;
   assign dist_wb_desc_phase_stride = wg_desc_valid ? WG_PHASE_STRIDE : cv_desc_phase_stride;
   assign dist_wb_desc_fp32 = wg_desc_valid || cv_desc_fp32;
-  assign dist_wb_desc_words = wg_desc_valid ? 2'd2 : cv_desc_words;
+  assign dist_wb_desc_words = wg_desc_valid ? ((N == 16) ? 2'd2 : 2'd1) : cv_desc_words;
   assign dist_wb_desc_rows = wg_desc_valid ? wg_desc_rows : cv_desc_rows;
   assign dist_wb_desc_phases = wg_desc_valid ? wg_desc_phases : cv_desc_phases;
   assign dist_wb_desc_cols = wg_desc_valid ? wg_desc_cols : cv_desc_cols;

@@ -80,6 +80,7 @@ module qn_dist_wgrad #(
   localparam [2:0] S_PASS = 3'd3;
   localparam [2:0] S_EMIT = 3'd4;
   localparam [2:0] S_START = 3'd5;
+  localparam [2:0] S_ZERO = 3'd6;
 
   // command fields
   reg [CMD_W-1:0] cmd_q;
@@ -192,25 +193,33 @@ module qn_dist_wgrad #(
   wire emit = (state == S_EMIT) && feed_rec_ready && err_rec_ready &&
       (pre_rec_ready || !f_acc) && iss_rec_ready;
   wire emit_discard = rec_discard && iss_rec_ready;
-  wire emit_last = emit && rt_last && last_pass && (cot == cot_last);
+  wire final_pass = last_pass && (cot == cot_last);
+
+  // At N = 4 an output-channel tile of at most eight channels never reaches its second FP32
+  // word, so we close the pass with a block that has no rows and only writes that word as +0.
+  wire need_zero = (N == 4) && !rt[1];
+  wire rec_zero = (state == S_ZERO);
+  wire emit_zero = rec_zero && iss_rec_ready && (pre_rec_ready || !f_acc);
+  wire pass_done = (emit && rt_last && !need_zero) || emit_zero;
 
   assign rec_in[R_FMASK+:SLOTS] = g_mask;
   assign rec_in[R_TAIL] = g_tail;
   assign rec_in[R_TAIL_OFF+:4] = g_tail_off;
   assign rec_in[R_SLOTS+:7] = slots;
   assign rec_in[R_SPLIT] = (rem <= N_CNT15);
-  assign rec_in[R_ROWS+:5] = rt_last ? rt_rows[4:0] : N_ROWS[4:0];
+  assign rec_in[R_ROWS+:5] = rec_zero ? 5'd0 : rt_last ? rt_rows[4:0] : N_ROWS[4:0];
   assign rec_in[R_DISCARD] = rec_discard;
   assign rec_in[R_ARM] = rec_discard && !discard_second;
-  assign rec_in[R_LAST] = !rec_discard && rt_last && last_pass && (cot == cot_last);
+  assign rec_in[R_LAST] = !rec_discard && final_pass && (rec_zero || (rt_last && !need_zero));
   assign rec_in[R_CBASE+:AW] = c_pass;
-  assign rec_in[R_TILE+:2] = rt;
-  assign rec_in[R_COMPLETE] = rt_last;
+  assign rec_in[R_TILE+:2] = rec_zero ? 2'd2 : rt;
+  assign rec_in[R_COMPLETE] = rec_discard || rec_zero || rt_last || ((N == 4) && rt[0]);
   assign rec_in[R_KX0+:4] = p_kx0;
   assign rec_in[R_AROW+:AW] = p_arow;
   assign rec_in[R_IY0+:8] = p_iy0;
   assign rec_in[R_EBASE+:AW] = e_tile;
   assign rec_in[R_KY0+:4] = p_ky0;
+  assign rec_in[R_STREAM_LAST] = (state == S_EMIT) && final_pass && rt_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,9 +251,11 @@ module qn_dist_wgrad #(
         S_PASS: begin
           if (walk_end) state <= S_EMIT;
         end
+        S_ZERO: begin
+          if (emit_zero) state <= final_pass ? S_IDLE : S_START;
+        end
         default: begin
-          if (emit_last) state <= S_IDLE;
-          else if (emit && rt_last) state <= S_START;
+          if (emit && rt_last) state <= need_zero ? S_ZERO : final_pass ? S_IDLE : S_START;
         end
       endcase
     end
@@ -269,7 +280,7 @@ module qn_dist_wgrad #(
     end
 
     // group walk from the pass start
-    if (state == S_SETUP || (emit && rt_last)) begin
+    if (state == S_SETUP || pass_done) begin
       g_mask <= {SLOTS{1'b0}};
       g_tail <= 1'b0;
     end
@@ -299,36 +310,35 @@ module qn_dist_wgrad #(
     end
 
     // row tiles, passes and output-channel tiles
-    if (emit) begin
-      if (!rt_last) begin
-        rt <= rt + 2'd1;
-        rt_rows <= rt_rows - N_ROWS;
-        e_tile <= e_tile + (cst_ohro << NW);
+    if (emit && !rt_last) begin
+      rt <= rt + 2'd1;
+      rt_rows <= rt_rows - N_ROWS;
+      e_tile <= e_tile + (cst_ohro << NW);
+    end
+    if (pass_done) begin
+      rt <= 2'd0;
+      if (!last_pass) begin
+        rt_rows <= (cot_rows > 7'd16) ? 7'd16 : cot_rows;
+        e_tile <= e_cot;
+        rem <= rem - SLOT_CNT15;
+        c_pass <= c_pass + PASS_WORDS;
+        p_kx0 <= n_kx0;
+        p_ky0 <= g_ky;
+        p_arow <= g_arow;
+        p_iy0 <= g_iy;
       end else begin
-        rt <= 2'd0;
-        if (!last_pass) begin
-          rt_rows <= (cot_rows > 7'd16) ? 7'd16 : cot_rows;
-          e_tile <= e_cot;
-          rem <= rem - SLOT_CNT15;
-          c_pass <= c_pass + PASS_WORDS;
-          p_kx0 <= n_kx0;
-          p_ky0 <= g_ky;
-          p_arow <= g_arow;
-          p_iy0 <= g_iy;
-        end else begin
-          cot <= cot + 3'd1;
-          cot_rows <= cot_rows - 7'd16;
-          rt_rows <= (cot_rows > 7'd32) ? 7'd16 : cot_rows - 7'd16;
-          e_cot <= e_cot + (cst_ohro << 4);
-          e_tile <= e_cot + (cst_ohro << 4);
-          rem <= cst_s;
-          c_cot <= c_cot + {cst_s[AW-2:0], 1'b0};
-          c_pass <= c_cot + {cst_s[AW-2:0], 1'b0};
-          p_kx0 <= 4'd0;
-          p_ky0 <= 4'd0;
-          p_arow <= arow_first;
-          p_iy0 <= iy_top;
-        end
+        cot <= cot + 3'd1;
+        cot_rows <= cot_rows - 7'd16;
+        rt_rows <= (cot_rows > 7'd32) ? 7'd16 : cot_rows - 7'd16;
+        e_cot <= e_cot + (cst_ohro << 4);
+        e_tile <= e_cot + (cst_ohro << 4);
+        rem <= cst_s;
+        c_cot <= c_cot + {cst_s[AW-2:0], 1'b0};
+        c_pass <= c_cot + {cst_s[AW-2:0], 1'b0};
+        p_kx0 <= 4'd0;
+        p_ky0 <= 4'd0;
+        p_arow <= arow_first;
+        p_iy0 <= iy_top;
       end
     end
   end
@@ -349,8 +359,8 @@ module qn_dist_wgrad #(
   // the record queues are never pushed without room
   wire [1:0] feed_rec_count;
   wire [1:0] err_rec_count;
-  wire [1:0] pre_rec_count;
-  wire [1:0] iss_rec_count;
+  wire [2:0] pre_rec_count;
+  wire [2:0] iss_rec_count;
   // verilator lint_on UNUSEDSIGNAL
 
   qn_fifo #(
@@ -383,13 +393,15 @@ module qn_dist_wgrad #(
       .count     (err_rec_count)
   );
 
+  // The slot issue and the preloads lag the fetchers by a block and a zero block, and the record
+  // that ends the stream of a block must reach the fetchers first, so their queues are deeper.
   qn_fifo #(
       .WIDTH(R_WIDTH),
-      .DEPTH(2)
+      .DEPTH(4)
   ) u_pre_rec (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(emit && f_acc),
+      .push_valid((emit || emit_zero) && f_acc),
       .push_ready(pre_rec_ready),
       .push_data (rec_in),
       .pop_valid (pre_rec_valid),
@@ -400,11 +412,11 @@ module qn_dist_wgrad #(
 
   qn_fifo #(
       .WIDTH(R_WIDTH),
-      .DEPTH(2)
+      .DEPTH(4)
   ) u_iss_rec (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(emit || emit_discard),
+      .push_valid(emit || emit_discard || emit_zero),
       .push_ready(iss_rec_ready),
       .push_data (rec_in),
       .pop_valid (iss_rec_valid),

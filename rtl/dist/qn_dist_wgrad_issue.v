@@ -107,6 +107,7 @@ module qn_dist_wgrad_issue #(
   wire r_discard = rec[R_DISCARD];
   wire r_arm = rec[R_ARM];
   wire r_last = rec[R_LAST];
+  wire r_stream_last = rec[R_STREAM_LAST];
 
   // block state
   reg loaded;
@@ -126,9 +127,10 @@ module qn_dist_wgrad_issue #(
 
   // error stream step after a position
   wire err_word_end = (ox[3:0] == 4'hF) || row_end;
-  wire err_final = r_last && blk_end;
+  wire err_final = r_stream_last && blk_end;
   wire err_ok = !err_word_end || err_final || err_next_full;
-  wire data_ok = loaded && !pos_done && !r_discard && (pops_due == 5'd0) && feed_primed &&
+  wire no_positions = r_discard || (r_rows == 5'd0);
+  wire data_ok = loaded && !pos_done && !no_positions && (pops_due == 5'd0) && feed_primed &&
       err_primed && err_ok;
 
   // position issue
@@ -140,7 +142,7 @@ module qn_dist_wgrad_issue #(
   wire pos_end = r_split ? split_go : (quad && !swap && quad_end);
 
   // swap quad
-  wire swap_go = quad_start && loaded && (pos_done || r_discard) && chain_credit &&
+  wire swap_go = quad_start && loaded && (pos_done || no_positions) && chain_credit &&
       !dist_wb_desc_valid;
   wire slot_on = full_go || split_quad || swap_go || quad;
   wire slot_last = swap_go || (quad && swap);
@@ -158,7 +160,7 @@ module qn_dist_wgrad_issue #(
   wire ix_in = (ix >= 8'sd0) && (ix < $signed({1'b0, cst_w}));
   wire ix_word = (ix >= 8'sd0) && (ix <= word_top);
   wire feed_word_end = ix_word && ((ix[3:0] == 4'hF) || (ix == ix_end));
-  wire feed_final = r_last && (frow == cst_oh - 7'd1) && (ix >= last_word);
+  wire feed_final = r_stream_last && (frow == cst_oh - 7'd1) && (ix >= last_word);
   wire [4:0] pops_add = !pos_end ? 5'd0 : !row_end ? 5'd1 : (oy == cst_oh - 7'd1) ? 5'd0 : cst_k;
   wire [5:0] pops_want = {1'b0, pops_due} + {1'b0, pops_add};
   wire hold = !r_split && ((full_go || quad) && !quad_end);
@@ -301,7 +303,7 @@ module qn_dist_wgrad_issue #(
         qm <= 2'd0;
       end
 
-      if (!loaded && rec_valid && !restart) pops_due <= r_discard ? 5'd0 : cst_k;
+      if (!loaded && rec_valid && !restart) pops_due <= no_positions ? 5'd0 : cst_k;
       else pops_due <= pops_want[4:0] - {4'd0, pop};
 
       if (pos_end) begin
@@ -364,11 +366,11 @@ module qn_dist_wgrad_issue #(
 
   always @(posedge clk) begin
     if (swap_go) begin
-      dist_wb_desc_base <= rec[R_CBASE+:AW];
+      dist_wb_desc_base <= rec[R_CBASE+:AW] + {{(AW - 1) {1'b0}}, (N == 4) && rec[R_TILE+1]};
       dist_wb_desc_rows <= r_rows;
       dist_wb_desc_phases <= r_split ? 3'd4 : phases_used[2:0];
       dist_wb_desc_cols <= r_split ? r_slots[4:0] : cols_last[4:0];
-      dist_wb_desc_lane_tile <= rec[R_TILE+:2];
+      dist_wb_desc_lane_tile <= (N == 4) ? {1'b0, rec[R_TILE]} : 2'd0;
       dist_wb_desc_complete <= rec[R_COMPLETE];
       dist_wb_desc_combine <= r_split;
       dist_wb_desc_discard <= r_discard;

@@ -75,7 +75,7 @@ module qn_dist_wgrad_pre #(
   assign item_valid = filling && (sent != entries);
   assign item_addr = r_cbase + {{(AW - 8) {1'b0}}, sent, 1'b0} + {{(AW - 1) {1'b0}}, half};
   assign item_index = sent;
-  assign item_read = (sent < r_slots);
+  assign item_read = (sent < r_slots) && (r_rows != 5'd0);
   assign rec_pop = emit_last && last_half;
   assign stream_left = walk_left || rec_valid || vec_valid;
 

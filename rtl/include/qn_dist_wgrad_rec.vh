@@ -20,5 +20,6 @@ localparam integer R_AROW = R_KX0 + 4;
 localparam integer R_IY0 = R_AROW + AW;
 localparam integer R_EBASE = R_IY0 + 8;
 localparam integer R_KY0 = R_EBASE + AW;
-localparam integer R_WIDTH = R_KY0 + 4;
+localparam integer R_STREAM_LAST = R_KY0 + 4;
+localparam integer R_WIDTH = R_STREAM_LAST + 1;
 /* verilator lint_on UNUSEDPARAM */

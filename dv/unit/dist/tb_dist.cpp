@@ -331,7 +331,10 @@ struct Bench {
   static int blocks_of(const Conv& c) {
     if (c.wgrad) {
       int passes = (c.slots + 4 * N - 1) / (4 * N), n = 0;
-      for (int t = 0; t < (c.cout + 15) / 16; t++) n += passes * ((std::min(16, c.cout - 16 * t) + N - 1) / N);
+      for (int t = 0; t < (c.cout + 15) / 16; t++) {
+        int rows = std::min(16, c.cout - 16 * t);
+        n += passes * ((rows + N - 1) / N + (N == 4 && rows <= 8 ? 1 : 0));
+      }
       return n;
     }
     if (c.outer) return c.rs * ((c.nin / 16 + 3) / 4 + (c.nin % 16 ? 1 : 0));
@@ -408,13 +411,15 @@ struct Bench {
     }
   }
 
-  // Transposed write: word pair c of a phase holds column c of every row, as FP32 lanes
-  // lane_tile * N + row over the two words. Rows past rows are +0. Phases before the last written
-  // phase write every column and the last one writes cols columns. With combine the four phases
-  // of a row and column are added as ((a0 + a1) + (a2 + a3)) into one pair per column.
+  // Transposed write: the word of column c and phase p holds row r of that column in FP32 lane
+  // lane_tile * N + r, rows 8 to 15 going to the next word when words is 2. Rows past rows are +0.
+  // Phases before the last written phase write every column and the last one writes cols columns.
+  // With combine the four phases of a row and column are added as ((a0 + a1) + (a2 + a3)) and
+  // column c goes to base + c * row_stride.
   void write_block_transposed(const Desc& d) {
     if (d.discard) return;
-    if (!d.fp32 || d.words != 2) fail("transposed descriptor not FP32 with two words");
+    int span = d.words == 2 ? 16 : 8;
+    if (!d.fp32 || d.words < 1 || (d.lane_tile + 1) * N > span) fail("transposed descriptor shape");
     auto put_pair = [&](int addr, int col, const uint32_t* rows_val) {
       auto it = pair_partial.find(addr);
       if (d.lane_tile == 0) {
@@ -427,10 +432,11 @@ struct Bench {
         fail("row tile out of order");
         return;
       }
-      for (int r = 0; r < N; r++) it->second.lane[d.lane_tile * N + r] = r < d.rows ? rows_val[r] : 0;
+      for (int r = 0; r < N && d.lane_tile * N + r < 16; r++)
+        it->second.lane[d.lane_tile * N + r] = r < d.rows ? rows_val[r] : 0;
       it->second.next_tile = d.lane_tile + 1;
       if (d.complete) {
-        for (int wdi = 0; wdi < 2; wdi++) {
+        for (int wdi = 0; wdi < d.words; wdi++) {
           int a = (addr + wdi) & (WORDS - 1);
           Word wd;
           for (int l = 0; l < 8; l++) {
