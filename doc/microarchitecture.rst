@@ -314,8 +314,8 @@ reads a word that an earlier block writes, so a preload never overtakes a write 
    * - rows
      - Output channels of the row tile that exist, at most N
    * - phases, cols
-     - Phases holding slots and the columns of the last of them. A split block has combine set,
-       phases 4 and cols equal to its slots.
+     - Phases holding slots and the columns in each. A split block has combine set, phases 4 and
+       cols equal to its slots.
    * - lane_tile, complete
      - 0 and 1 at N = 16. At N = 4 the row tile mod 2, and complete on odd row tiles and on the
        last row tile of the output-channel tile.
@@ -324,11 +324,11 @@ At N = 4 an output-channel tile of at most eight channels never reaches its seco
 of its passes ends with a zero block. It has no rows and no positions, only the quad of last slots,
 and its descriptor (lane_tile 0, complete, rows 0) writes the second words as +0.
 
-The sequencer relies on one rule that the descriptor table does not state. In a transposed group
-the phases before the last written one write all N columns and only the last one stops at cols.
-A last pass of more than N slots that are not a multiple of N needs it, for example 27 slots at
-N = 16 fill phase 0 and 11 columns of phase 1. With combine, or with cols = N, the rule gives the
-same result as stopping every phase at cols.
+A transposed descriptor writes the same columns in every phase, so a last pass of more than N slots
+that are not a multiple of N goes as two blocks, its whole phases and then the rest. Both keep the
+sequential order of a full pass. For example 27 slots at N = 16 take a block of 16 slots in one
+phase and a block of 11. The second block sweeps the map again with one phase in use, which costs
+time only for such shapes (the 16-channel 3×3 layer has none at N = 16 or N = 4).
 
 Vector sequencer (qn_vseq) and vector unit (qn_vec)
 ---------------------------------------------------

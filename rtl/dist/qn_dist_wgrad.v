@@ -72,7 +72,6 @@ module qn_dist_wgrad #(
   localparam [14:0] SLOT_CNT15 = SLOTS[14:0];
   localparam [14:0] N_CNT15 = N[14:0];
   localparam [6:0] N_ROWS = N[6:0];
-  localparam [AW-1:0] PASS_WORDS = SLOTS[AW-2:0] << 1;
 
   localparam [2:0] S_IDLE = 3'd0;
   localparam [2:0] S_SETUP = 3'd1;
@@ -178,10 +177,19 @@ module qn_dist_wgrad #(
   wire [3:0] k_last = f_k[3:0] - 4'd1;
   wire signed [7:0] iy_top = -$signed({5'd0, cst_pt});
   wire [6:0] g_first = g_j - {2'd0, f_k} + 7'd1;
-  wire walk_end = (g_j >= SLOT_CNT);
-  wire last_pass = (rem <= SLOT_CNT15);
+  // A last pass of more than N slots that are not a multiple of N goes as two blocks, the whole
+  // phases and then the rest, because a transposed descriptor writes the same columns in every
+  // phase. Both keep the sequential order of a full pass.
+  reg tail_part;
+  wire rem_small = (rem <= SLOT_CNT15);
+  wire [NW-1:0] rem_low = rem[NW-1:0];
+  wire ragged = rem_small && (rem > N_CNT15) && (rem_low != {NW{1'b0}}) && !tail_part;
+  wire [6:0] pass_len = !rem_small ? SLOT_CNT : ragged ? rem[6:0] - {{(7 - NW) {1'b0}}, rem_low} :
+      rem[6:0];
+  wire walk_end = (g_j >= pass_len);
+  wire last_pass = rem_small && !ragged;
   wire rt_last = (rt_rows <= N_ROWS);
-  wire [6:0] slots = last_pass ? rem[6:0] : SLOT_CNT;
+  wire [6:0] slots = pass_len;
 
   // record FIFOs
   wire [R_WIDTH-1:0] rec_in;
@@ -206,7 +214,7 @@ module qn_dist_wgrad #(
   assign rec_in[R_TAIL] = g_tail;
   assign rec_in[R_TAIL_OFF+:4] = g_tail_off;
   assign rec_in[R_SLOTS+:7] = slots;
-  assign rec_in[R_SPLIT] = (rem <= N_CNT15);
+  assign rec_in[R_SPLIT] = (rem <= N_CNT15) && !tail_part;
   assign rec_in[R_ROWS+:5] = rec_zero ? 5'd0 : rt_last ? rt_rows[4:0] : N_ROWS[4:0];
   assign rec_in[R_DISCARD] = rec_discard;
   assign rec_in[R_ARM] = rec_discard && !discard_second;
@@ -269,6 +277,7 @@ module qn_dist_wgrad #(
       rt_rows <= (f_cout > 7'd16) ? 7'd16 : f_cout;
       rt <= 2'd0;
       rem <= cst_s;
+      tail_part <= 1'b0;
       c_cot <= f_c;
       c_pass <= f_c;
       e_cot <= f_b;
@@ -298,9 +307,10 @@ module qn_dist_wgrad #(
           g_iy <= g_iy + 8'sd1;
         end
       end else begin
-        g_tail <= (g_first < SLOT_CNT);
+        if (g_j < SLOT_CNT) g_mask[g_j[NW+1:0]] <= 1'b1;
+        g_tail <= (g_j >= SLOT_CNT) && (g_first < SLOT_CNT);
         g_tail_off <= g_j[3:0] - SLOT_CNT[3:0];
-        n_kx0 <= SLOT_CNT[3:0] - g_first[3:0];
+        n_kx0 <= pass_len[3:0] - g_first[3:0];
       end
     end else if (state == S_START) begin
       g_j <= {3'd0, k_last} - {3'd0, p_kx0};
@@ -320,13 +330,15 @@ module qn_dist_wgrad #(
       if (!last_pass) begin
         rt_rows <= (cot_rows > 7'd16) ? 7'd16 : cot_rows;
         e_tile <= e_cot;
-        rem <= rem - SLOT_CNT15;
-        c_pass <= c_pass + PASS_WORDS;
+        rem <= rem - {8'd0, pass_len};
+        c_pass <= c_pass + {{(AW - 8) {1'b0}}, pass_len, 1'b0};
+        tail_part <= ragged;
         p_kx0 <= n_kx0;
         p_ky0 <= g_ky;
         p_arow <= g_arow;
         p_iy0 <= g_iy;
       end else begin
+        tail_part <= 1'b0;
         cot <= cot + 3'd1;
         cot_rows <= cot_rows - 7'd16;
         rt_rows <= (cot_rows > 7'd32) ? 7'd16 : cot_rows - 7'd16;

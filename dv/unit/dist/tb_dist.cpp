@@ -330,7 +330,9 @@ struct Bench {
 
   static int blocks_of(const Conv& c) {
     if (c.wgrad) {
-      int passes = (c.slots + 4 * N - 1) / (4 * N), n = 0;
+      // a last pass of more than N slots that are not a multiple of N takes two blocks
+      int last = c.slots - (c.slots - 1) / (4 * N) * (4 * N);
+      int passes = (c.slots + 4 * N - 1) / (4 * N) + (last > N && last % N ? 1 : 0), n = 0;
       for (int t = 0; t < (c.cout + 15) / 16; t++) {
         int rows = std::min(16, c.cout - 16 * t);
         n += passes * ((rows + N - 1) / N + (N == 4 && rows <= 8 ? 1 : 0));
@@ -412,9 +414,8 @@ struct Bench {
   }
 
   // Transposed write: the word of column c and phase p holds row r of that column in FP32 lane
-  // lane_tile * N + r, rows 8 to 15 going to the next word when words is 2. Rows past rows are +0.
-  // Phases before the last written phase write every column and the last one writes cols columns.
-  // With combine the four phases of a row and column are added as ((a0 + a1) + (a2 + a3)) and
+  // lane_tile * N + r, rows 8 to 15 going to the next word when words is 2. Rows past rows are +0,
+  // and columns past cols and phases past phases are not written. With combine the four phases of a row and column are added as ((a0 + a1) + (a2 + a3)) and
   // column c goes to base + c * row_stride.
   void write_block_transposed(const Desc& d) {
     if (d.discard) return;
@@ -467,8 +468,7 @@ struct Bench {
       return;
     }
     for (int p = 0; p < d.phases; p++) {
-      int cols = p == d.phases - 1 ? d.cols : N;
-      for (int c = 0; c < cols; c++) {
+      for (int c = 0; c < d.cols; c++) {
         for (int r = 0; r < N; r++) val[r] = block_vec[p][r][c].full ? block_vec[p][r][c].v : 0;
         put_pair((d.base + c * d.row_stride + p * d.phase_stride) & (WORDS - 1), c, val);
       }
