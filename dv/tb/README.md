@@ -45,6 +45,9 @@ CONV_FWD, 17 for CONV_BWD) and `+keep_going` to list every failing case, for exa
 `make run TEST=conv_random ARGS="+shape=16,1,1,1,5,1,0,0,1"`. `+no_numpy` skips the NumPy
 check.
 
+conv_wgrad takes `+wgrad=CIN,COUT,H,W,K,PAD,EDGE,ACC` (EDGE in hex) to run one case, for
+example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
+
 ## Tests
 
 | Test | What it covers |
@@ -55,6 +58,7 @@ check.
 | conv_layer | Two training steps of a 16-to-16 channel 3x3 layer on 32x32 maps in bands of 8 rows |
 | conv_layer_long | The same over eight images |
 | conv_fwd_fp32 | Full-map forward pass with FP32 output, also checked by dv/numpy/qn_ref.py |
+| conv_wgrad | CONV_WGRAD on ten directed and six random shapes, with and without ACC, each checked by the model and by dv/numpy/qn_ref.py |
 | malformed | One command per validation rule, discarding inside a step, the pending-fault flag |
 | axi_errors | SLVERR and DECERR on loads, stores and ring fetches, HALT_CLEAR, work afterwards |
 | hard_reset | rst_n in mid-traffic, doorbell as the first access after reset, one step afterwards |
