@@ -37,7 +37,7 @@ VFLAGS := --cc --exe --assert $(VLINT) $(EXTRA_VFLAGS) -O2 -j $(JOBS) \
   --top-module qn_top -GARRAY_DIM=$(ARRAY_DIM) --x-initial unique --x-assign unique \
   -Mdir $(OBJ) -o Vqn_top -CFLAGS "$(CXXFLAGS_TB)"
 
-DEFAULT_TESTS := regs checker_sanity conv_random conv_layer conv_fwd_fp32 malformed axi_errors hard_reset soft_reset speed \
+DEFAULT_TESTS := regs checker_sanity conv_random conv_layer conv_fwd_fp32 conv_wgrad malformed axi_errors hard_reset soft_reset speed \
   review_step_order review_soft_reset_queue review_skip_latency review_cvt_align review_fetch_room \
   review_commit_late_fault review_stale_nan_gradient review_raw_not_screened review_loss_scale \
   review_first_fault
