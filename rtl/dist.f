@@ -6,4 +6,6 @@ rtl/dist/qn_dist_rows.v
 rtl/dist/qn_dist_ktrans.v
 rtl/dist/qn_dist_pre.v
 rtl/dist/qn_dist_issue.v
+rtl/dist/qn_dist_fc.v
+rtl/dist/qn_dist_fc_slot.v
 rtl/dist/qn_dist.v

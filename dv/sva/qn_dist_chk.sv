@@ -14,6 +14,7 @@ module qn_dist_chk #(
     input logic                     dist_arr_valid,
     input logic                     dist_arr_mode,
     input logic                     dist_arr_last,
+    input logic                     dist_arr_stat_load,
     input logic [            N-1:0] dist_arr_row_act,
     input logic [            N-1:0] dist_arr_col_act,
     input logic                     dist_arr_pre_valid,
@@ -32,6 +33,10 @@ module qn_dist_chk #(
     input logic                     dist_wb_desc_discard,
     input logic                     dist_wb_desc_last,
     input logic [        TAG_W-1:0] dist_wb_desc_tag,
+    input logic                     dist_wb_b_valid,
+    input logic                     dist_wb_b_head,
+    input logic                     wb_dist_b_credit,
+    input logic                     wb_dist_b_word_credit,
     input logic [$clog2(N*N+1)-1:0] dist_regs_macs,
     input logic                     dist_regs_busy,
     input logic [              1:0] slot_phase,
@@ -49,7 +54,7 @@ module qn_dist_chk #(
   logic desc_new;
   logic work_idle;
 
-  assign first_last = dist_arr_last && (slot_phase == 2'd0);
+  assign first_last = dist_arr_last && !dist_arr_mode && (slot_phase == 2'd0);
   assign work_idle  = !conv_busy && rows_idle && ktrans_idle && issue_idle;
 
   // a descriptor is new when the register was empty or handed over in the previous cycle
@@ -73,14 +78,14 @@ module qn_dist_chk #(
 
   a_quad_head :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      dist_arr_valid && slot_phase != 2'd0 |-> $past(
+      dist_arr_valid && !dist_arr_mode && slot_phase != 2'd0 |-> $past(
       dist_arr_valid
   ))
   else $error("qn_dist: operation slots do not start at phase 0");
 
   a_quad_tail :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      dist_arr_valid && slot_phase != 2'd3 |=> dist_arr_valid)
+      dist_arr_valid && !dist_arr_mode && slot_phase != 2'd3 |=> dist_arr_valid)
   else $error("qn_dist: operation slots stop before phase 3");
 
   // block ends
@@ -94,7 +99,7 @@ module qn_dist_chk #(
 
   a_last_start :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      dist_arr_last && slot_phase != 2'd0 |-> $past(
+      dist_arr_last && !dist_arr_mode && slot_phase != 2'd0 |-> $past(
       dist_arr_last
   ))
   else $error("qn_dist: last group does not start at phase 0");
@@ -188,6 +193,54 @@ module qn_dist_chk #(
       work_idle
   ))
   else $error("qn_dist: mode switch with work in flight");
+
+  // Mode B. A mode A slot with work may follow the last mode B slot with valid or last only after
+  // 4 log2 N + 1 cycles, when the column trees hold nothing of it.
+  localparam int B_SETTLE = 4 * $clog2(N) + 1;
+  int unsigned b_gap;
+  int b_columns;
+  int b_words;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_gap <= B_SETTLE;
+      b_columns <= 0;
+      b_words <= 0;
+    end else begin
+      if (dist_arr_mode && (dist_arr_valid || dist_arr_last)) b_gap <= 1;
+      else if (b_gap < B_SETTLE) b_gap <= b_gap + 1;
+      b_columns <= b_columns + int'(dist_wb_b_valid && dist_wb_b_head) - int'(wb_dist_b_credit);
+      b_words <= b_words + int'(dist_wb_b_valid && !dist_wb_b_head) - int'(wb_dist_b_word_credit);
+    end
+  end
+
+  a_b_settle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !dist_arr_mode && (dist_arr_valid || dist_arr_last) |-> b_gap >= B_SETTLE)
+  else $error("qn_dist: mode A slot while mode B sums are still in the column trees");
+
+  a_b_enter :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      dist_arr_mode && dist_arr_valid && !$past(
+      dist_arr_mode
+  ) |-> $past(
+      chain_credit
+  ))
+  else $error("qn_dist: mode B slot with the shadow chains busy");
+
+  a_b_last :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      dist_arr_mode && dist_arr_valid |-> dist_arr_last && b_columns > 0)
+  else $error("qn_dist: mode B slot without its own result or without writeback room");
+
+  a_b_stat_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) dist_arr_stat_load |-> !dist_arr_valid)
+  else $error("qn_dist: stationary load in an operation slot");
+
+  a_b_credits :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      b_columns >= 0 && b_columns <= 2 && b_words >= 0 && b_words <= 16)
+  else $error("qn_dist: mode B channel past its writeback credits");
 
   // kernel queue and command handshake
   a_kq_room :

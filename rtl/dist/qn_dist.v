@@ -2,8 +2,9 @@
 // We take one array command at a time, walk it in qn_dist_conv and turn its group records into
 // scratchpad reads (qn_dist_rows) and slots (qn_dist_issue). Kernel words of CONV_FWD and error
 // words of OUTER come straight from the scratchpad, those of CONV_BWD from the transposer
-// (qn_dist_ktrans), and all of them pass through one kernel queue in reduction order. CONV_WGRAD,
-// FC_FWD and FC_BWD are not sequenced here, they are accepted and dropped.
+// (qn_dist_ktrans), and all of them pass through one kernel queue in reduction order. FC_FWD and
+// FC_BWD run in their own sequencer (qn_dist_fc, qn_dist_fc_slot). CONV_WGRAD is not sequenced
+// here, it is accepted and dropped.
 module qn_dist #(
     parameter integer N = 16,
     parameter integer AW = 13,
@@ -63,6 +64,22 @@ module qn_dist #(
     output wire             dist_wb_desc_last,
     output wire [TAG_W-1:0] dist_wb_desc_tag,
 
+    // mode B word columns and partial sums
+    output wire              dist_wb_b_valid,
+    output wire              dist_wb_b_head,
+    output wire [    AW-1:0] dist_wb_b_base,
+    output wire [       7:0] dist_wb_b_stride,
+    output wire [       4:0] dist_wb_b_feats,
+    output wire [       4:0] dist_wb_b_cols,
+    output wire [       1:0] dist_wb_b_groups,
+    output wire              dist_wb_b_fp32,
+    output wire              dist_wb_b_acc,
+    output wire              dist_wb_b_last,
+    output wire [ TAG_W-1:0] dist_wb_b_tag,
+    output wire [WORD_W-1:0] dist_wb_b_data,
+    input  wire              wb_dist_b_credit,
+    input  wire              wb_dist_b_word_credit,
+
     // registers
     output wire [$clog2(N*N+1)-1:0] dist_regs_macs,
     output reg                      dist_regs_busy
@@ -85,14 +102,28 @@ module qn_dist #(
   wire rows_idle;
   wire ktrans_idle;
   wire issue_idle;
+  wire fc_idle;
   // verilator lint_on UNUSEDSIGNAL
 
   // command accept
   wire [QN_F_OP_W-1:0] opcode = cmd_dist_cmd[QN_F_OP_LSB+:QN_F_OP_W];
   wire cmd_take = cmd_dist_valid && !dist_regs_busy;
-  wire                 cmd_known = (opcode == QN_OP_CONV_FWD) || (opcode == QN_OP_CONV_BWD) ||
+  wire                 conv_known = (opcode == QN_OP_CONV_FWD) || (opcode == QN_OP_CONV_BWD) ||
       (opcode == QN_OP_OUTER);
-  wire cmd_done;
+  wire fc_known = (opcode == QN_OP_FC_FWD) || (opcode == QN_OP_FC_BWD);
+  wire cmd_known = conv_known || fc_known;
+  wire conv_done;
+  wire fc_done;
+  wire cmd_done = conv_done || fc_done;
+
+  // The sequencer of the latest command owns the slot outputs, so idle slots keep its mode.
+  reg fc_owner;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fc_owner <= 1'b0;
+    else if (cmd_take && fc_known) fc_owner <= 1'b1;
+    else if (cmd_take && conv_known) fc_owner <= 1'b0;
+  end
 
   assign dist_cmd_ready = !dist_regs_busy;
 
@@ -108,6 +139,10 @@ module qn_dist #(
   reg  [1:0] slot_phase;
   reg        chain_credit;
   wire       credit_spend;
+  wire       conv_spend;
+  wire       fc_spend;
+
+  assign credit_spend = conv_spend || fc_spend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,7 +213,7 @@ module qn_dist #(
   ) u_conv (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .start                (cmd_take && cmd_known),
+      .start                (cmd_take && conv_known),
       .start_cmd            (cmd_dist_cmd),
       .start_tag            (cmd_dist_tag),
       .cst_kernel           (cst_kernel),
@@ -283,6 +318,41 @@ module qn_dist #(
   wire                 pre_vec_pop;
   wire                 pre_stream_left;
 
+  // convolution side outputs, muxed with the fully connected sequencer below
+  wire [                 1:0] conv_rd_req;
+  wire [            2*AW-1:0] conv_rd_addr;
+  wire [                 1:0] fc_ret_due;
+  wire                        conv_arr_valid;
+  wire                        conv_arr_mode;
+  wire                        conv_arr_last;
+  wire [            N*16-1:0] conv_arr_row_data;
+  wire [               N-1:0] conv_arr_row_act;
+  wire [            N*16-1:0] conv_arr_col_data;
+  wire [               N-1:0] conv_arr_col_act;
+  wire                        conv_arr_stat_load;
+  wire [         $clog2(N)-1:0] conv_arr_stat_row;
+  wire                        conv_arr_pre_valid;
+  wire [            N*32-1:0] conv_arr_pre_data;
+  wire [               N-1:0] conv_arr_pre_full;
+  wire                        conv_wb_desc_valid;
+  wire [              AW-1:0] conv_wb_desc_base;
+  wire [              AW-1:0] conv_wb_desc_row_stride;
+  wire [              AW-1:0] conv_wb_desc_phase_stride;
+  wire                        conv_wb_desc_fp32;
+  wire [                 1:0] conv_wb_desc_words;
+  wire [                 4:0] conv_wb_desc_rows;
+  wire [                 2:0] conv_wb_desc_phases;
+  wire [                 4:0] conv_wb_desc_cols;
+  wire [                 1:0] conv_wb_desc_lane_tile;
+  wire                        conv_wb_desc_complete;
+  wire                        conv_wb_desc_combine;
+  wire                        conv_wb_desc_transpose;
+  wire                        conv_wb_desc_discard;
+  wire                        conv_wb_desc_grad;
+  wire                        conv_wb_desc_last;
+  wire [             TAG_W-1:0] conv_wb_desc_tag;
+  wire [$clog2(N*N+1)-1:0]    conv_macs;
+
   // row fetch and staging
   wire [          1:0] tr_req;
   wire [     2*AW-1:0] tr_addr;
@@ -330,10 +400,10 @@ module qn_dist #(
       .tr_ret_valid      (tr_ret_valid),
       .tr_ret_row        (tr_ret_row),
       .ret_data          (ret_data),
-      .dist_spad_rd_req  (dist_spad_rd_req),
-      .dist_spad_rd_addr (dist_spad_rd_addr),
-      .spad_dist_rd_gnt  (spad_dist_rd_gnt),
-      .spad_dist_rd_valid(spad_dist_rd_valid),
+      .dist_spad_rd_req  (conv_rd_req),
+      .dist_spad_rd_addr (conv_rd_addr),
+      .spad_dist_rd_gnt  (spad_dist_rd_gnt & conv_rd_req),
+      .spad_dist_rd_valid(spad_dist_rd_valid & ~fc_ret_due),
       .spad_dist_rd_data (spad_dist_rd_data),
       .stg_release       (stg_release),
       .stg_phase         (stg_phase),
@@ -444,48 +514,279 @@ module qn_dist #(
       .kern_valid               (kq_valid),
       .kern_word                (kq_data),
       .kern_pop                 (kq_pop),
-      .dist_arr_valid           (dist_arr_valid),
-      .dist_arr_mode            (dist_arr_mode),
-      .dist_arr_last            (dist_arr_last),
-      .dist_arr_row_data        (dist_arr_row_data),
-      .dist_arr_row_act         (dist_arr_row_act),
-      .dist_arr_col_data        (dist_arr_col_data),
-      .dist_arr_col_act         (dist_arr_col_act),
-      .dist_arr_stat_load       (dist_arr_stat_load),
-      .dist_arr_stat_row        (dist_arr_stat_row),
-      .dist_arr_pre_valid       (dist_arr_pre_valid),
-      .dist_arr_pre_data        (dist_arr_pre_data),
-      .dist_arr_pre_full        (dist_arr_pre_full),
+      .dist_arr_valid           (conv_arr_valid),
+      .dist_arr_mode            (conv_arr_mode),
+      .dist_arr_last            (conv_arr_last),
+      .dist_arr_row_data        (conv_arr_row_data),
+      .dist_arr_row_act         (conv_arr_row_act),
+      .dist_arr_col_data        (conv_arr_col_data),
+      .dist_arr_col_act         (conv_arr_col_act),
+      .dist_arr_stat_load       (conv_arr_stat_load),
+      .dist_arr_stat_row        (conv_arr_stat_row),
+      .dist_arr_pre_valid       (conv_arr_pre_valid),
+      .dist_arr_pre_data        (conv_arr_pre_data),
+      .dist_arr_pre_full        (conv_arr_pre_full),
       .arr_dist_pre_ready       (arr_dist_pre_ready),
       .pre_vec_valid            (pre_vec_valid),
       .pre_vec_data             (pre_vec_data),
       .pre_vec_full             (pre_vec_full),
       .pre_vec_pop              (pre_vec_pop),
       .pre_stream_left          (pre_stream_left),
-      .dist_wb_desc_valid       (dist_wb_desc_valid),
+      .dist_wb_desc_valid       (conv_wb_desc_valid),
       .wb_dist_desc_ready       (wb_dist_desc_ready),
-      .dist_wb_desc_base        (dist_wb_desc_base),
-      .dist_wb_desc_row_stride  (dist_wb_desc_row_stride),
-      .dist_wb_desc_phase_stride(dist_wb_desc_phase_stride),
-      .dist_wb_desc_fp32        (dist_wb_desc_fp32),
-      .dist_wb_desc_words       (dist_wb_desc_words),
-      .dist_wb_desc_rows        (dist_wb_desc_rows),
-      .dist_wb_desc_phases      (dist_wb_desc_phases),
-      .dist_wb_desc_cols        (dist_wb_desc_cols),
-      .dist_wb_desc_lane_tile   (dist_wb_desc_lane_tile),
-      .dist_wb_desc_complete    (dist_wb_desc_complete),
-      .dist_wb_desc_combine     (dist_wb_desc_combine),
-      .dist_wb_desc_transpose   (dist_wb_desc_transpose),
-      .dist_wb_desc_discard     (dist_wb_desc_discard),
-      .dist_wb_desc_grad        (dist_wb_desc_grad),
-      .dist_wb_desc_last        (dist_wb_desc_last),
-      .dist_wb_desc_tag         (dist_wb_desc_tag),
-      .dist_regs_macs           (dist_regs_macs),
+      .dist_wb_desc_base        (conv_wb_desc_base),
+      .dist_wb_desc_row_stride  (conv_wb_desc_row_stride),
+      .dist_wb_desc_phase_stride(conv_wb_desc_phase_stride),
+      .dist_wb_desc_fp32        (conv_wb_desc_fp32),
+      .dist_wb_desc_words       (conv_wb_desc_words),
+      .dist_wb_desc_rows        (conv_wb_desc_rows),
+      .dist_wb_desc_phases      (conv_wb_desc_phases),
+      .dist_wb_desc_cols        (conv_wb_desc_cols),
+      .dist_wb_desc_lane_tile   (conv_wb_desc_lane_tile),
+      .dist_wb_desc_complete    (conv_wb_desc_complete),
+      .dist_wb_desc_combine     (conv_wb_desc_combine),
+      .dist_wb_desc_transpose   (conv_wb_desc_transpose),
+      .dist_wb_desc_discard     (conv_wb_desc_discard),
+      .dist_wb_desc_grad        (conv_wb_desc_grad),
+      .dist_wb_desc_last        (conv_wb_desc_last),
+      .dist_wb_desc_tag         (conv_wb_desc_tag),
+      .dist_regs_macs           (conv_macs),
       .slot_phase               (slot_phase),
       .chain_credit             (chain_credit),
-      .credit_spend             (credit_spend),
-      .cmd_done                 (cmd_done),
+      .credit_spend             (conv_spend),
+      .cmd_done                 (conv_done),
       .idle                     (issue_idle)
   );
+
+  // fully connected sequencer
+  localparam integer FC_REC_W = 42 + 2 * N + AW;
+  localparam integer FC_IDX_W = $clog2(2 * N);
+
+  wire                        fc_fwd;
+  wire                        fc_acc;
+  wire                        fc_fp32;
+  wire [           TAG_W-1:0] fc_tag;
+  wire                        fc_rec_push;
+  wire                        fc_rec_ready;
+  wire [        FC_REC_W-1:0] fc_rec_data;
+  wire [                 1:0] fc_bank_ready;
+  wire                        fc_ret_row_valid;
+  wire [        FC_IDX_W-1:0] fc_ret_row_index;
+  wire                        fc_ret_col_valid;
+  wire [                 1:0] fc_ret_col_dest;
+  wire [        FC_IDX_W-1:0] fc_ret_col_index;
+  wire [        2*WORD_W-1:0] fc_ret_data;
+  wire                        fc_pre_loaded;
+  wire                        fc_pre_more;
+  wire [           CNT_W-1:0] fc_pre_rows;
+  wire [           CNT_W-1:0] fc_pre_cols;
+  wire                        fc_pre_upper;
+  wire                        fc_pre_release;
+  wire                        fc_reader_idle;
+  wire [                 1:0] fc_rd_req;
+  wire [            2*AW-1:0] fc_rd_addr;
+
+  // The sequencer reads only once every convolution read has returned, and the returns are
+  // steered by who was granted, at the fixed read latency.
+  reg  [QN_SPAD_RD_LAT*2-1:0] conv_ret_pipe;
+  reg  [QN_SPAD_RD_LAT*2-1:0] fc_ret_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      conv_ret_pipe <= {(QN_SPAD_RD_LAT * 2) {1'b0}};
+      fc_ret_pipe   <= {(QN_SPAD_RD_LAT * 2) {1'b0}};
+    end else begin
+      conv_ret_pipe <= {conv_ret_pipe[QN_SPAD_RD_LAT*2-3:0], conv_rd_req & spad_dist_rd_gnt};
+      fc_ret_pipe   <= {fc_ret_pipe[QN_SPAD_RD_LAT*2-3:0], fc_rd_req & spad_dist_rd_gnt};
+    end
+  end
+
+  assign fc_ret_due = fc_ret_pipe[QN_SPAD_RD_LAT*2-1-:2];
+  wire fc_may_read = (conv_rd_req == 2'b00) && (conv_ret_pipe == {(QN_SPAD_RD_LAT * 2) {1'b0}});
+
+  assign dist_spad_rd_req = conv_rd_req | fc_rd_req;
+  assign dist_spad_rd_addr[0+:AW] = fc_rd_req[0] ? fc_rd_addr[0+:AW] : conv_rd_addr[0+:AW];
+  assign dist_spad_rd_addr[AW+:AW] = fc_rd_req[1] ? fc_rd_addr[AW+:AW] : conv_rd_addr[AW+:AW];
+
+  qn_dist_fc #(
+      .N     (N),
+      .AW    (AW),
+      .WORD_W(WORD_W),
+      .CMD_W (CMD_W),
+      .TAG_W (TAG_W)
+  ) u_fc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (cmd_take && fc_known),
+      .start_cmd     (cmd_dist_cmd),
+      .start_tag     (cmd_dist_tag),
+      .cst_fwd       (fc_fwd),
+      .cst_acc       (fc_acc),
+      .cst_fp32      (fc_fp32),
+      .cst_tag       (fc_tag),
+      .rec_push      (fc_rec_push),
+      .rec_ready     (fc_rec_ready),
+      .rec_data      (fc_rec_data),
+      .bank_ready    (fc_bank_ready),
+      .ret_row_valid (fc_ret_row_valid),
+      .ret_row_index (fc_ret_row_index),
+      .ret_col_valid (fc_ret_col_valid),
+      .ret_col_dest  (fc_ret_col_dest),
+      .ret_col_index (fc_ret_col_index),
+      .ret_data      (fc_ret_data),
+      .pre_loaded    (fc_pre_loaded),
+      .pre_more      (fc_pre_more),
+      .pre_rows      (fc_pre_rows),
+      .pre_cols      (fc_pre_cols),
+      .pre_upper     (fc_pre_upper),
+      .pre_release   (fc_pre_release),
+      .wb_word_credit(wb_dist_b_word_credit),
+      .may_read      (fc_may_read),
+      .rd_req        (fc_rd_req),
+      .rd_addr       (fc_rd_addr),
+      .rd_gnt        (spad_dist_rd_gnt & fc_rd_req),
+      .rd_data       (spad_dist_rd_data),
+      .idle          (fc_reader_idle)
+  );
+
+  wire                        fc_arr_valid;
+  wire                        fc_arr_mode;
+  wire                        fc_arr_last;
+  wire [            N*16-1:0] fc_arr_row_data;
+  wire [               N-1:0] fc_arr_row_act;
+  wire [            N*16-1:0] fc_arr_col_data;
+  wire [               N-1:0] fc_arr_col_act;
+  wire                        fc_arr_stat_load;
+  wire [       $clog2(N)-1:0] fc_arr_stat_row;
+  wire                        fc_arr_pre_valid;
+  wire [            N*32-1:0] fc_arr_pre_data;
+  wire [               N-1:0] fc_arr_pre_full;
+  wire                        fc_desc_valid;
+  wire [              AW-1:0] fc_desc_base;
+  wire [              AW-1:0] fc_desc_row_stride;
+  wire                        fc_desc_fp32;
+  wire [                 1:0] fc_desc_words;
+  wire [                 4:0] fc_desc_rows;
+  wire [                 4:0] fc_desc_cols;
+  wire [                 1:0] fc_desc_lane_tile;
+  wire                        fc_desc_complete;
+  wire                        fc_desc_discard;
+  wire                        fc_desc_last;
+  wire [           TAG_W-1:0] fc_desc_tag;
+  wire [$clog2(N*N+1)-1:0]    fc_macs;
+
+  qn_dist_fc_slot #(
+      .N     (N),
+      .AW    (AW),
+      .WORD_W(WORD_W),
+      .TAG_W (TAG_W)
+  ) u_fc_slot (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .owner                  (fc_owner),
+      .cst_fwd                (fc_fwd),
+      .cst_acc                (fc_acc),
+      .cst_fp32               (fc_fp32),
+      .cst_tag                (fc_tag),
+      .rec_push               (fc_rec_push),
+      .rec_ready              (fc_rec_ready),
+      .rec_data               (fc_rec_data),
+      .bank_ready             (fc_bank_ready),
+      .ret_row_valid          (fc_ret_row_valid),
+      .ret_row_index          (fc_ret_row_index),
+      .ret_col_valid          (fc_ret_col_valid),
+      .ret_col_dest           (fc_ret_col_dest),
+      .ret_col_index          (fc_ret_col_index),
+      .ret_data               (fc_ret_data),
+      .pre_loaded             (fc_pre_loaded),
+      .pre_more               (fc_pre_more),
+      .pre_rows               (fc_pre_rows),
+      .pre_cols               (fc_pre_cols),
+      .pre_upper              (fc_pre_upper),
+      .pre_release            (fc_pre_release),
+      .reader_idle            (fc_reader_idle),
+      .slot_phase             (slot_phase),
+      .chain_credit           (chain_credit),
+      .credit_spend           (fc_spend),
+      .dist_arr_valid         (fc_arr_valid),
+      .dist_arr_mode          (fc_arr_mode),
+      .dist_arr_last          (fc_arr_last),
+      .dist_arr_row_data      (fc_arr_row_data),
+      .dist_arr_row_act       (fc_arr_row_act),
+      .dist_arr_col_data      (fc_arr_col_data),
+      .dist_arr_col_act       (fc_arr_col_act),
+      .dist_arr_stat_load     (fc_arr_stat_load),
+      .dist_arr_stat_row      (fc_arr_stat_row),
+      .dist_arr_pre_valid     (fc_arr_pre_valid),
+      .dist_arr_pre_data      (fc_arr_pre_data),
+      .dist_arr_pre_full      (fc_arr_pre_full),
+      .arr_dist_pre_ready     (arr_dist_pre_ready),
+      .dist_wb_desc_valid     (fc_desc_valid),
+      .wb_dist_desc_ready     (wb_dist_desc_ready && !conv_wb_desc_valid),
+      .dist_wb_desc_base      (fc_desc_base),
+      .dist_wb_desc_row_stride(fc_desc_row_stride),
+      .dist_wb_desc_fp32      (fc_desc_fp32),
+      .dist_wb_desc_words     (fc_desc_words),
+      .dist_wb_desc_rows      (fc_desc_rows),
+      .dist_wb_desc_cols      (fc_desc_cols),
+      .dist_wb_desc_lane_tile (fc_desc_lane_tile),
+      .dist_wb_desc_complete  (fc_desc_complete),
+      .dist_wb_desc_discard   (fc_desc_discard),
+      .dist_wb_desc_last      (fc_desc_last),
+      .dist_wb_desc_tag       (fc_desc_tag),
+      .dist_wb_b_valid        (dist_wb_b_valid),
+      .dist_wb_b_head         (dist_wb_b_head),
+      .dist_wb_b_base         (dist_wb_b_base),
+      .dist_wb_b_stride       (dist_wb_b_stride),
+      .dist_wb_b_feats        (dist_wb_b_feats),
+      .dist_wb_b_cols         (dist_wb_b_cols),
+      .dist_wb_b_groups       (dist_wb_b_groups),
+      .dist_wb_b_fp32         (dist_wb_b_fp32),
+      .dist_wb_b_acc          (dist_wb_b_acc),
+      .dist_wb_b_last         (dist_wb_b_last),
+      .dist_wb_b_tag          (dist_wb_b_tag),
+      .dist_wb_b_data         (dist_wb_b_data),
+      .wb_dist_b_credit       (wb_dist_b_credit),
+      .dist_regs_macs         (fc_macs),
+      .cmd_done               (fc_done),
+      .idle                   (fc_idle)
+  );
+
+  // Slots follow the owner. Preloads and descriptors a sequencer still owes go out by their own
+  // valid bits, the convolution side first.
+  assign dist_arr_valid = fc_owner ? fc_arr_valid : conv_arr_valid;
+  assign dist_arr_mode = fc_owner ? fc_arr_mode : conv_arr_mode;
+  assign dist_arr_last = fc_owner ? fc_arr_last : conv_arr_last;
+  assign dist_arr_row_data = fc_owner ? fc_arr_row_data : conv_arr_row_data;
+  assign dist_arr_row_act = fc_owner ? fc_arr_row_act : conv_arr_row_act;
+  assign dist_arr_col_data = fc_owner ? fc_arr_col_data : conv_arr_col_data;
+  assign dist_arr_col_act = fc_owner ? fc_arr_col_act : conv_arr_col_act;
+  assign dist_arr_stat_load = fc_owner ? fc_arr_stat_load : conv_arr_stat_load;
+  assign dist_arr_stat_row = fc_owner ? fc_arr_stat_row : conv_arr_stat_row;
+  assign dist_regs_macs = fc_owner ? fc_macs : conv_macs;
+
+  assign dist_arr_pre_valid = conv_arr_pre_valid || fc_arr_pre_valid;
+  assign dist_arr_pre_data = conv_arr_pre_valid ? conv_arr_pre_data : fc_arr_pre_data;
+  assign dist_arr_pre_full = conv_arr_pre_valid ? conv_arr_pre_full : fc_arr_pre_full;
+
+  wire fc_desc_on = !conv_wb_desc_valid;
+
+  assign dist_wb_desc_valid = conv_wb_desc_valid || fc_desc_valid;
+  assign dist_wb_desc_base = fc_desc_on ? fc_desc_base : conv_wb_desc_base;
+  assign dist_wb_desc_row_stride = fc_desc_on ? fc_desc_row_stride : conv_wb_desc_row_stride;
+  assign dist_wb_desc_phase_stride = fc_desc_on ? {AW{1'b0}} : conv_wb_desc_phase_stride;
+  assign dist_wb_desc_fp32 = fc_desc_on ? fc_desc_fp32 : conv_wb_desc_fp32;
+  assign dist_wb_desc_words = fc_desc_on ? fc_desc_words : conv_wb_desc_words;
+  assign dist_wb_desc_rows = fc_desc_on ? fc_desc_rows : conv_wb_desc_rows;
+  assign dist_wb_desc_phases = fc_desc_on ? 3'd4 : conv_wb_desc_phases;
+  assign dist_wb_desc_cols = fc_desc_on ? fc_desc_cols : conv_wb_desc_cols;
+  assign dist_wb_desc_lane_tile = fc_desc_on ? fc_desc_lane_tile : conv_wb_desc_lane_tile;
+  assign dist_wb_desc_complete = fc_desc_on ? fc_desc_complete : conv_wb_desc_complete;
+  assign dist_wb_desc_combine = fc_desc_on ? !fc_desc_discard : conv_wb_desc_combine;
+  assign dist_wb_desc_transpose = fc_desc_on ? !fc_desc_discard : conv_wb_desc_transpose;
+  assign dist_wb_desc_discard = fc_desc_on ? fc_desc_discard : conv_wb_desc_discard;
+  assign dist_wb_desc_grad = fc_desc_on ? 1'b0 : conv_wb_desc_grad;
+  assign dist_wb_desc_last = fc_desc_on ? fc_desc_last : conv_wb_desc_last;
+  assign dist_wb_desc_tag = fc_desc_on ? fc_desc_tag : conv_wb_desc_tag;
 
 endmodule

@@ -64,6 +64,7 @@ static uint16_t rand_bf16(bool specials) {
 // one convolution command
 struct Conv {
   bool bwd = false, fp32 = false, outer = false, acc = false;
+  int fc = 0;  // 1 FC_FWD, 2 FC_BWD
   int img = 1, nin = 1, nout = 1, rs = 1, rx = 1, rc = 1;
   int cin = 1, cout = 1, h = 1, w = 1, k = 1, pad = 0, edge = 0;
   int a = 0, b = 0, c = 0, tag = 0;
@@ -88,17 +89,34 @@ struct Conv {
       rx = (nin + 15) / 16;
       rc = (nin + 7) / 8;
     }
+    if (fc) {
+      rx = (nin + 15) / 16;
+      int span = fc == 1 ? nout : nin;
+      rc = fp32 ? (span + 7) / 8 : (span + 15) / 16;
+    }
   }
-  int in_words() const { return outer ? img * rx : cr * h * rin; }
-  int kern_words() const { return outer ? img * rs : ((cout + 15) / 16) * cin * k * k; }
-  int out_words() const { return outer ? nout * rc : co * oh * rout; }
+  int in_words() const { return fc ? nout * rx : outer ? img * rx : cr * h * rin; }
+  int kern_words() const {
+    return fc == 1 ? img * rx : fc == 2 ? img : outer ? img * rs : ((cout + 15) / 16) * cin * k * k;
+  }
+  int out_words() const { return fc ? img * rc : outer ? nout * rc : co * oh * rout; }
   // lanes of the A and B regions that hold values, the rest are pad lanes
   bool a_lane(int word, int lane) const {
+    if (fc) return (word % rx) * 16 + lane < nin;
     return outer ? (word % rx) * 16 + lane < nin : (word % rin) * 16 + lane < w;
   }
-  bool b_lane(int word, int lane) const { return outer ? (word % rs) * 16 + lane < nout : true; }
+  bool b_lane(int word, int lane) const {
+    if (fc == 1) return (word % rx) * 16 + lane < nin;
+    if (fc == 2) return lane < nout;
+    return outer ? (word % rs) * 16 + lane < nout : true;
+  }
   std::string name() const {
     char s[200];
+    if (fc) {
+      snprintf(s, sizeof s, "%s img=%d in=%d out=%d %s%s", fc == 1 ? "FC_FWD" : "FC_BWD", img, nin, nout,
+               fp32 ? "fp32" : "bf16", acc ? " acc" : "");
+      return s;
+    }
     if (outer) {
       snprintf(s, sizeof s, "OUTER img=%d in=%d out=%d%s", img, nin, nout, acc ? " acc" : "");
       return s;
@@ -112,6 +130,19 @@ struct Conv {
     auto put = [&](int lsb, int width, uint64_t val) {
       v |= ((unsigned __int128)(val & ((1ull << width) - 1))) << lsb;
     };
+    if (fc) {
+      put(0, 8, fc == 1 ? 0x18 : 0x19);
+      put(15, 1, fp32);
+      put(55, 1, acc);
+      put(16, 13, a);
+      put(29, 13, b);
+      put(42, 13, c);
+      put(56, 4, img - 1);
+      put(60, 10, nin - 1);
+      put(70, 10, nout - 1);
+      for (int i = 0; i < 4; i++) words[i] = (uint32_t)(v >> (32 * i));
+      return;
+    }
     if (outer) {
       put(0, 8, 0x1A);
       put(15, 1, 1);
@@ -164,8 +195,76 @@ struct Conv {
         wd.lane[2 * (i % 8) + 1] = (uint16_t)(acc >> 16);
       }
   }
+  uint32_t old32(int n, int j) const {
+    const Word& wd = spad[c + n * rc + j / 8];
+    return (uint32_t)wd.lane[2 * (j % 8)] | ((uint32_t)wd.lane[2 * (j % 8) + 1] << 16);
+  }
+  void put_result(int n, int j, bool full, uint32_t v) {
+    if (!full) v = 0;
+    Word& wd = expect[n * rc + (fp32 ? j / 8 : j / 16)];
+    if (fp32) {
+      wd.lane[2 * (j % 8)] = (uint16_t)v;
+      wd.lane[2 * (j % 8) + 1] = (uint16_t)(v >> 16);
+    } else {
+      wd.lane[j % 16] = f_to_bf16(v);
+    }
+  }
+  // fully connected passes, from the interface formulas
+  void reference_fc() {
+    expect.assign(out_words(), Word{});
+    for (auto& wd : expect) memset(wd.lane, 0, sizeof wd.lane);
+    auto wgt = [&](int o, int i) { return spad[a + o * rx + i / 16].lane[i % 16]; };
+    auto add = [](bool& full, uint32_t& acc, uint32_t t) {
+      acc = full ? add_f32(acc, t) : t;
+      full = true;
+    };
+    for (int n = 0; n < img; n++) {
+      if (fc == 1) {
+        for (int o = 0; o < nout; o++) {
+          bool pf[4] = {false, false, false, false};
+          uint32_t pv[4] = {0, 0, 0, 0};
+          if (acc) {
+            pf[0] = true;
+            pv[0] = old32(n, o);
+          }
+          for (int i = 0; i < nin; i++)
+            add(pf[i % 4], pv[i % 4], mul_bf16(wgt(o, i), spad[b + n * rx + i / 16].lane[i % 16]));
+          bool lf = pf[0], hf = pf[2];
+          uint32_t lv = pv[0], hv = pv[2];
+          if (pf[1]) add(lf, lv, pv[1]);
+          if (pf[3]) add(hf, hv, pv[3]);
+          if (hf) add(lf, lv, hv);
+          put_result(n, o, lf, lv);
+        }
+      } else {
+        for (int i = 0; i < nin; i++) {
+          bool tf[16];
+          uint32_t tv[16];
+          for (int o = 0; o < 16; o++) {
+            tf[o] = o < nout;
+            tv[o] = tf[o] ? mul_bf16(wgt(o, i), spad[b + n].lane[o]) : 0;
+          }
+          for (int width = 16; width > 1; width /= 2)
+            for (int x = 0; x < width / 2; x++) {
+              bool f = tf[2 * x];
+              uint32_t v = tv[2 * x];
+              if (tf[2 * x + 1]) add(f, v, tv[2 * x + 1]);
+              tf[x] = f;
+              tv[x] = v;
+            }
+          uint32_t v = tv[0];
+          if (acc) v = add_f32(old32(n, i), v);
+          put_result(n, i, tf[0] || acc, v);
+        }
+      }
+    }
+  }
   // direct evaluation of the interface formulas
   void reference() {
+    if (fc) {
+      reference_fc();
+      return;
+    }
     if (outer) {
       reference_outer();
       return;
@@ -244,6 +343,26 @@ struct Bench {
   struct Partial { Word word; int next_tile; };
   std::map<int, Partial> partial;
 
+  // mode B: stationary registers, final-row accumulators, word columns of the writeback
+  uint16_t stat[N][N] = {};
+  Acc b_acc[4][N];
+  uint64_t last_b_slot = 0;
+  bool b_seen = false;
+  struct Column {
+    int base, stride, feats, cols, groups, fp32, acc, last, tag;
+    std::vector<std::vector<Acc>> vec;
+    bool ready;
+    int next;
+    std::vector<uint32_t> val;
+  };
+  std::deque<Column> columns;
+  std::deque<Word> acc_words;
+  std::deque<uint64_t> tile_credits, word_credits;
+  long b_vectors = 0;
+  // combined rows of the block being drained, for transposed descriptors
+  Acc tile[N][N];
+  Acc row_phase[4][N];
+
   // scratchpad port model
   struct Pending { uint64_t due; int addr; };
   std::deque<Pending> rd_pipe[2];
@@ -259,6 +378,8 @@ struct Bench {
 
   static int blocks_of(const Conv& c) {
 
+    if (c.fc == 1) return ((c.nout + N - 1) / N) * ((c.img + N - 1) / N);
+    if (c.fc == 2) return 0;
     if (c.outer) return c.rs * ((c.nin / 16 + 3) / 4 + (c.nin % 16 ? 1 : 0));
     return ((c.co + N - 1) / N) * ((c.oh + 3) / 4) * ((c.ow + N - 1) / N);
   }
@@ -267,6 +388,8 @@ struct Bench {
     for (int p = 0; p < 4; p++)
       for (int r = 0; r < N; r++)
         for (int c = 0; c < N; c++) acc[p][r][c] = chain_pre[p][r][c] = {false, 0};
+    for (int p = 0; p < 4; p++)
+      for (int c = 0; c < N; c++) b_acc[p][c] = {false, 0};
     written.assign(WORDS, 0);
   }
 
@@ -289,6 +412,8 @@ struct Bench {
     top->arr_dist_pre_ready = 0;
     top->arr_dist_chain_credit = 0;
     top->wb_dist_desc_ready = 0;
+    top->wb_dist_b_credit = 0;
+    top->wb_dist_b_word_credit = 0;
     top->eval();
     for (int i = 0; i < 3; i++) {
       top->clk = 1;
@@ -333,10 +458,40 @@ struct Bench {
     }
   }
 
+  static Acc join(const Acc& x, const Acc& y) {
+    if (!x.full) return y;
+    if (!y.full) return x;
+    return {true, add_f32(x.v, y.v)};
+  }
+
+  // Combined and transposed results: the four phases of a row are added as ((a0 + a1) + (a2 + a3)),
+  // and word c of the tile holds column c of every row, rows at or past d.rows being +0.
+  void write_transposed(const Desc& d, int row, int phase, const std::vector<Acc>& v) {
+    if (!d.combine || !d.transpose || d.phases != 4) {
+      fail("fully connected descriptor without combine and transpose");
+      return;
+    }
+    for (int c = 0; c < N; c++) row_phase[phase][c] = v[c];
+    if (phase != 0) return;
+    for (int c = 0; c < N; c++)
+      tile[row][c] = join(join(row_phase[0][c], row_phase[1][c]), join(row_phase[2][c], row_phase[3][c]));
+    if (row != 0) return;
+    for (int c = 0; c < d.cols; c++) {
+      uint32_t val[16] = {};
+      for (int r = 0; r < N; r++) val[r] = (r < d.rows && tile[r][c].full) ? tile[r][c].v : 0;
+      int addr = (d.base + c * d.row_stride) & (WORDS - 1);
+      if (d.fp32 && N == 16) {
+        for (int h = 0; h < d.words; h++) put_word((addr + h) & (WORDS - 1), 0, 8, val + 8 * h, true, d);
+      } else {
+        put_word(addr, d.lane_tile * N, N, val, d.fp32, d);
+      }
+    }
+  }
+
   void write_result(const Desc& d, int row, int phase, const std::vector<Acc>& v) {
     if (d.discard) return;
     if (d.combine || d.transpose) {
-      fail("descriptor mode not expected for convolution");
+      write_transposed(d, row, phase, v);
       return;
     }
     if (row >= d.rows || phase >= d.phases) return;
@@ -352,6 +507,69 @@ struct Bench {
       }
     } else {
       put_word(addr, d.lane_tile * N, N, val, false, d);
+    }
+  }
+
+  // A word column collects every vector of its features (group-major when N < 16) and adds the
+  // groups as ((T0 + T1) + (T2 + T3)). Its words then go out one per cycle, image by image, each
+  // waiting for its partial-sum word when the column accumulates.
+  void b_vector(const std::vector<Acc>& v) {
+    Column* col = nullptr;
+    for (auto& cl : columns)
+      if (!cl.ready) {
+        col = &cl;
+        break;
+      }
+    if (!col) {
+      fail("mode B vector without a word column header");
+      return;
+    }
+    col->vec.push_back(v);
+    int groups = N == 16 ? 1 : col->groups;
+    if ((int)col->vec.size() < col->feats * groups) return;
+    col->val.assign(col->cols * 16, 0);
+    for (int c = 0; c < col->cols; c++)
+      for (int j = 0; j < col->feats; j++) {
+        Acc t[4] = {};
+        for (int q = 0; q < groups; q++) t[q] = col->vec[q * col->feats + j][c];
+        Acc u = join(join(t[0], t[1]), join(t[2], t[3]));
+        col->val[c * 16 + j] = u.full ? u.v : 0;
+      }
+    col->ready = true;
+  }
+
+  void b_drain() {
+    if (columns.empty() || !columns.front().ready) return;
+    Column& col = columns.front();
+    int words = col.fp32 ? (col.feats > 8 ? 2 : 1) : 1;
+    int c = col.next / words, h = col.next % words;
+    Word old{};
+    if (col.acc) {
+      if (acc_words.empty()) return;
+      old = acc_words.front();
+      acc_words.pop_front();
+      word_credits.push_back(cycle + urand(1, credit_delay_max));
+    }
+    Word wd;
+    memset(wd.lane, 0, sizeof wd.lane);
+    for (int l = 0; l < (col.fp32 ? 8 : 16); l++) {
+      int j = (col.fp32 ? 8 * h : 0) + l;
+      if (j >= col.feats) continue;
+      uint32_t x = col.val[c * 16 + j];
+      if (col.acc) x = add_f32((uint32_t)old.lane[2 * l] | ((uint32_t)old.lane[2 * l + 1] << 16), x);
+      if (col.fp32) {
+        wd.lane[2 * l] = (uint16_t)x;
+        wd.lane[2 * l + 1] = (uint16_t)(x >> 16);
+      } else {
+        wd.lane[l] = f_to_bf16(x);
+      }
+    }
+    int addr = (col.base + c * col.stride + h) & (WORDS - 1);
+    spad[addr] = wd;
+    written[addr]++;
+    if (++col.next == col.cols * words) {
+      tile_credits.push_back(cycle + urand(1, credit_delay_max));
+      columns.pop_front();
     }
   }
 
@@ -394,6 +612,10 @@ struct Bench {
       chain_busy = false;
     }
     if (credit_timer >= 0) credit_timer--;
+    top->wb_dist_b_credit = !tile_credits.empty() && tile_credits.front() <= cycle;
+    if (top->wb_dist_b_credit) tile_credits.pop_front();
+    top->wb_dist_b_word_credit = !word_credits.empty() && word_credits.front() <= cycle;
+    if (top->wb_dist_b_word_credit) word_credits.pop_front();
     bool offer = cmds && next_cmd < cmds->size();
     top->cmd_dist_valid = offer;
     if (offer) {
@@ -429,6 +651,26 @@ struct Bench {
       }
     }
 
+    // mode B channel
+    if (chance(p_wb)) b_drain();
+    if (top->dist_wb_b_valid) {
+      if (top->dist_wb_b_head) {
+        Column col{(int)top->dist_wb_b_base, (int)top->dist_wb_b_stride, (int)top->dist_wb_b_feats,
+                   (int)top->dist_wb_b_cols, (int)top->dist_wb_b_groups + 1, (int)top->dist_wb_b_fp32,
+                   (int)top->dist_wb_b_acc, (int)top->dist_wb_b_last, (int)top->dist_wb_b_tag, {}, false, 0, {}};
+        if (columns.size() >= 2) fail("word column header without a credit");
+        columns.push_back(col);
+      } else {
+        Word wd;
+        for (int i = 0; i < 8; i++) {
+          wd.lane[2 * i] = (uint16_t)top->dist_wb_b_data[i];
+          wd.lane[2 * i + 1] = (uint16_t)(top->dist_wb_b_data[i] >> 16);
+        }
+        acc_words.push_back(wd);
+        if (acc_words.size() > 16) fail("partial-sum word without a credit");
+      }
+    }
+
     // descriptors
     if (top->dist_wb_desc_valid && top->wb_dist_desc_ready) {
       Desc d{(int)top->dist_wb_desc_base,      (int)top->dist_wb_desc_row_stride, (int)top->dist_wb_desc_phase_stride,
@@ -438,6 +680,7 @@ struct Bench {
              (int)top->dist_wb_desc_discard,   (int)top->dist_wb_desc_grad,       (int)top->dist_wb_desc_last,
              (int)top->dist_wb_desc_tag};
       descs.push_back(d);
+      while (cmds && desc_cmd < cmds->size() && (*cmds)[desc_cmd].fc == 2) desc_cmd++;
       if (!cmds || desc_cmd >= cmds->size()) {
         fail("descriptor without a command");
       } else if (d.discard) {
@@ -446,6 +689,7 @@ struct Bench {
         const Conv& c = (*cmds)[desc_cmd];
         desc_count++;
         bool last = desc_count == blocks_of(c);
+        if (c.fc == 2) fail("descriptor for FC_BWD");
         if (d.tag != c.tag || d.last != (int)last || d.grad != (int)(c.bwd || c.outer) || d.fp32 != (int)c.fp32)
           fail("descriptor tag, last, grad or fp32");
         if (last) {
@@ -457,9 +701,55 @@ struct Bench {
 
     // array slot
     int phase = (int)(cycle % 4);
-    if (top->dist_arr_mode || top->dist_arr_stat_load) fail("mode B or stationary load in a convolution");
     int rows_on = 0, cols_on = 0;
-    if (top->dist_arr_valid) {
+    bool mode_b = top->dist_arr_mode;
+    if (mode_b && (top->dist_arr_valid || top->dist_arr_last)) {
+      if (!b_seen) {
+        // first mode B slot after mode A work: nothing of mode A may be left in the adders
+        bool empty = !chain_busy && chain.empty() && swaps_seen == 0;
+        for (int p = 0; p < 4 && empty; p++)
+          for (int r = 0; r < N && empty; r++)
+            for (int c = 0; c < N && empty; c++) empty = !acc[p][r][c].full;
+        if (!empty) fail("mode B slot with mode A work in flight");
+      }
+      b_seen = true;
+      last_b_slot = cycle;
+      for (int r = 0; r < N; r++) rows_on += (top->dist_arr_row_act >> r) & 1;
+      for (int c = 0; c < N; c++) cols_on += (top->dist_arr_col_act >> c) & 1;
+      std::vector<Acc> out(N);
+      for (int c = 0; c < N; c++) {
+        std::vector<Acc> level(N);
+        for (int r = 0; r < N; r++) {
+          bool on = top->dist_arr_valid && ((top->dist_arr_row_act >> r) & 1) && ((top->dist_arr_col_act >> c) & 1);
+          level[r] = on ? Acc{true, mul_bf16(lane16(top->dist_arr_row_data, r), stat[r][c])} : Acc{false, 0};
+        }
+        while (level.size() > 1) {
+          std::vector<Acc> next;
+          for (size_t i = 0; i < level.size(); i += 2) next.push_back(join(level[i], level[i + 1]));
+          level = next;
+        }
+        b_acc[phase][c] = join(level[0], b_acc[phase][c]);
+        out[c] = b_acc[phase][c].full ? b_acc[phase][c] : Acc{false, 0};
+        if (top->dist_arr_last) b_acc[phase][c] = {false, 0};
+      }
+      if (top->dist_arr_last) {
+        b_vectors++;
+        b_vector(out);
+      }
+    } else if (!mode_b && (top->dist_arr_valid || top->dist_arr_last) && b_seen) {
+      if (cycle - last_b_slot < (uint64_t)(4 * __builtin_ctz(N) + 1)) fail("mode A slot too soon after mode B");
+      for (int p = 0; p < 4; p++)
+        for (int c = 0; c < N; c++)
+          if (b_acc[p][c].full) fail("mode B accumulation left open at the switch to mode A");
+      b_seen = false;
+    }
+    if (top->dist_arr_stat_load) {
+      if (top->dist_arr_valid) fail("stationary load in an operation slot");
+      for (int c = 0; c < N; c++) stat[top->dist_arr_stat_row][c] = lane16(top->dist_arr_col_data, c);
+    }
+    if (mode_b) {
+      // checked above
+    } else if (top->dist_arr_valid) {
       const auto& rd = top->dist_arr_row_data;
       const auto& cd = top->dist_arr_col_data;
       for (int r = 0; r < N; r++) rows_on += (top->dist_arr_row_act >> r) & 1;
@@ -506,7 +796,7 @@ struct Bench {
     } else if (top->dist_arr_last) {
       fail("last on an idle slot");
     }
-    if (!top->dist_arr_valid && swaps_seen > 0 && swaps_seen < 4) fail("idle slot inside the last group");
+    if ((!top->dist_arr_valid || mode_b) && swaps_seen > 0 && swaps_seen < 4) fail("idle slot inside the last group");
     if (top->dist_regs_macs != (uint32_t)(top->dist_arr_valid ? rows_on * cols_on : 0)) fail("dist_regs_macs");
     macs_total += top->dist_regs_macs;
 
@@ -519,7 +809,7 @@ struct Bench {
 };
 
 static long long term_count(const Conv& c) {
-  if (c.outer) return (long long)c.img * c.nin * c.nout;
+  if (c.outer || c.fc) return (long long)c.img * c.nin * c.nout;
   long long n = 0;
   for (int oy = 0; oy < c.oh; oy++)
     for (int ox = 0; ox < c.ow; ox++)
@@ -588,7 +878,8 @@ static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, dou
   while (true) {
     tb.step();
     bool done = tb.next_cmd == cmds.size() && !tb.top->dist_regs_busy && tb.chain.empty() && !tb.chain_busy &&
-                tb.descs.empty() && tb.swaps_seen == 0 && !tb.top->dist_wb_desc_valid;
+                tb.descs.empty() && tb.swaps_seen == 0 && !tb.top->dist_wb_desc_valid && tb.columns.empty() &&
+                tb.acc_words.empty();
     if (done) break;
     if (tb.cycle - start > limit) {
       printf("  watchdog: accepted %zu/%zu busy %d chain %zu credit_busy %d descs %zu swaps %d desc_valid %d macs %llu\n",
@@ -599,6 +890,7 @@ static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, dou
     }
   }
   tb.cmds = nullptr;
+  while (tb.desc_cmd < cmds.size() && cmds[tb.desc_cmd].fc == 2) tb.desc_cmd++;
   if (tb.desc_cmd != cmds.size()) tb.fail("missing descriptors");
   if (!tb.partial.empty()) tb.fail("words left without their completing column tile");
   tb.partial.clear();
@@ -669,7 +961,28 @@ static Conv outer(int img, int nin, int nout) {
   return c;
 }
 
+static Conv fc(int kind, int img, int nin, int nout, bool fp32, bool acc) {
+  Conv c;
+  c.fc = kind;
+  c.img = img;
+  c.nin = nin;
+  c.nout = nout;
+  c.fp32 = fp32 || acc;
+  c.acc = acc;
+  return c;
+}
+
+static Conv random_fc() {
+  while (true) {
+    int kind = urand(1, 2);
+    Conv c = fc(kind, urand(1, 16), urand(1, 100), kind == 2 ? urand(1, 16) : urand(1, 60), urand(0, 1), urand(0, 3) == 0);
+    c.derive();
+    if (c.in_words() + c.kern_words() + c.out_words() <= 1500) return c;
+  }
+}
+
 static Conv random_conv(bool bwd) {
+  if (urand(0, 3) == 0) return random_fc();
   if (N == 16 && urand(0, 5) == 0) {
     while (true) {
       Conv c = outer(urand(1, 16), urand(1, 90), urand(1, 40));
@@ -705,6 +1018,14 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) {
     unsigned seed;
     if (sscanf(argv[i], "seed=%u", &seed) == 1) rng.seed(seed);
+  }
+  for (int i = 1; i < argc; i++) {
+    int f[6];
+    if (sscanf(argv[i], "fc=%d,%d,%d,%d,%d,%d", &f[0], &f[1], &f[2], &f[3], &f[4], &f[5]) == 6) {
+      run_one(tb, fc(f[0], f[1], f[2], f[3], f[4], f[5]));
+      printf("%s errors=%d\n", tb.errors ? "FAIL" : "PASS", tb.errors);
+      return tb.errors ? 1 : 0;
+    }
   }
   for (int i = 1; i < argc; i++) {
     int v[9];
@@ -794,6 +1115,38 @@ int main(int argc, char** argv) {
     }
     }
 
+    // fully connected passes
+    run_one(tb, fc(1, 16, 64, 16, false, false));
+    run_one(tb, fc(1, 1, 1, 1, false, false));
+    run_one(tb, fc(1, 5, 37, 20, false, false));
+    run_one(tb, fc(1, 16, 100, 33, true, false));
+    run_one(tb, fc(1, 7, 16, 9, true, false));
+    run_one(tb, fc(1, 3, 5, 40, false, true));
+    run_one(tb, fc(1, 16, 70, 17, true, true));
+    run_one(tb, fc(2, 16, 64, 16, false, false));
+    run_one(tb, fc(2, 1, 1, 1, false, false));
+    run_one(tb, fc(2, 9, 40, 7, true, false));
+    run_one(tb, fc(2, 16, 100, 16, true, true));
+    run_one(tb, fc(2, 4, 9, 3, false, false));
+    run_one(tb, fc(2, 13, 23, 12, true, true));
+    {
+      Conv c = fc(1, 9, 23, 19, false, false);
+      c.specials = true;
+      run_one(tb, c);
+      c.fc = 2;
+      c.nout = 14;
+      run_one(tb, c);
+      c.acc = c.fp32 = true;
+      run_one(tb, c);
+    }
+    {
+      // mode switches back to back: convolution, FC_BWD, FC_FWD, FC_BWD, FC_BWD, convolution
+      std::vector<Conv> v{conv(false, 3, 5, 6, 9, 3, 1, 0xF, false), fc(2, 16, 40, 16, false, false),
+                          fc(1, 16, 40, 16, false, false), fc(2, 5, 30, 9, true, true), fc(2, 5, 3, 2, false, false),
+                          conv(true, 4, 6, 5, 7, 3, 1, 0xF, true)};
+      run_batch(tb, v, "mode switches CONV_FWD FC_BWD FC_FWD FC_BWD FC_BWD CONV_BWD");
+    }
+
     // slow scratchpad and writeback
     tb.p_grant = 0.25;
     tb.p_wb = 0.3;
@@ -803,6 +1156,9 @@ int main(int argc, char** argv) {
     run_one(tb, conv(true, 18, 20, 7, 19, 3, 1, 0xF, true));
     run_one(tb, conv(false, 1, 16, 8, 64, 1, 0, 0x0, true));
     if (N == 16) run_one(tb, outer(11, 70, 21));
+    run_one(tb, fc(1, 11, 70, 21, true, true));
+    run_one(tb, fc(2, 11, 70, 15, true, true));
+    run_one(tb, fc(2, 16, 33, 16, false, false));
     tb.p_grant = 0.7;
     tb.p_wb = 0.7;
     tb.p_desc = 0.5;
@@ -813,7 +1169,7 @@ int main(int argc, char** argv) {
       std::vector<Conv> v;
       for (int i = 0; i < 3; i++) v.push_back(random_conv(urand(0, 1)));
       char label[64];
-      auto kind = [](const Conv& c) { return c.outer ? "outer" : c.bwd ? "bwd" : "fwd"; };
+      auto kind = [](const Conv& c) { return c.fc == 1 ? "fc_fwd" : c.fc == 2 ? "fc_bwd" : c.outer ? "outer" : c.bwd ? "bwd" : "fwd"; };
       snprintf(label, sizeof label, "random batch %d (%s, %s, %s)", bi, kind(v[0]), kind(v[1]), kind(v[2]));
       if (!run_batch(tb, v, label)) {
         for (auto& c : v) printf("    %s\n", c.name().c_str());
