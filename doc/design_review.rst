@@ -26,14 +26,15 @@ the case in the current tree, and the case is listed in the known issues of the 
      - serious
      - The writeback adds the phases as ((a0 + a1) + (a2 + a3)) in a pipelined adder tree, with a
        preload in a0. The order is in the specification.
-     - dv/unit/wb (combine order). No top-level pass uses the combine yet.
+     - dv/unit/wb (combine order), dv/unit/dist (FC_FWD phases with a writeback model). fc_fwd at the
+       top level waits for the transposing writeback.
    * - 2
      - Mode B produces 16 results every cycle. With one array-side write port and an array that
        never stalls, a lost bank arbitration grew a backlog until results were dropped.
      - serious
      - The distributor reserves writeback room for every mode B vector in flight. The writeback has
        two array-side write ports and the distributor two array-side read ports.
-     - Not covered yet. Mode B has no writeback path.
+     - dv/unit/dist (column credits, at N = 4 and N = 16), fc_bwd and mode_switch at the top level
    * - 3
      - An FP32-to-BF16 load that starts 32 bytes below a 4 KiB boundary splits into bursts of one
        and three beats in two slots. Half of the first BF16 word was lost.

@@ -254,6 +254,77 @@ qn_dist also reports to qn_regs the number of active MAC operations of each slot
 (``dist_regs_macs``, popcount of active rows times popcount of active columns, 9 bits for N = 16)
 and ``dist_regs_busy`` for every cycle in which it has a command.
 
+Fully connected sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+FC_FWD and FC_BWD run in their own sequencer, qn_dist_fc (reads) and qn_dist_fc_slot (slots). Both
+passes put output neuron o on PE row o mod N and image n on PE column n mod N, and they read the
+weights in the same way. For each word of 16 input features we read one weight word per active
+row on port DIST_A0 into one of two buffer banks, and the row lanes then serialize it, one feature
+a slot. A bank is refilled while the other one is being sent.
+
+In FC_FWD the column lanes serialize the activation words of the 16 images in the same way (port
+DIST_A1). Features go out in quads that start at a phase-0 slot, so feature i always lands in phase
+i mod 4, and the quad that holds the last feature of a block carries the four last slots. A block
+covers one tile of N neurons and N images over every input feature. Its descriptor sets combine and
+transpose, so the writeback adds the four phases as ((a0 + a1) + (a2 + a3)) and writes image-major
+words at base + column × row_stride, where row_stride is the output row length of an image. The
+sequencer relies on these rules for such a descriptor: columns at or past cols are not written,
+row r goes to lane lane_tile × N + r, rows at or past rows are +0, and with FP32 and words = 2 the
+word at address + 1 holds rows 8 to 15. With
+ACC, two discard groups first move the FP32 values at C into the accumulators as phase 0 preloads,
+so a0 starts from them. Preloads run two blocks ahead, as for OUTER, and come from a second read
+stream on DIST_A1 that reads one word per image and 8 neurons and hands them to the chain
+transposed. For N = 4 the neuron tiles that share an output word are consecutive blocks with
+lane_tile 0 to 3 (BF16) or 0 to 1 (FP32).
+
+FC_BWD first loads the stationary registers. One idle slot per PE row carries dist_arr_stat_load and
+the errors E[n][o] of that row's neuron on the column lanes. Then every feature takes one mode B
+slot with valid and last, so every slot emits one vector of N image sums on arr_wb_b_data 9 +
+4·log2 N cycles later. For N = 4 each feature takes one slot per group of four neurons, and the
+stationary registers are reloaded for each group and each word of features. The writeback adds the
+four group sums of a feature as ((T0 + T1) + (T2 + T3)), which is the 16-term tree of the
+interface specification, so the result does not depend on N.
+
+The sequencer sends the writeback a header for each output word column (up to 16 features of up to N
+images) before the first slot of that column. A header needs one of two column credits, and the
+writeback returns the credit once the column's words have left its buffer, so every mode B vector
+in flight has room. With ACC the second read stream sends the FP32 words at C to the writeback on
+the same channel, image by image, against 16 word credits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - dist_wb_b_valid, dist_wb_b_head
+     - 1, 1
+     - One transfer a cycle, no ready. A header when dist_wb_b_head is high, otherwise a word at C.
+   * - dist_wb_b_base, dist_wb_b_stride
+     - 13, 8
+     - Output word of the column's first image, and the words from one image to the next.
+   * - dist_wb_b_feats, dist_wb_b_cols, dist_wb_b_groups
+     - 5, 5, 2
+     - Features (1 to 16), images (1 to N) and neuron groups less one (always 0 for N = 16).
+   * - dist_wb_b_fp32, dist_wb_b_acc, dist_wb_b_last, dist_wb_b_tag
+     - 1, 1, 1, 3
+     - Output format, add the words at C, last column of the command, scoreboard tag.
+   * - dist_wb_b_data
+     - 256
+     - FP32 word at C, in the order the column writes its words.
+   * - wb_dist_b_credit, wb_dist_b_word_credit
+     - 1, 1
+     - One pulse per column buffer and per word at C that the writeback has freed.
+
+The distributor serves one command at a time, and the sequencer of the latest command owns the slot
+outputs, so idle slots keep its mode. Preloads and descriptors still owed by the previous command go
+out by their own valid bits. The fully connected sequencer issues its first read only after every
+read of the convolution side has returned. It switches to mode B at its first mode B slot, and only
+while it holds the chain credit with no preload owed. After its last mode B slot it waits 4·log2 N +
+1 cycles before it reports the command done, so the next command cannot start a mode A slot while
+mode B sums are still in the column trees.
+
 Vector sequencer (qn_vseq) and vector unit (qn_vec)
 ---------------------------------------------------
 
@@ -326,6 +397,15 @@ and lanes that no tile covered are written as +0. For example, a BF16 output row
 N = 4 takes two blocks, lane_tile 0 with cols = 4 and lane_tile 1 with cols = 2, and the second
 block writes the word with lanes 6 to 15 at +0. The buffer and its pipeline stage are generated
 only for N < 16. Outer products do not use column tiles yet and are not correct at N = 4.
+
+Mode B results go through qn_wb_b. It fills one of two column buffers with the vectors of a
+header's features (and, for N < 16, adds their neuron groups), then writes the column one word a
+cycle, image by image, adding the words at C with 8 FP32 adders when the header asks for it. Mode B
+therefore keeps full rate for BF16 output, and an FP32 column (two words per image) takes twice as
+many cycles as it has features. The words enter the array port queues of their address bit 0 in
+cycles where the mode A path does not push. The fence of a FC_BWD command goes to both queues only
+after every earlier mode A command has pushed its own fence, so both ports complete commands in the
+same order.
 
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent

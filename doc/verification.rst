@@ -60,7 +60,9 @@ Unit testbenches
        16 outstanding writes, errors mid-burst, the load/store interlock, health records
    * - Distributor
      - dv/unit/dist
-     - CONV_FWD, CONV_BWD and OUTER against the formulas, with a model of the array protocol
+     - CONV_FWD, CONV_BWD, OUTER, FC_FWD and FC_BWD against the formulas, with models of the
+       array in both modes, of the combining and transposing writeback and of the mode B column
+       buffers and credits, and the mode switch rules in any command order, at N = 4 and N = 16
    * - Scratchpad, writeback, vector path
      - dv/unit/spad, dv/unit/wb, dv/unit/vec
      - Arbitration and latency, descriptors and screening, every vector operation

@@ -30,6 +30,8 @@ rtl/dist/qn_dist_rows.v
 rtl/dist/qn_dist_ktrans.v
 rtl/dist/qn_dist_pre.v
 rtl/dist/qn_dist_issue.v
+rtl/dist/qn_dist_fc.v
+rtl/dist/qn_dist_fc_slot.v
 rtl/dist/qn_dist.v
 rtl/array/qn_pe.v
 rtl/array/qn_array.v
@@ -39,6 +41,7 @@ rtl/wb/qn_wb_combine.v
 rtl/wb/qn_wb_pack.v
 rtl/wb/qn_wb_wport.v
 rtl/wb/qn_wb_vport.v
+rtl/wb/qn_wb_b.v
 rtl/wb/qn_wb.v
 rtl/vec/qn_vseq_port.v
 rtl/vec/qn_vseq.v

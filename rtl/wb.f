@@ -9,4 +9,5 @@ rtl/wb/qn_wb_combine.v
 rtl/wb/qn_wb_pack.v
 rtl/wb/qn_wb_wport.v
 rtl/wb/qn_wb_vport.v
+rtl/wb/qn_wb_b.v
 rtl/wb/qn_wb.v

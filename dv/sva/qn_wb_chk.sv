@@ -20,7 +20,16 @@ module qn_wb_chk #(
     input logic [3*256-1:0] wb_spad_wr_data,
     input logic [      2:0] spad_wb_wr_gnt,
     input logic [      5:0] token_tag,
-    input logic             token_pop
+    input logic             token_pop,
+    input logic             arr_wb_b_valid,
+    input logic             dist_wb_b_valid,
+    input logic             dist_wb_b_head,
+    input logic             wb_dist_b_credit,
+    input logic             wb_dist_b_word_credit,
+    input logic [      1:0] b_push,
+    input logic             b_fence,
+    input logic [      1:0] a_push,
+    input logic [      3:0] a_fences_owed
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -83,6 +92,40 @@ module qn_wb_chk #(
     ))
     else $error("qn_wb: write port %0d changed before its grant", p);
   end
+
+  // Mode B. Word column headers and partial-sum words stay within the credits the distributor
+  // holds, a vector arrives only for an announced column, and mode B entries never collide with
+  // mode A entries on a port.
+  int b_columns;
+  int b_words;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_columns <= 0;
+      b_words   <= 0;
+    end else begin
+      b_columns <= b_columns + int'(dist_wb_b_valid && dist_wb_b_head) - int'(wb_dist_b_credit);
+      b_words   <= b_words + int'(dist_wb_b_valid && !dist_wb_b_head) - int'(wb_dist_b_word_credit);
+    end
+  end
+
+  a_b_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_columns >= 0 && b_columns <= 2 && b_words >= 0 && b_words <= 16)
+  else $error("qn_wb: mode B header or word past its credits");
+
+  a_b_vector_column :
+  assert property (@(posedge clk) disable iff (!rst_n) arr_wb_b_valid |-> b_columns > 0)
+  else $error("qn_wb: mode B vector without a word column");
+
+  a_b_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (b_push & a_push) == 2'b00)
+  else $error("qn_wb: mode A and mode B entries on one port in one cycle");
+
+  a_b_fence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_push != 2'b00 && b_fence |-> b_push == 2'b11 && a_fences_owed == 4'd0)
+  else $error("qn_wb: mode B fence ahead of a mode A fence or on one port only");
 
   // verilator lint_on SYNCASYNCNET
 

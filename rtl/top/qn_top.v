@@ -217,11 +217,22 @@ module qn_top #(
   wire [          N*32-1:0] arr_wb_data;
   wire [             N-1:0] arr_wb_full;
   wire                    wb_arr_ready;
-  // mode B results have no writeback path yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                    arr_wb_b_valid;
   wire [          N*32-1:0] arr_wb_b_data;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    dist_wb_b_valid;
+  wire                    dist_wb_b_head;
+  wire [            AW-1:0] dist_wb_b_base;
+  wire [               7:0] dist_wb_b_stride;
+  wire [               4:0] dist_wb_b_feats;
+  wire [               4:0] dist_wb_b_cols;
+  wire [               1:0] dist_wb_b_groups;
+  wire                    dist_wb_b_fp32;
+  wire                    dist_wb_b_acc;
+  wire                    dist_wb_b_last;
+  wire [      QN_TAG_W-1:0] dist_wb_b_tag;
+  wire [     QN_WORD_W-1:0] dist_wb_b_data;
+  wire                    wb_dist_b_credit;
+  wire                    wb_dist_b_word_credit;
   wire                    dist_wb_desc_valid;
   wire                    wb_dist_desc_ready;
   wire [            AW-1:0] dist_wb_desc_base;
@@ -543,6 +554,20 @@ module qn_top #(
       .dist_wb_desc_grad        (dist_wb_desc_grad),
       .dist_wb_desc_last        (dist_wb_desc_last),
       .dist_wb_desc_tag         (dist_wb_desc_tag),
+      .dist_wb_b_valid          (dist_wb_b_valid),
+      .dist_wb_b_head           (dist_wb_b_head),
+      .dist_wb_b_base           (dist_wb_b_base),
+      .dist_wb_b_stride         (dist_wb_b_stride),
+      .dist_wb_b_feats          (dist_wb_b_feats),
+      .dist_wb_b_cols           (dist_wb_b_cols),
+      .dist_wb_b_groups         (dist_wb_b_groups),
+      .dist_wb_b_fp32           (dist_wb_b_fp32),
+      .dist_wb_b_acc            (dist_wb_b_acc),
+      .dist_wb_b_last           (dist_wb_b_last),
+      .dist_wb_b_tag            (dist_wb_b_tag),
+      .dist_wb_b_data           (dist_wb_b_data),
+      .wb_dist_b_credit         (wb_dist_b_credit),
+      .wb_dist_b_word_credit    (wb_dist_b_word_credit),
       .dist_regs_macs           (dist_regs_macs),
       .dist_regs_busy           (dist_regs_busy)
   );
@@ -585,6 +610,22 @@ module qn_top #(
       .arr_wb_data              (arr_wb_data),
       .arr_wb_full              (arr_wb_full),
       .wb_arr_ready             (wb_arr_ready),
+      .arr_wb_b_valid           (arr_wb_b_valid),
+      .arr_wb_b_data            (arr_wb_b_data),
+      .dist_wb_b_valid          (dist_wb_b_valid),
+      .dist_wb_b_head           (dist_wb_b_head),
+      .dist_wb_b_base           (dist_wb_b_base),
+      .dist_wb_b_stride         (dist_wb_b_stride),
+      .dist_wb_b_feats          (dist_wb_b_feats),
+      .dist_wb_b_cols           (dist_wb_b_cols),
+      .dist_wb_b_groups         (dist_wb_b_groups),
+      .dist_wb_b_fp32           (dist_wb_b_fp32),
+      .dist_wb_b_acc            (dist_wb_b_acc),
+      .dist_wb_b_last           (dist_wb_b_last),
+      .dist_wb_b_tag            (dist_wb_b_tag),
+      .dist_wb_b_data           (dist_wb_b_data),
+      .wb_dist_b_credit         (wb_dist_b_credit),
+      .wb_dist_b_word_credit    (wb_dist_b_word_credit),
       .dist_wb_desc_valid       (dist_wb_desc_valid),
       .wb_dist_desc_ready       (wb_dist_desc_ready),
       .dist_wb_desc_base        (dist_wb_desc_base),

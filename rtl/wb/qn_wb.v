@@ -10,6 +10,22 @@ module qn_wb #(
     arr_wb_data,
     arr_wb_full,
     wb_arr_ready,
+    arr_wb_b_valid,
+    arr_wb_b_data,
+    dist_wb_b_valid,
+    dist_wb_b_head,
+    dist_wb_b_base,
+    dist_wb_b_stride,
+    dist_wb_b_feats,
+    dist_wb_b_cols,
+    dist_wb_b_groups,
+    dist_wb_b_fp32,
+    dist_wb_b_acc,
+    dist_wb_b_last,
+    dist_wb_b_tag,
+    dist_wb_b_data,
+    wb_dist_b_credit,
+    wb_dist_b_word_credit,
     dist_wb_desc_valid,
     wb_dist_desc_ready,
     dist_wb_desc_base,
@@ -81,6 +97,22 @@ module qn_wb #(
   input wire [VEC_W-1:0] arr_wb_data;
   input wire [N-1:0] arr_wb_full;
   output wire wb_arr_ready;
+  input wire arr_wb_b_valid;
+  input wire [VEC_W-1:0] arr_wb_b_data;
+  input wire dist_wb_b_valid;
+  input wire dist_wb_b_head;
+  input wire [QN_SPAD_AW-1:0] dist_wb_b_base;
+  input wire [7:0] dist_wb_b_stride;
+  input wire [4:0] dist_wb_b_feats;
+  input wire [4:0] dist_wb_b_cols;
+  input wire [1:0] dist_wb_b_groups;
+  input wire dist_wb_b_fp32;
+  input wire dist_wb_b_acc;
+  input wire dist_wb_b_last;
+  input wire [QN_TAG_W-1:0] dist_wb_b_tag;
+  input wire [QN_WORD_W-1:0] dist_wb_b_data;
+  output wire wb_dist_b_credit;
+  output wire wb_dist_b_word_credit;
   input wire dist_wb_desc_valid;
   output wire wb_dist_desc_ready;
   input wire [QN_SPAD_AW-1:0] dist_wb_desc_base;
@@ -308,6 +340,65 @@ module qn_wb #(
       .ent_overflow (ent_overflow)
   );
 
+  // Mode B results share the array ports. A mode B fence waits until every mode A command before
+  // it has pushed its own fence, so both ports hand out tokens in the same command order.
+  wire [             1:0] b_push;
+  wire                    b_word;
+  wire                    b_fence;
+  wire [    QN_TAG_W-1:0] b_tag;
+  wire [  QN_SPAD_AW-1:0] b_addr;
+  wire [   QN_WORD_W-1:0] b_data;
+  wire                    b_numeric;
+  wire [     COUNT_W-1:0] b_nonfinite;
+  wire                    b_overflow;
+  reg  [             3:0] a_fences_owed;
+  wire [             1:0] a_push = {2{en}} & ent_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) a_fences_owed <= 4'd0;
+    else
+      a_fences_owed <= a_fences_owed +
+          {3'd0, dist_wb_desc_valid && wb_dist_desc_ready && dist_wb_desc_last} -
+          {3'd0, a_push[0] && ent_fence[0]};
+  end
+
+  qn_wb_b #(
+      .N(N)
+  ) u_b (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ovf_exp              (ovf_exp),
+      .ovf_off              (ovf_off),
+      .arr_wb_b_valid       (arr_wb_b_valid),
+      .arr_wb_b_data        (arr_wb_b_data),
+      .dist_wb_b_valid      (dist_wb_b_valid),
+      .dist_wb_b_head       (dist_wb_b_head),
+      .dist_wb_b_base       (dist_wb_b_base),
+      .dist_wb_b_stride     (dist_wb_b_stride),
+      .dist_wb_b_feats      (dist_wb_b_feats),
+      .dist_wb_b_cols       (dist_wb_b_cols),
+      .dist_wb_b_groups     (dist_wb_b_groups),
+      .dist_wb_b_fp32       (dist_wb_b_fp32),
+      .dist_wb_b_acc        (dist_wb_b_acc),
+      .dist_wb_b_last       (dist_wb_b_last),
+      .dist_wb_b_tag        (dist_wb_b_tag),
+      .dist_wb_b_data       (dist_wb_b_data),
+      .wb_dist_b_credit     (wb_dist_b_credit),
+      .wb_dist_b_word_credit(wb_dist_b_word_credit),
+      .port_ready           (arr_ent_ready),
+      .port_busy            (a_push),
+      .fence_clear          (a_fences_owed == 4'd0),
+      .ent_push             (b_push),
+      .ent_word             (b_word),
+      .ent_fence            (b_fence),
+      .ent_tag              (b_tag),
+      .ent_addr             (b_addr),
+      .ent_data             (b_data),
+      .ent_numeric          (b_numeric),
+      .ent_nonfinite        (b_nonfinite),
+      .ent_overflow         (b_overflow)
+  );
+
   // array write ports
   wire [WB_PORTS-1:0] scr_numeric;
   wire [WB_PORTS*COUNT_W-1:0] scr_nonfinite;
@@ -325,16 +416,16 @@ module qn_wb #(
       qn_wb_wport u_port (
           .clk          (clk),
           .rst_n        (rst_n),
-          .ent_push     (en && ent_valid[g]),
+          .ent_push     (a_push[g] || b_push[g]),
           .ent_ready    (arr_ent_ready[g]),
-          .ent_word     (ent_word[g]),
-          .ent_fence    (ent_fence[g]),
-          .ent_tag      (ent_tag[g*QN_TAG_W+:QN_TAG_W]),
-          .ent_addr     (ent_addr[g*QN_SPAD_AW+:QN_SPAD_AW]),
-          .ent_data     (ent_data[g*QN_WORD_W+:QN_WORD_W]),
-          .ent_numeric  (ent_numeric[g]),
-          .ent_nonfinite(ent_nonfinite[g*COUNT_W+:COUNT_W]),
-          .ent_overflow (ent_overflow[g]),
+          .ent_word     (b_push[g] ? b_word : ent_word[g]),
+          .ent_fence    (b_push[g] ? b_fence : ent_fence[g]),
+          .ent_tag      (b_push[g] ? b_tag : ent_tag[g*QN_TAG_W+:QN_TAG_W]),
+          .ent_addr     (b_push[g] ? b_addr : ent_addr[g*QN_SPAD_AW+:QN_SPAD_AW]),
+          .ent_data     (b_push[g] ? b_data : ent_data[g*QN_WORD_W+:QN_WORD_W]),
+          .ent_numeric  (b_push[g] ? b_numeric : ent_numeric[g]),
+          .ent_nonfinite(b_push[g] ? b_nonfinite : ent_nonfinite[g*COUNT_W+:COUNT_W]),
+          .ent_overflow (b_push[g] ? b_overflow : ent_overflow[g]),
           .wr_req       (wb_spad_wr_req[PORT_A0+g]),
           .wr_addr      (wb_spad_wr_addr[(PORT_A0+g)*QN_SPAD_AW+:QN_SPAD_AW]),
           .wr_data      (wb_spad_wr_data[(PORT_A0+g)*QN_WORD_W+:QN_WORD_W]),

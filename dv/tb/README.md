@@ -40,6 +40,9 @@ Every test starts from `+verilator+rand+reset+2`. `+lenient_reset` turns failure
 rst_n is low into notes, so seeds whose random initial state trips a reset-time check can still
 exercise the rest of a test.
 
+fc_fwd and fc_bwd take `+case=N` to run one case of their list. A missing dv/numpy/qn_ref.py fails
+them.
+
 conv_random takes `+shape=OP,CIN,COUT,H,W,K,PAD,EDGE,FP32` to rerun one case (OP 16 for
 CONV_FWD, 17 for CONV_BWD) and `+keep_going` to list every failing case, for example
 `make run TEST=conv_random ARGS="+shape=16,1,1,1,5,1,0,0,1"`. `+no_numpy` skips the NumPy
@@ -60,6 +63,10 @@ check.
 | hard_reset | rst_n in mid-traffic, doorbell as the first access after reset, one step afterwards |
 | soft_reset | CTRL.SOFT_RESET in mid-traffic, drain, RING_TAIL, pending flag, resume |
 | speed | Simulation speed and PERF counters on eight full-map forward convolutions |
+| fc_fwd | Eight FC_FWD shapes (1 to 16 images, IN and OUT on and off multiples of 16, ACC, BF16 and FP32), also checked by dv/numpy/qn_ref.py |
+| fc_bwd | Eight FC_BWD shapes, among them 40 and 20 neurons as chained commands with ACC and FP32 output, also checked by dv/numpy/qn_ref.py |
+| mode_switch | Convolutions and FC_BWD back to back, so every switch meets the other mode's work in the array |
+| mode_switch_fc | The same stream with FC_FWD in two places |
 
 Each layer step loads the input band with its halo rows, runs CONV_FWD, BIAS_ADD, RELU,
 MSE_GRAD, RELU_BWD and BIAS_GRAD (into alternating FP32 buffers), and stores every result. The
