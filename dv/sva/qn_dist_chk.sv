@@ -47,7 +47,11 @@ module qn_dist_chk #(
     input logic                     issue_idle,
     input logic                     kq_push_ready,
     input logic                     rows_kern_push,
-    input logic                     tr_kern_push
+    input logic                     tr_kern_push,
+    input logic [              1:0] conv_rd_req,
+    input logic [              1:0] fc_rd_req,
+    input logic                     conv_arr_pre_valid,
+    input logic                     fc_arr_pre_valid
 );
 
   logic first_last;
@@ -241,6 +245,12 @@ module qn_dist_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       b_columns >= 0 && b_columns <= 2 && b_words >= 0 && b_words <= 16)
   else $error("qn_dist: mode B channel past its writeback credits");
+
+  // the two sequencers never share a read port or the preload lane
+  a_port_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (conv_rd_req & fc_rd_req) == 2'b00 && !(conv_arr_pre_valid && fc_arr_pre_valid))
+  else $error("qn_dist: convolution and fully connected sides drive one port together");
 
   // kernel queue and command handshake
   a_kq_room :

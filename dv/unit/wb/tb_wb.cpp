@@ -168,6 +168,9 @@ class Bench {
     top_->clk = 0;
     top_->rst_n = 0;
     top_->upd_wb_ls_exp = uint8_t(ls_exp_);
+    // no mode B traffic in this bench
+    top_->arr_wb_b_valid = 0;
+    top_->dist_wb_b_valid = 0;
     top_->eval();
     for (int i = 0; i < 4; i++) tick();
     top_->rst_n = 1;
