@@ -12,4 +12,6 @@ rtl/dist/qn_dist_wgrad_err.v
 rtl/dist/qn_dist_wgrad_pre.v
 rtl/dist/qn_dist_wgrad_issue.v
 rtl/dist/qn_dist_wgrad.v
+rtl/dist/qn_dist_fc.v
+rtl/dist/qn_dist_fc_slot.v
 rtl/dist/qn_dist.v

@@ -3,7 +3,8 @@
 // scratchpad reads (qn_dist_rows) and slots (qn_dist_issue). Kernel words of CONV_FWD and error
 // words of OUTER come straight from the scratchpad, those of CONV_BWD from the transposer
 // (qn_dist_ktrans), and all of them pass through one kernel queue in reduction order. CONV_WGRAD
-// has its own sequencer (qn_dist_wgrad). FC_FWD and FC_BWD are accepted and dropped.
+// has its own sequencer (qn_dist_wgrad), and so have FC_FWD and FC_BWD (qn_dist_fc,
+// qn_dist_fc_slot).
 module qn_dist #(
     parameter integer N = 16,
     parameter integer AW = 13,
@@ -63,6 +64,22 @@ module qn_dist #(
     output wire             dist_wb_desc_last,
     output wire [TAG_W-1:0] dist_wb_desc_tag,
 
+    // mode B word columns and partial sums
+    output wire              dist_wb_b_valid,
+    output wire              dist_wb_b_head,
+    output wire [    AW-1:0] dist_wb_b_base,
+    output wire [       7:0] dist_wb_b_stride,
+    output wire [       4:0] dist_wb_b_feats,
+    output wire [       4:0] dist_wb_b_cols,
+    output wire [       1:0] dist_wb_b_groups,
+    output wire              dist_wb_b_fp32,
+    output wire              dist_wb_b_acc,
+    output wire              dist_wb_b_last,
+    output wire [ TAG_W-1:0] dist_wb_b_tag,
+    output wire [WORD_W-1:0] dist_wb_b_data,
+    input  wire              wb_dist_b_credit,
+    input  wire              wb_dist_b_word_credit,
+
     // registers
     output wire [$clog2(N*N+1)-1:0] dist_regs_macs,
     output reg                      dist_regs_busy
@@ -86,6 +103,7 @@ module qn_dist #(
   wire rows_idle;
   wire ktrans_idle;
   wire issue_idle;
+  wire fc_idle;
   // verilator lint_on UNUSEDSIGNAL
 
   // command accept
@@ -94,15 +112,27 @@ module qn_dist #(
   wire                 cmd_known = (opcode == QN_OP_CONV_FWD) || (opcode == QN_OP_CONV_BWD) ||
       (opcode == QN_OP_OUTER);
   wire cmd_wgrad = (opcode == QN_OP_CONV_WGRAD);
+  wire cmd_fc = (opcode == QN_OP_FC_FWD) || (opcode == QN_OP_FC_BWD);
   wire cmd_done;
   wire wg_done;
+  wire fc_done;
+
+  // The fully connected sequencer owns the slot outputs from its command on, so idle slots keep
+  // its mode. The other two sequencers hold their slot outputs at zero while idle.
+  reg fc_owner;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fc_owner <= 1'b0;
+    else if (cmd_take && cmd_fc) fc_owner <= 1'b1;
+    else if (cmd_take && (cmd_known || cmd_wgrad)) fc_owner <= 1'b0;
+  end
 
   assign dist_cmd_ready = !dist_regs_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dist_regs_busy <= 1'b0;
-    else if (cmd_take && (cmd_known || cmd_wgrad)) dist_regs_busy <= 1'b1;
-    else if (cmd_done || wg_done) dist_regs_busy <= 1'b0;
+    else if (cmd_take && (cmd_known || cmd_wgrad || cmd_fc)) dist_regs_busy <= 1'b1;
+    else if (cmd_done || wg_done || fc_done) dist_regs_busy <= 1'b0;
   end
 
   // Slot rotation and chain credit, shared by every pattern sequencer. Slot t of the array is in
@@ -159,6 +189,8 @@ module qn_dist #(
   wire [    TAG_W-1:0] cv_desc_tag;
   wire [$clog2(N*N+1)-1:0] cv_macs;
   wire                 cv_credit_spend;
+  wire [          1:0] fc_ret_due;
+  wire                 fc_ret_busy;
 
   // loop generator
   wire [   AW-1:0] cst_kernel;
@@ -574,7 +606,7 @@ module qn_dist #(
       .start                 (cmd_take && cmd_wgrad),
       .start_cmd             (cmd_dist_cmd),
       .start_tag             (cmd_dist_tag),
-      .port_idle             (rows_idle),
+      .port_idle             (rows_idle && fc_reader_idle && !fc_ret_busy),
       .dist_spad_rd_req      (wg_rd_req),
       .dist_spad_rd_addr     (wg_rd_addr),
       .spad_dist_rd_gnt      (spad_dist_rd_gnt & wg_rd_req),
@@ -592,7 +624,7 @@ module qn_dist #(
       .dist_arr_pre_full     (wg_arr_pre_full),
       .arr_dist_pre_ready    (arr_dist_pre_ready),
       .dist_wb_desc_valid    (wg_desc_valid),
-      .wb_dist_desc_ready    (wb_dist_desc_ready),
+      .wb_dist_desc_ready    (wb_dist_desc_ready && !cv_desc_valid),
       .dist_wb_desc_base     (wg_desc_base),
       .dist_wb_desc_rows     (wg_desc_rows),
       .dist_wb_desc_phases   (wg_desc_phases),
@@ -611,50 +643,271 @@ module qn_dist #(
       .idle                  (wg_idle)
   );
 
-  // Output merge. Each sequencer drives its outputs from registers and holds them at zero while
-  // it has nothing to send, so we select by its own valid bits. Read ports change hands only
-  // between commands, after the convolution path has gone idle.
+  // fully connected sequencer
+  localparam integer FC_REC_W = 42 + 2 * N + AW;
+  localparam integer FC_IDX_W = $clog2(2 * N);
+
+  wire                        fc_fwd;
+  wire                        fc_acc;
+  wire                        fc_fp32;
+  wire [           TAG_W-1:0] fc_tag;
+  wire                        fc_rec_push;
+  wire                        fc_rec_ready;
+  wire [        FC_REC_W-1:0] fc_rec_data;
+  wire [                 1:0] fc_bank_ready;
+  wire                        fc_ret_row_valid;
+  wire [        FC_IDX_W-1:0] fc_ret_row_index;
+  wire                        fc_ret_col_valid;
+  wire [                 1:0] fc_ret_col_dest;
+  wire [        FC_IDX_W-1:0] fc_ret_col_index;
+  wire [        2*WORD_W-1:0] fc_ret_data;
+  wire                        fc_pre_loaded;
+  wire                        fc_pre_more;
+  wire [           CNT_W-1:0] fc_pre_rows;
+  wire [           CNT_W-1:0] fc_pre_cols;
+  wire                        fc_pre_upper;
+  wire                        fc_pre_release;
+  wire                        fc_reader_idle;
+  wire [                 1:0] fc_rd_req;
+  wire [            2*AW-1:0] fc_rd_addr;
+
+  // The sequencer reads only once every convolution read has returned, and the returns are
+  // steered by who was granted, at the fixed read latency.
+  reg  [QN_SPAD_RD_LAT*2-1:0] conv_ret_pipe;
+  reg  [QN_SPAD_RD_LAT*2-1:0] fc_ret_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      conv_ret_pipe <= {(QN_SPAD_RD_LAT * 2) {1'b0}};
+      fc_ret_pipe   <= {(QN_SPAD_RD_LAT * 2) {1'b0}};
+    end else begin
+      conv_ret_pipe <= {conv_ret_pipe[QN_SPAD_RD_LAT*2-3:0], cv_rd_req & spad_dist_rd_gnt};
+      fc_ret_pipe   <= {fc_ret_pipe[QN_SPAD_RD_LAT*2-3:0], fc_rd_req & spad_dist_rd_gnt};
+    end
+  end
+
+  assign fc_ret_due = fc_ret_pipe[QN_SPAD_RD_LAT*2-1-:2];
+  assign fc_ret_busy = (fc_ret_pipe != {(QN_SPAD_RD_LAT * 2) {1'b0}});
+  wire fc_may_read = (cv_rd_req == 2'b00) && (conv_ret_pipe == {(QN_SPAD_RD_LAT * 2) {1'b0}}) &&
+      (wg_rd_req == 2'b00) && wg_idle;
+
+
+  qn_dist_fc #(
+      .N     (N),
+      .AW    (AW),
+      .WORD_W(WORD_W),
+      .CMD_W (CMD_W),
+      .TAG_W (TAG_W)
+  ) u_fc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (cmd_take && fc_known),
+      .start_cmd     (cmd_dist_cmd),
+      .start_tag     (cmd_dist_tag),
+      .cst_fwd       (fc_fwd),
+      .cst_acc       (fc_acc),
+      .cst_fp32      (fc_fp32),
+      .cst_tag       (fc_tag),
+      .rec_push      (fc_rec_push),
+      .rec_ready     (fc_rec_ready),
+      .rec_data      (fc_rec_data),
+      .bank_ready    (fc_bank_ready),
+      .ret_row_valid (fc_ret_row_valid),
+      .ret_row_index (fc_ret_row_index),
+      .ret_col_valid (fc_ret_col_valid),
+      .ret_col_dest  (fc_ret_col_dest),
+      .ret_col_index (fc_ret_col_index),
+      .ret_data      (fc_ret_data),
+      .pre_loaded    (fc_pre_loaded),
+      .pre_more      (fc_pre_more),
+      .pre_rows      (fc_pre_rows),
+      .pre_cols      (fc_pre_cols),
+      .pre_upper     (fc_pre_upper),
+      .pre_release   (fc_pre_release),
+      .wb_word_credit(wb_dist_b_word_credit),
+      .may_read      (fc_may_read),
+      .rd_req        (fc_rd_req),
+      .rd_addr       (fc_rd_addr),
+      .rd_gnt        (spad_dist_rd_gnt & fc_rd_req),
+      .rd_data       (spad_dist_rd_data),
+      .idle          (fc_reader_idle)
+  );
+
+  wire                        fc_arr_valid;
+  wire                        fc_arr_mode;
+  wire                        fc_arr_last;
+  wire [            N*16-1:0] fc_arr_row_data;
+  wire [               N-1:0] fc_arr_row_act;
+  wire [            N*16-1:0] fc_arr_col_data;
+  wire [               N-1:0] fc_arr_col_act;
+  wire                        fc_arr_stat_load;
+  wire [       $clog2(N)-1:0] fc_arr_stat_row;
+  wire                        fc_arr_pre_valid;
+  wire [            N*32-1:0] fc_arr_pre_data;
+  wire [               N-1:0] fc_arr_pre_full;
+  wire                        fc_desc_valid;
+  wire [              AW-1:0] fc_desc_base;
+  wire [              AW-1:0] fc_desc_row_stride;
+  wire                        fc_desc_fp32;
+  wire [                 1:0] fc_desc_words;
+  wire [                 4:0] fc_desc_rows;
+  wire [                 4:0] fc_desc_cols;
+  wire [                 1:0] fc_desc_lane_tile;
+  wire                        fc_desc_complete;
+  wire                        fc_desc_discard;
+  wire                        fc_desc_last;
+  wire [           TAG_W-1:0] fc_desc_tag;
+  wire [$clog2(N*N+1)-1:0]    fc_macs;
+
+  qn_dist_fc_slot #(
+      .N     (N),
+      .AW    (AW),
+      .WORD_W(WORD_W),
+      .TAG_W (TAG_W)
+  ) u_fc_slot (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .owner                  (fc_owner),
+      .cst_fwd                (fc_fwd),
+      .cst_acc                (fc_acc),
+      .cst_fp32               (fc_fp32),
+      .cst_tag                (fc_tag),
+      .rec_push               (fc_rec_push),
+      .rec_ready              (fc_rec_ready),
+      .rec_data               (fc_rec_data),
+      .bank_ready             (fc_bank_ready),
+      .ret_row_valid          (fc_ret_row_valid),
+      .ret_row_index          (fc_ret_row_index),
+      .ret_col_valid          (fc_ret_col_valid),
+      .ret_col_dest           (fc_ret_col_dest),
+      .ret_col_index          (fc_ret_col_index),
+      .ret_data               (fc_ret_data),
+      .pre_loaded             (fc_pre_loaded),
+      .pre_more               (fc_pre_more),
+      .pre_rows               (fc_pre_rows),
+      .pre_cols               (fc_pre_cols),
+      .pre_upper              (fc_pre_upper),
+      .pre_release            (fc_pre_release),
+      .reader_idle            (fc_reader_idle),
+      .slot_phase             (slot_phase),
+      .chain_credit           (chain_credit),
+      .credit_spend           (fc_spend),
+      .dist_arr_valid         (fc_arr_valid),
+      .dist_arr_mode          (fc_arr_mode),
+      .dist_arr_last          (fc_arr_last),
+      .dist_arr_row_data      (fc_arr_row_data),
+      .dist_arr_row_act       (fc_arr_row_act),
+      .dist_arr_col_data      (fc_arr_col_data),
+      .dist_arr_col_act       (fc_arr_col_act),
+      .dist_arr_stat_load     (fc_arr_stat_load),
+      .dist_arr_stat_row      (fc_arr_stat_row),
+      .dist_arr_pre_valid     (fc_arr_pre_valid),
+      .dist_arr_pre_data      (fc_arr_pre_data),
+      .dist_arr_pre_full      (fc_arr_pre_full),
+      .arr_dist_pre_ready     (arr_dist_pre_ready),
+      .dist_wb_desc_valid     (fc_desc_valid),
+      .wb_dist_desc_ready     (wb_dist_desc_ready && !cv_desc_valid && !wg_desc_valid),
+      .dist_wb_desc_base      (fc_desc_base),
+      .dist_wb_desc_row_stride(fc_desc_row_stride),
+      .dist_wb_desc_fp32      (fc_desc_fp32),
+      .dist_wb_desc_words     (fc_desc_words),
+      .dist_wb_desc_rows      (fc_desc_rows),
+      .dist_wb_desc_cols      (fc_desc_cols),
+      .dist_wb_desc_lane_tile (fc_desc_lane_tile),
+      .dist_wb_desc_complete  (fc_desc_complete),
+      .dist_wb_desc_discard   (fc_desc_discard),
+      .dist_wb_desc_last      (fc_desc_last),
+      .dist_wb_desc_tag       (fc_desc_tag),
+      .dist_wb_b_valid        (dist_wb_b_valid),
+      .dist_wb_b_head         (dist_wb_b_head),
+      .dist_wb_b_base         (dist_wb_b_base),
+      .dist_wb_b_stride       (dist_wb_b_stride),
+      .dist_wb_b_feats        (dist_wb_b_feats),
+      .dist_wb_b_cols         (dist_wb_b_cols),
+      .dist_wb_b_groups       (dist_wb_b_groups),
+      .dist_wb_b_fp32         (dist_wb_b_fp32),
+      .dist_wb_b_acc          (dist_wb_b_acc),
+      .dist_wb_b_last         (dist_wb_b_last),
+      .dist_wb_b_tag          (dist_wb_b_tag),
+      .dist_wb_b_data         (dist_wb_b_data),
+      .wb_dist_b_credit       (wb_dist_b_credit),
+      .dist_regs_macs         (fc_macs),
+      .cmd_done               (fc_done),
+      .idle                   (fc_idle)
+  );
+
+  // Output merge. Each sequencer drives its outputs from registers. The convolution and
+  // weight-gradient sides hold theirs at zero while idle, so they are merged by their valid bits,
+  // and the fully connected side takes the slots while it owns them. Preloads and descriptors a
+  // sequencer still owes go out by their own valid bits, in a fixed priority. Read ports change
+  // hands only between commands, after the previous side has no read in flight.
   localparam [AW-1:0] WG_COL_STRIDE = 2;
   localparam [AW-1:0] WG_PHASE_STRIDE = N[AW-2:0] << 1;
 
-  assign credit_spend = cv_credit_spend || wg_spend;
+  assign credit_spend = cv_credit_spend || wg_spend || fc_spend;
 
-  assign dist_spad_rd_req = cv_rd_req | wg_rd_req;
-  assign dist_spad_rd_addr[0+:AW] = wg_rd_req[0] ? wg_rd_addr[0+:AW] : cv_rd_addr[0+:AW];
-  assign dist_spad_rd_addr[AW+:AW] = wg_rd_req[1] ? wg_rd_addr[AW+:AW] : cv_rd_addr[AW+:AW];
-  assign cv_rd_gnt = spad_dist_rd_gnt & ~wg_rd_req;
-  assign cv_rd_valid = spad_dist_rd_valid & ~wg_rd_mine;
+  assign dist_spad_rd_req = cv_rd_req | wg_rd_req | fc_rd_req;
+  assign dist_spad_rd_addr[0+:AW] = wg_rd_req[0] ? wg_rd_addr[0+:AW] :
+      fc_rd_req[0] ? fc_rd_addr[0+:AW] : cv_rd_addr[0+:AW];
+  assign dist_spad_rd_addr[AW+:AW] = wg_rd_req[1] ? wg_rd_addr[AW+:AW] :
+      fc_rd_req[1] ? fc_rd_addr[AW+:AW] : cv_rd_addr[AW+:AW];
+  assign cv_rd_gnt = spad_dist_rd_gnt & cv_rd_req;
+  assign cv_rd_valid = spad_dist_rd_valid & ~wg_rd_mine & ~fc_ret_due;
 
-  assign dist_arr_valid = cv_arr_valid || wg_arr_valid;
-  assign dist_arr_mode = cv_arr_mode;
-  assign dist_arr_last = cv_arr_last || wg_arr_last;
-  assign dist_arr_row_data = wg_arr_valid ? wg_arr_row_data : cv_arr_row_data;
-  assign dist_arr_row_act = cv_arr_row_act | wg_arr_row_act;
-  assign dist_arr_col_data = wg_arr_valid ? wg_arr_col_data : cv_arr_col_data;
-  assign dist_arr_col_act = cv_arr_col_act | wg_arr_col_act;
-  assign dist_arr_stat_load = cv_arr_stat_load;
-  assign dist_arr_stat_row = cv_arr_stat_row;
-  assign dist_arr_pre_valid = cv_arr_pre_valid || wg_arr_pre_valid;
-  assign dist_arr_pre_data = wg_arr_pre_valid ? wg_arr_pre_data : cv_arr_pre_data;
-  assign dist_arr_pre_full = wg_arr_pre_valid ? wg_arr_pre_full : cv_arr_pre_full;
-  assign dist_regs_macs = cv_macs | wg_macs;
+  wire [N*16-1:0] mode_a_row_data = wg_arr_valid ? wg_arr_row_data : cv_arr_row_data;
+  wire [N*16-1:0] mode_a_col_data = wg_arr_valid ? wg_arr_col_data : cv_arr_col_data;
 
-  assign dist_wb_desc_valid = cv_desc_valid || wg_desc_valid;
-  assign dist_wb_desc_base = wg_desc_valid ? wg_desc_base : cv_desc_base;
-  assign dist_wb_desc_row_stride = wg_desc_valid ? WG_COL_STRIDE : cv_desc_row_stride;
-  assign dist_wb_desc_phase_stride = wg_desc_valid ? WG_PHASE_STRIDE : cv_desc_phase_stride;
-  assign dist_wb_desc_fp32 = wg_desc_valid || cv_desc_fp32;
-  assign dist_wb_desc_words = wg_desc_valid ? ((N == 16) ? 2'd2 : 2'd1) : cv_desc_words;
-  assign dist_wb_desc_rows = wg_desc_valid ? wg_desc_rows : cv_desc_rows;
-  assign dist_wb_desc_phases = wg_desc_valid ? wg_desc_phases : cv_desc_phases;
-  assign dist_wb_desc_cols = wg_desc_valid ? wg_desc_cols : cv_desc_cols;
-  assign dist_wb_desc_lane_tile = wg_desc_valid ? wg_desc_lane_tile : cv_desc_lane_tile;
-  assign dist_wb_desc_complete = wg_desc_valid ? wg_desc_complete : cv_desc_complete;
-  assign dist_wb_desc_combine = wg_desc_valid ? wg_desc_combine : cv_desc_combine;
-  assign dist_wb_desc_transpose = wg_desc_valid || cv_desc_transpose;
-  assign dist_wb_desc_discard = wg_desc_valid ? wg_desc_discard : cv_desc_discard;
-  assign dist_wb_desc_grad = wg_desc_valid || cv_desc_grad;
-  assign dist_wb_desc_last = wg_desc_valid ? wg_desc_last : cv_desc_last;
-  assign dist_wb_desc_tag = wg_desc_valid ? wg_desc_tag : cv_desc_tag;
+  assign dist_arr_valid = fc_owner ? fc_arr_valid : cv_arr_valid || wg_arr_valid;
+  assign dist_arr_mode = fc_owner ? fc_arr_mode : cv_arr_mode;
+  assign dist_arr_last = fc_owner ? fc_arr_last : cv_arr_last || wg_arr_last;
+  assign dist_arr_row_data = fc_owner ? fc_arr_row_data : mode_a_row_data;
+  assign dist_arr_row_act = fc_owner ? fc_arr_row_act : cv_arr_row_act | wg_arr_row_act;
+  assign dist_arr_col_data = fc_owner ? fc_arr_col_data : mode_a_col_data;
+  assign dist_arr_col_act = fc_owner ? fc_arr_col_act : cv_arr_col_act | wg_arr_col_act;
+  assign dist_arr_stat_load = fc_owner ? fc_arr_stat_load : cv_arr_stat_load;
+  assign dist_arr_stat_row = fc_owner ? fc_arr_stat_row : cv_arr_stat_row;
+  assign dist_regs_macs = fc_owner ? fc_macs : cv_macs | wg_macs;
+
+  assign dist_arr_pre_valid = cv_arr_pre_valid || wg_arr_pre_valid || fc_arr_pre_valid;
+  assign dist_arr_pre_data = cv_arr_pre_valid ? cv_arr_pre_data :
+      wg_arr_pre_valid ? wg_arr_pre_data : fc_arr_pre_data;
+  assign dist_arr_pre_full = cv_arr_pre_valid ? cv_arr_pre_full :
+      wg_arr_pre_valid ? wg_arr_pre_full : fc_arr_pre_full;
+
+  // descriptor of the side that is not the convolution path
+  wire             side_wg = wg_desc_valid;
+  wire [   AW-1:0] side_base = side_wg ? wg_desc_base : fc_desc_base;
+  wire [   AW-1:0] side_row_stride = side_wg ? WG_COL_STRIDE : fc_desc_row_stride;
+  wire [   AW-1:0] side_phase_stride = side_wg ? WG_PHASE_STRIDE : {AW{1'b0}};
+  wire             side_fp32 = side_wg || fc_desc_fp32;
+  wire [      1:0] side_words = side_wg ? ((N == 16) ? 2'd2 : 2'd1) : fc_desc_words;
+  wire [      4:0] side_rows = side_wg ? wg_desc_rows : fc_desc_rows;
+  wire [      2:0] side_phases = side_wg ? wg_desc_phases : 3'd4;
+  wire [      4:0] side_cols = side_wg ? wg_desc_cols : fc_desc_cols;
+  wire [      1:0] side_lane_tile = side_wg ? wg_desc_lane_tile : fc_desc_lane_tile;
+  wire             side_complete = side_wg ? wg_desc_complete : fc_desc_complete;
+  wire             side_combine = side_wg ? wg_desc_combine : !fc_desc_discard;
+  wire             side_transpose = side_wg || !fc_desc_discard;
+  wire             side_discard = side_wg ? wg_desc_discard : fc_desc_discard;
+  wire             side_last = side_wg ? wg_desc_last : fc_desc_last;
+  wire [TAG_W-1:0] side_tag = side_wg ? wg_desc_tag : fc_desc_tag;
+
+  assign dist_wb_desc_valid = cv_desc_valid || wg_desc_valid || fc_desc_valid;
+  assign dist_wb_desc_base = cv_desc_valid ? cv_desc_base : side_base;
+  assign dist_wb_desc_row_stride = cv_desc_valid ? cv_desc_row_stride : side_row_stride;
+  assign dist_wb_desc_phase_stride = cv_desc_valid ? cv_desc_phase_stride : side_phase_stride;
+  assign dist_wb_desc_fp32 = cv_desc_valid ? cv_desc_fp32 : side_fp32;
+  assign dist_wb_desc_words = cv_desc_valid ? cv_desc_words : side_words;
+  assign dist_wb_desc_rows = cv_desc_valid ? cv_desc_rows : side_rows;
+  assign dist_wb_desc_phases = cv_desc_valid ? cv_desc_phases : side_phases;
+  assign dist_wb_desc_cols = cv_desc_valid ? cv_desc_cols : side_cols;
+  assign dist_wb_desc_lane_tile = cv_desc_valid ? cv_desc_lane_tile : side_lane_tile;
+  assign dist_wb_desc_complete = cv_desc_valid ? cv_desc_complete : side_complete;
+  assign dist_wb_desc_combine = cv_desc_valid ? cv_desc_combine : side_combine;
+  assign dist_wb_desc_transpose = cv_desc_valid ? cv_desc_transpose : side_transpose;
+  assign dist_wb_desc_discard = cv_desc_valid ? cv_desc_discard : side_discard;
+  assign dist_wb_desc_grad = cv_desc_valid ? cv_desc_grad : side_wg;
+  assign dist_wb_desc_last = cv_desc_valid ? cv_desc_last : side_last;
+  assign dist_wb_desc_tag = cv_desc_valid ? cv_desc_tag : side_tag;
 
 endmodule
