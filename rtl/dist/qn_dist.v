@@ -141,6 +141,7 @@ module qn_dist #(
   reg  [1:0] slot_phase;
   reg        chain_credit;
   wire       credit_spend;
+  wire       fc_spend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,6 +192,7 @@ module qn_dist #(
   wire                 cv_credit_spend;
   wire [          1:0] fc_ret_due;
   wire                 fc_ret_busy;
+  wire                 fc_reader_idle;
 
   // loop generator
   wire [   AW-1:0] cst_kernel;
@@ -667,7 +669,6 @@ module qn_dist #(
   wire [           CNT_W-1:0] fc_pre_cols;
   wire                        fc_pre_upper;
   wire                        fc_pre_release;
-  wire                        fc_reader_idle;
   wire [                 1:0] fc_rd_req;
   wire [            2*AW-1:0] fc_rd_addr;
 
@@ -701,7 +702,7 @@ module qn_dist #(
   ) u_fc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .start         (cmd_take && fc_known),
+      .start         (cmd_take && cmd_fc),
       .start_cmd     (cmd_dist_cmd),
       .start_tag     (cmd_dist_tag),
       .cst_fwd       (fc_fwd),

@@ -113,7 +113,7 @@ module qn_wb #(
   input wire [N-1:0] arr_wb_full;
   output wire wb_arr_ready;
   input wire arr_wb_b_valid;
-  input wire [VEC_W-1:0] arr_wb_b_data;
+  input wire [VECTOR_W-1:0] arr_wb_b_data;
   input wire dist_wb_b_valid;
   input wire dist_wb_b_head;
   input wire [QN_SPAD_AW-1:0] dist_wb_b_base;

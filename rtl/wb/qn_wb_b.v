@@ -424,14 +424,14 @@ module qn_wb_b #(
   wire       fin_overflow;
 
   qn_wb_screen u_screen (
-      .word     (fin_word),
-      .fmt      (fin_fp32 ? QN_FMT_FP32 : QN_FMT_BF16),
-      .grad     (1'b1),
-      .ovf_exp  (ovf_exp),
-      .ovf_off  (ovf_off),
-      .numeric  (fin_numeric),
-      .nonfinite(fin_nonfinite),
-      .overflow (fin_overflow)
+      .word             (fin_word),
+      .format           (fin_fp32 ? QN_FMT_FP32 : QN_FMT_BF16),
+      .grad             (1'b1),
+      .overflow_exp     (ovf_exp),
+      .overflow_disabled(ovf_off),
+      .numeric          (fin_numeric),
+      .nonfinite        (fin_nonfinite),
+      .overflow         (fin_overflow)
   );
 
   // output queue to the ports, a word to the port of its address bit 0, a fence to both
