@@ -17,6 +17,7 @@ SVA_LIST ?= dv/sva/qn_sva.f
 SVA_FLAGS := -f $(SVA_LIST)
 
 TB_DIR := $(ROOT)/dv/tb
+TB_CONFIG := $(TB_DIR)/qn_tb.vlt
 MODEL_DIR := $(ROOT)/dv/model
 TB_SOURCES := $(TB_DIR)/tb_top.cpp $(sort $(wildcard $(TB_DIR)/tests_*.cpp))
 MODEL_SOURCES := $(sort $(wildcard $(MODEL_DIR)/qn_model*.cpp))
@@ -40,8 +41,8 @@ VFLAGS := --cc --exe --assert $(VLINT) $(EXTRA_VFLAGS) -O2 -j $(JOBS) \
 DEFAULT_TESTS := regs checker_sanity conv_random conv_layer conv_fwd_fp32 malformed axi_errors hard_reset soft_reset speed \
   review_step_order review_soft_reset_queue review_skip_latency review_cvt_align review_fetch_room \
   review_commit_late_fault review_stale_nan_gradient review_raw_not_screened review_loss_scale \
-  review_first_fault
-LONG_TESTS := conv_layer_long
+  review_first_fault regs_irq regs_held regs_perf regs_collide skip_latency pooling sigmoid_sweep
+LONG_TESTS := conv_layer_long util_step train200
 
 .PHONY: build run tests long selftest modelcheck clean
 
@@ -49,9 +50,9 @@ build: $(BIN)
 
 # Verilation reruns only when the RTL changes, and harness edits only recompile the harness.
 RTL_FILES := $(addprefix $(RTL_ROOT)/,$(shell cat $(RTL_ROOT)/$(FILELIST) $(wildcard $(RTL_ROOT)/$(SVA_LIST)) 2>/dev/null | sed -n '/^[^+]/p'))
-$(OBJ)/Vqn_top.mk: $(RTL_ROOT)/$(FILELIST) $(RTL_FILES) $(wildcard $(RTL_ROOT)/$(SVA_LIST))
+$(OBJ)/Vqn_top.mk: $(RTL_ROOT)/$(FILELIST) $(RTL_FILES) $(wildcard $(RTL_ROOT)/$(SVA_LIST)) $(TB_CONFIG)
 	mkdir -p $(OBJ)
-	cd $(RTL_ROOT) && $(VERILATOR) $(VFLAGS) -f $(FILELIST) $(SVA_FLAGS) +incdir+rtl/include \
+	cd $(RTL_ROOT) && $(VERILATOR) $(VFLAGS) $(TB_CONFIG) -f $(FILELIST) $(SVA_FLAGS) +incdir+rtl/include \
 	  $(TB_SOURCES) $(MODEL_SOURCES)
 
 $(BIN): $(OBJ)/Vqn_top.mk $(TB_SOURCES) $(MODEL_SOURCES) $(HEADERS)
@@ -86,7 +87,7 @@ $(BUILD)/model_check_n$(ARRAY_DIM): $(TB_DIR)/model_check.cpp $(MODEL_SOURCES) $
 	$(CXX) $(CXXFLAGS_TB) -o $@ $< $(MODEL_SOURCES)
 
 modelcheck: $(BUILD)/model_check_n$(ARRAY_DIM)
-	$(BUILD)/model_check_n$(ARRAY_DIM)
+	cd $(ROOT) && $(BUILD)/model_check_n$(ARRAY_DIM)
 
 clean:
 	rm -rf $(BUILD)

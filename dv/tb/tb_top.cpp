@@ -317,6 +317,11 @@ int main(int argc, char** argv) {
     tb.lenient_reset = std::string(context->commandArgsPlusMatch("lenient_reset")) ==
                        "+lenient_reset";
     try {
+      // Without the table the model leaves every sigmoid result unknown and nothing is compared.
+      const char* table = "rtl/vec/qn_sigmoid_table.vh";
+      if (!tb.model->load_sigmoid_table(table))
+        throw TestFailure(std::string("cannot read the sigmoid table ") + table);
+
       // The block may still hold its internal reset for a few cycles. Only hard_reset probes
       // the first cycle after rst_n rises.
       tb.hard_reset();
