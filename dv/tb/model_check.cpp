@@ -1,12 +1,15 @@
 // Runs the harness command streams on the reference model alone, to catch test mistakes early
 
 #include <cstdio>
+#include <cstdlib>
+#include <sys/stat.h>
 #include <random>
 #include <string>
 
 #include "qn_cases.h"
 #include "qn_conv.h"
 #include "qn_model.h"
+#include "qn_train.h"
 
 namespace {
 
@@ -29,6 +32,7 @@ struct ModelBench {
   }
   void push(const std::vector<QnCmd>& cmds) {
     for (const auto& cmd : cmds) {
+      expect(cmd.opcode() != QN_OP_NOP, "a builder gave a NOP");
       qn::Command out;
       cmd.bytes(out.bytes.data());
       model.push_command(out);
@@ -50,7 +54,7 @@ struct ModelBench {
   void print_notes() const {
     for (const auto& event : model.events())
       if (event.kind == qn::EventKind::Warning || event.kind == qn::EventKind::Uncertain)
-        printf("  model: %s (index %u)\n", event.text.c_str(), event.index);
+        printf("  model: %s (index %u, opcode 0x%02x)\n", event.text.c_str(), event.index, event.opcode);
   }
 };
 
@@ -134,11 +138,43 @@ void malformed_stream() {
   bench.print_notes();
 }
 
+// The train200 stream and its loss curve against NumPy, on the model alone.
+void train_stream() {
+  using namespace train;
+  ModelBench bench;
+  bench.setup_ring(kRingBase, 8);
+  bench.model.apb_write(QN_REG_REC_BASE_LO, uint32_t(kRecordMem));
+  bench.model.apb_write(QN_REG_REC_BASE_HI, uint32_t(kRecordMem >> 32));
+  bench.model.apb_write(QN_REG_REC_LOG2, 4);
+  Params params = write_data(bench);
+  bench.push(prologue());
+  for (uint32_t index = 0; index < kSteps; index++) bench.push(step(index));
+  bench.push(epilogue());
+  bench.print_notes();
+  expect(bench.count(qn::EventKind::Error) == 0, "train200 stream raised an error");
+  expect(bench.count(qn::EventKind::StepSkipped) == 0, "train200 stream skipped a step");
+  expect(bench.count(qn::EventKind::StepDone) == int(kSteps), "train200 stream left steps open");
+
+  auto read = [&](uint64_t addr, void* data, size_t bytes) {
+    bench.model.mem_read(addr, data, bytes);
+  };
+  std::vector<double> curve = losses(read, kSteps);
+  printf("  train200 on the model: loss %.6g at step 0, %.6g at step %u\n", curve.front(),
+         curve.back(), kSteps - 1);
+  std::string dir = "build/tb/train200_model";
+  mkdir("build", 0755);
+  mkdir("build/tb", 0755);
+  mkdir(dir.c_str(), 0755);
+  std::string failed = numpy_check(dir, params, read, curve);
+  expect(failed.empty(), "train200 loss curve differs from NumPy: " + failed);
+}
+
 }  // namespace
 
 int main() {
   conv_stream();
   malformed_stream();
+  train_stream();
   if (failures) {
     printf("FAIL model_check: %d checks failed\n", failures);
     return 1;
