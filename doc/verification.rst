@@ -22,7 +22,15 @@ against double precision.
 dv/numpy/qn_ref.py computes the convolution, fully connected and bias-gradient passes in float64
 from BF16-rounded inputs (ml_dtypes) and checks every dot product of the engine against
 K·2^−24·Σ|a·b|, with K the number of terms. ``make -C dv/model crosscheck`` runs it against the
-model on random array commands, and the top-level test conv_fwd_fp32 runs it on the RTL.
+model on random array commands, and the top-level tests conv_fwd_fp32 and conv_random run it on the
+RTL. The bound holds for any summation order, so it is the same at N = 16 and N = 4. A test whose
+checker script cannot be read fails.
+
+dv/numpy/qn_train.py trains the train200 network (two 3×3 convolutions and two fully connected
+layers, see dv/tb/qn_train.h) in float64 from the same BF16 weights and data. The engine's loss at
+every step must be within 10% of the NumPy loss at that step, and the NumPy loss must at least halve
+over the 200 steps, so that the comparison shows learning. On the reference model alone
+(``make -C dv/tb modelcheck``) the largest deviation is 2.7% at N = 16 and N = 4.
 
 Top-level testbench
 -------------------
@@ -36,6 +44,42 @@ and is built with the bound SystemVerilog checkers of dv/sva and ``--assert``. A
 idle, every memory byte the model knows in the regions a test stores to is compared, and so are the
 error, ring, step, loss-scale and health registers and the health records. The tests are listed in
 dv/tb/README.md.
+
+The harness loads the sigmoid table of rtl/vec/qn_sigmoid_table.vh into the model before every test
+and fails when it cannot, because the model leaves sigmoid results unknown without it. A few tests
+need internal timing. dv/tb/qn_tb.vlt makes the write ports of qn_spad (wr_req, wr_gnt, wr_addr)
+public, so the skip latency tests take the cycle of the scratchpad write that first sets a health
+flag straight from the port.
+
+Targets
+-------
+
+The customer's figures are measured by these tests. util_step and train200 are long runs and
+are left out of the default list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - How it is measured
+   * - STEP_SKIPPED within 64 cycles of the last gradient write (the specification asks for 16)
+     - skip_latency, skip_latency_wgrad
+     - From the qn_spad write of the word holding the non-finite or oversized value to the cycle
+       STEP_SKIPPED is set, for a gradient from CONV_BWD, from the vector unit, from a load inside
+       a step and for an overflow. The value is placed in the last lane of the command's last word.
+   * - Sigmoid within 1e-6 and its derivative within 2e-6 of double precision
+     - sigmoid_sweep
+     - 131,073 FP32 inputs on [−16, 16] in steps of 2^−12 through SIGMOID and SIGMOID_BWD (with an
+       upstream gradient of 1), also bit-exact against the model.
+   * - At least 75% array utilization over a training step
+     - util_step
+     - PERF_MAC / (N² × PERF_CYC) over one step of a 16-to-16 channel 3×3 layer on 32×32 maps at
+       mini-batch 16 (forward, MSE gradient, weight gradient, backward data, COMMIT) with the
+       default 200-cycle memory latency.
+   * - 200 training steps track NumPy
+     - train200
+     - The loss tolerance above, plus bit-exactness against the model.
 
 Unit testbenches
 ----------------

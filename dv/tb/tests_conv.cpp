@@ -4,7 +4,6 @@
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
-#include <fstream>
 #include <string>
 #include <sys/stat.h>
 #include <unistd.h>
@@ -98,15 +97,12 @@ QN_TEST(conv_fwd_fp32) {
   write_npy(dir + "/y.npy", "<u4", {kChannels, kSize, kSize}, output.data(), kFp32OutBytes);
 
   // The NumPy check runs first, so a model mismatch still tells how far off the values are.
+  // A missing script fails the test.
   const char* script = "dv/numpy/qn_ref.py";
-  std::ifstream probe(script);
-  int status = 0;
+  tb.check(access(script, R_OK) == 0, std::string("cannot read the NumPy checker ") + script);
   std::string command = std::string("python3 ") + script + " check conv_fwd " + dir + "/x.npy " +
                         dir + "/w.npy " + dir + "/y.npy --pad 1 1 1 1";
-  if (probe)
-    status = system(command.c_str());
-  else
-    tb.note("NumPy check skipped: dv/numpy/qn_ref.py is missing");
+  int status = system(command.c_str());
   tb.check_all();
   tb.check(status == 0, "NumPy reference disagrees: " + command);
 }

@@ -74,8 +74,9 @@ measured yet (see Known issues).
 | 16-to-16 channel 3×3 layer on 32×32 maps in bands of 8 rows, two images: loads, forward, bias, ReLU, MSE gradient, ReLU derivative, backward data, bias gradient, COMMIT, stores | bit-exact against the model at N = 16 and N = 4 | `make test` (conv_layer) |
 | Every forward dot product against the float64 NumPy reference | 16,384 of 16,384 within K·2^−24·Σ\|a·b\| | `make test` (conv_fwd_fp32) |
 | Active-MAC utilization, eight forward 3×3 convolutions 16→16 on 32×32 maps, 200-cycle memory latency | 91.9% | `make -C dv/tb run TEST=speed` |
-| STEP_SKIPPED after the command that writes the last non-finite gradient | at most 42 cycles after its ring beat arrives | `make test` (review_skip_latency) |
+| STEP_SKIPPED after the last gradient write (the scratchpad write of the flagged word), for CONV_BWD, MSE_GRAD, a load inside a step and an overflow | 4 cycles in every case (target 64) | `make test` (skip_latency) |
 | Sigmoid and derivative against double precision, 131,073 points on [−16, 16] | 2.79e-7 and 2.75e-7 | `make test-unit` (dv/unit/vec) |
+| Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] | 2.78e-7 and 2.75e-7 (targets 1e-6 and 2e-6) | `make test` (sigmoid_sweep) |
 | Simulation speed of the N = 16 top level | 3,100 to 4,200 cycles/s | `make -C dv/tb run TEST=speed` |
 | Update unit on ASAP7 at 533 MHz, slow corner, after global route | 8,900 µm², worst setup slack −189 ps | `make pnr UNIT=qn_upd` |
 | Scoreboard ordering, DMA read slots | proved, unbounded (abc pdr) | `make formal` |
@@ -88,9 +89,10 @@ measured yet (see Known issues).
 | CONV_WGRAD, FC_FWD and FC_BWD are not built in the distributor | Not built yet. The distributor takes them without producing results, so the command never completes and the engine hangs. Firmware must not issue them. |
 | The writeback has no transpose mode and no mode B result path, and the mode A/B switch is not built | Not built yet. They are needed by the fully connected passes and the weight gradient. |
 | OUTER gives wrong results at N = 4 | The distributor counts its column tiles in units of 16 features. N = 16 is bit-exact. |
-| The 75% utilization target over a full training step is not measured | It needs the weight-gradient pass. The forward pass alone reaches 91.9%. |
-| The 200-step training run against NumPy has not been run | It needs the fully connected passes and the weight gradient. |
-| The sigmoid accuracy was measured in the vector unit's testbench, not by a sweep at the top level | A top-level sweep is not written yet. |
+| The 75% utilization target over a full training step is not measured. util_step is written and waits for CONV_WGRAD | It needs the weight-gradient pass. The forward pass alone reaches 91.9%. |
+| The 200-step training run against NumPy has not been run on the RTL. train200 is written, and its stream tracks NumPy within 2.7% on the model (`make -C dv/tb modelcheck`) | It needs the fully connected passes and the weight gradient. |
+| conv_random_bwd_wide fails: every CONV_BWD with K from 5 to 16 is rejected with cause FIELD | The interface specification still limits CONV_BWD to K ≤ 4 (cause FIELD). The limit is being lifted to every K that CONV_FWD accepts, and the test expects results for all of them. |
+| skip_latency_wgrad fails: STEP_SKIPPED is never raised | CONV_WGRAD is not built, so the command never completes. |
 | The update unit misses 533 MHz by 189 ps after global route, in the rounding stage of qn_fp_mul; detailed routing was stopped at 60% | First layout attempt. The multiplier needs its normalize and round steps split over two stages. No other unit and no full-size synthesis (`make synth`) has been run. |
 | The formal proof of the commit gate (no master write outside pass 2 of a clean step) is undecided, and the COMMIT completion bound is not proved | Every lemma around the gate is proved. The gate needs an invariant on the pass 2 pipeline. The property runs as an assertion in every top-level test. |
 | Mutants m13, m14 and m24 survive (dv/mutants/mutants.tsv) | Each changes behaviour that no result can see (the grad flag of a discard descriptor, an extra preload into a phase that is not written, a qualifier that duplicates the read-valid signal of the update unit). Their equivalence is not proved yet. |

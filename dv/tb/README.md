@@ -42,16 +42,31 @@ exercise the rest of a test.
 
 conv_random takes `+shape=OP,CIN,COUT,H,W,K,PAD,EDGE,FP32` to rerun one case (OP 16 for
 CONV_FWD, 17 for CONV_BWD) and `+keep_going` to list every failing case, for example
-`make run TEST=conv_random ARGS="+shape=16,1,1,1,5,1,0,0,1"`. `+no_numpy` skips the NumPy
-check.
+`make run TEST=conv_random ARGS="+shape=16,1,1,1,5,1,0,0,1"`. Every case is also checked by
+dv/numpy/qn_ref.py, and a test fails when the script cannot be read.
+
+The skip latency tests read the write ports of the scratchpad through the public signals listed
+in qn_tb.vlt. `make modelcheck` also runs the train200 stream on the model and compares its loss
+curve with dv/numpy/qn_train.py.
 
 ## Tests
 
 | Test | What it covers |
 | --- | --- |
 | regs | Reset values, access types, PSLVERR over the whole APB window, W1C, ABORT, soft reset while idle |
+| regs_irq | Every interrupt cause from its event, irq against every enable, W1C of each cause |
+| regs_held | Held LS_* writes and their replacement, e clamped at −126, ENABLE written with SOFT_RESET, RING_TAIL with ENABLE clear |
+| regs_perf | PERF_MAC against the active products of a convolution, PERF_BUSY and PERF_CYC, CLEAR dropping its own cycle |
+| regs_collide | W1C of IRQ_STATUS in the cycle hardware sets the cause, PEND_CLEAR against the pending flag at 46 offsets |
+| skip_latency | STEP_SKIPPED against the scratchpad write of the first flagged word, for CONV_BWD, MSE_GRAD, a load and an overflow |
+| skip_latency_wgrad | The same for CONV_WGRAD (outside the default list) |
+| sigmoid_sweep | SIGMOID and SIGMOID_BWD on 131,073 points of [−16, 16] against double precision |
+| pooling | MAXPOOL with ties, signed zeros, infinities and NaNs, its mask, MAXPOOL_BWD, AVGPOOL and AVGPOOL_BWD |
+| util_step | Array utilization over a 16-image training step of a 3x3 layer (outside the default list) |
+| train200 | 200 training steps of a two-convolution, two-FC network against NumPy (outside the default list) |
 | checker_sanity | The memory comparison catches a flipped byte and a stray write |
-| conv_random | 40 random CONV_FWD and CONV_BWD shapes, FP32 results also checked by dv/numpy/qn_ref.py |
+| conv_random | CONV_FWD with every K from 1 to 16 and CONV_BWD with K 1 to 4 on maps up to 64 columns, some with the kernel as large as the padded map, plus 16 random shapes, all checked by dv/numpy/qn_ref.py too |
+| conv_random_bwd_wide | CONV_BWD with every K from 5 to 16 (outside the default list) |
 | conv_layer | Two training steps of a 16-to-16 channel 3x3 layer on 32x32 maps in bands of 8 rows |
 | conv_layer_long | The same over eight images |
 | conv_fwd_fp32 | Full-map forward pass with FP32 output, also checked by dv/numpy/qn_ref.py |
