@@ -192,11 +192,11 @@ QN_TEST(skip_latency) {
   tb.watchdog = 40000000;
   configure(tb);
 
-  // vector unit: NaN in the last lane of A, FP32 output of two words
+  // vector unit: NaN in the last lane of B, FP32 output of two words
   std::vector<uint16_t> vec = map_words(tb, 2, kBf16Nan);
   tb.write_mem(kData + 0x2000, vec.data(), vec.size() * 2);
 
-  // overflow: A - B is zero except in the last lane, and 2^60 times 2^16 passes 2^56 + e
+  // overflow: A - B is zero except for a 1 in the last lane, which becomes 2^60 times 2^e
   std::vector<uint16_t> big(64);
   for (int i = 0; i < 16; i++) big[i] = big[16 + i] = tb.random_bf16(1.0f);
   big[15] = 0x3F80;
