@@ -169,12 +169,31 @@ void train_stream() {
   expect(failed.empty(), "train200 loss curve differs from NumPy: " + failed);
 }
 
+// The util_step stream must run without an error or a skipped step.
+void util_stream() {
+  using namespace util;
+  ModelBench bench;
+  bench.setup_ring(kRingBase, 8);
+  bench.model.apb_write(QN_REG_REC_BASE_LO, uint32_t(kRecordMem));
+  bench.model.apb_write(QN_REG_REC_BASE_HI, uint32_t(kRecordMem >> 32));
+  write_data(bench);
+  bench.push(prologue());
+  bench.push(step());
+  bench.print_notes();
+  expect(bench.count(qn::EventKind::Error) == 0, "util_step stream raised an error");
+  expect(bench.count(qn::EventKind::StepSkipped) == 0, "util_step stream skipped its step");
+  expect(bench.count(qn::EventKind::StepDone) == 1, "util_step stream left its step open");
+  expect(bench.model.mem_known(kOutMem + 0x100000) && bench.model.mem_known(kOutMem + 0x110000),
+         "util_step masters or copy unknown");
+}
+
 }  // namespace
 
 int main() {
   conv_stream();
   malformed_stream();
   train_stream();
+  util_stream();
   if (failures) {
     printf("FAIL model_check: %d checks failed\n", failures);
     return 1;

@@ -233,4 +233,81 @@ std::string numpy_check(const std::string& dir, const Params& params, Read read,
 
 }  // namespace train
 
+// One training step of a 16-to-16 channel 3x3 layer on 32x32 maps over 16 images: forward, MSE
+// gradient, weight gradient accumulated over the images, backward data, COMMIT. The input and
+// forward buffers alternate between two sets, so image i + 1 can start while image i finishes
+// its backward passes.
+namespace util {
+
+constexpr uint32_t kImages = 16, kChannels = 16, kSize = 32, kK = 3;
+constexpr uint32_t kMapWords = kChannels * kSize * 2, kKernelWords = kChannels * kK * kK;
+constexpr uint32_t kElements = kKernelWords * 16;
+constexpr uint32_t kSpX[2] = {0, 1024}, kSpY[2] = {2048, 3072}, kSpTarget = 4096;
+constexpr uint32_t kSpKernel = 5120, kSpGrad = 5264, kSpTable = 5552, kSpMaster = 6144;
+constexpr uint64_t kRingBase = 0x00E0000000ull;
+constexpr uint64_t kDataMem = 0x00E1000000ull;
+constexpr uint64_t kTargetMem = kDataMem + 0x200000;
+constexpr uint64_t kKernelMem = kDataMem + 0x400000, kMasterMem = kDataMem + 0x402000;
+constexpr uint64_t kTableMem = kDataMem + 0x404000;
+constexpr uint64_t kOutMem = 0x00E8000000ull;
+constexpr uint64_t kRecordMem = 0x00EF000000ull;
+constexpr uint32_t kMseScale = 0x39800000u;  // 2^-12
+constexpr uint32_t kEta = 0x3C23D70Au;       // 0.01
+
+// images, targets, kernel with its FP32 masters, table
+template <typename Bench>
+void write_data(Bench& tb) {
+  std::vector<uint16_t> map(kMapWords * 16);
+  for (uint32_t image = 0; image < kImages; image++) {
+    for (auto& value : map) value = tb.random_bf16(1.0f);
+    tb.write_mem(kDataMem + uint64_t(image) * 0x10000, map.data(), map.size() * 2);
+    for (auto& value : map) value = tb.random_bf16(0.5f);
+    tb.write_mem(kTargetMem + uint64_t(image) * 0x10000, map.data(), map.size() * 2);
+  }
+  std::vector<float> masters(kElements);
+  std::vector<uint16_t> kernel(kElements);
+  for (uint32_t i = 0; i < kElements; i++) {
+    uint32_t raw = qn_f32_bits(qn_bf16_to_f32(tb.random_bf16(0.15f))) ^ uint32_t(tb.rng() & 0xFFFF);
+    memcpy(&masters[i], &raw, 4);
+    kernel[i] = qn_f32_to_bf16(masters[i]);
+  }
+  tb.write_mem(kKernelMem, kernel.data(), kernel.size() * 2);
+  tb.write_mem(kMasterMem, masters.data(), masters.size() * 4);
+  uint8_t table[32] = {};
+  qn_table_entry(kSpGrad, kSpMaster, kSpKernel, kElements, kEta).bytes(table);
+  tb.write_mem(kTableMem, table, sizeof table);
+}
+
+inline std::vector<QnCmd> prologue() {
+  return {qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, kSpKernel, kKernelMem, kKernelWords),
+          qn_dma_block(QN_OP_LOAD, QN_FMT_FP32, kSpMaster, kMasterMem, 2 * kKernelWords),
+          qn_load(QN_FMT_RAW, kSpTable, kTableMem, 1)};
+}
+
+inline std::vector<QnCmd> step() {
+  std::vector<QnCmd> cmds = {qn_step_begin()};
+  for (uint32_t image = 0; image < kImages; image++) {
+    uint32_t x = kSpX[image % 2], y = kSpY[image % 2];
+    cmds.push_back(qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, x, kDataMem + uint64_t(image) * 0x10000,
+                                kMapWords));
+    cmds.push_back(qn_conv_fwd(0xF, 1, false, x, kSpKernel, y, kChannels, kChannels, kSize, kSize,
+                               kK));
+    cmds.push_back(qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, kSpTarget,
+                                kTargetMem + uint64_t(image) * 0x10000, kMapWords));
+    cmds.push_back(qn_mse_grad({y, false}, {kSpTarget, false}, {kSpTarget, false}, kChannels,
+                               kSize, kSize, kMseScale));
+    cmds.push_back(qn_conv_wgrad(0xF, 1, x, kSpTarget, kSpGrad, image > 0, kChannels, kChannels,
+                                 kSize, kSize, kK));
+    cmds.push_back(qn_conv_bwd(0xF, 1, false, kSpTarget, kSpKernel, y, kChannels, kChannels,
+                               kSize, kSize, kK));
+    cmds.push_back(qn_dma_block(QN_OP_STORE, 0, y, kOutMem + uint64_t(image) * 0x10000, kMapWords));
+  }
+  cmds.push_back(qn_commit(kSpTable, 1));
+  cmds.push_back(qn_dma_block(QN_OP_STORE, 0, kSpMaster, kOutMem + 0x100000, 2 * kKernelWords));
+  cmds.push_back(qn_dma_block(QN_OP_STORE, 0, kSpKernel, kOutMem + 0x110000, kKernelWords));
+  return cmds;
+}
+
+}  // namespace util
+
 #endif
