@@ -54,8 +54,8 @@ flag straight from the port.
 Targets
 -------
 
-The customer's figures are measured by these tests. util_step and train200 are long runs and
-are left out of the default list.
+The customer's figures are measured by these tests. sigmoid_sweep (about 100 s at N = 16),
+util_step and train200 are long runs and are left out of the default list.
 
 .. list-table::
    :header-rows: 1

@@ -41,8 +41,8 @@ VFLAGS := --cc --exe --assert $(VLINT) $(EXTRA_VFLAGS) -O2 -j $(JOBS) \
 DEFAULT_TESTS := regs checker_sanity conv_random conv_layer conv_fwd_fp32 malformed axi_errors hard_reset soft_reset speed \
   review_step_order review_soft_reset_queue review_skip_latency review_cvt_align review_fetch_room \
   review_commit_late_fault review_stale_nan_gradient review_raw_not_screened review_loss_scale \
-  review_first_fault regs_irq regs_held regs_perf regs_collide skip_latency pooling sigmoid_sweep
-LONG_TESTS := conv_layer_long util_step train200
+  review_first_fault regs_irq regs_held regs_perf regs_collide skip_latency pooling
+LONG_TESTS := conv_layer_long sigmoid_sweep util_step train200
 
 .PHONY: build run tests long selftest modelcheck clean
 

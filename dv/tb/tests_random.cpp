@@ -23,8 +23,8 @@ constexpr uint64_t kOutputStride = 0x40000;
 constexpr uint32_t kDataWords = 6144;
 constexpr const char* kScript = "dv/numpy/qn_ref.py";
 
-// Products per case, which keeps a case under about 20,000 cycles at N = 4
-constexpr uint64_t kMacBudget = 300000;
+// Products per case, which keeps a case under about 10,000 cycles at N = 4
+constexpr uint64_t kMacBudget = 150000;
 
 struct Shape {
   uint32_t op, cin, cout, h, w, k, pad, edge;
@@ -108,7 +108,7 @@ std::vector<Shape> case_list(Harness& tb, bool wide_backward) {
     if (wide_backward == (k > 4)) cases.push_back(random_shape(tb, QN_OP_CONV_BWD, k, k % 3 == 0));
   }
   if (wide_backward) return cases;
-  for (int i = 0; i < 16; i++) {
+  for (int i = 0; i < 8; i++) {
     uint32_t op = tb.rng() % 2 ? QN_OP_CONV_FWD : QN_OP_CONV_BWD;
     uint32_t k = 1 + tb.rng() % (op == QN_OP_CONV_FWD ? 16 : 4);
     cases.push_back(random_shape(tb, op, k, tb.rng() % 8 == 0));

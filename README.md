@@ -76,7 +76,7 @@ measured yet (see Known issues).
 | Active-MAC utilization, eight forward 3×3 convolutions 16→16 on 32×32 maps, 200-cycle memory latency | 91.9% | `make -C dv/tb run TEST=speed` |
 | STEP_SKIPPED after the last gradient write (the scratchpad write of the flagged word), for CONV_BWD, MSE_GRAD, a load inside a step and an overflow | 4 cycles in every case (target 64) | `make test` (skip_latency) |
 | Sigmoid and derivative against double precision, 131,073 points on [−16, 16] | 2.79e-7 and 2.75e-7 | `make test-unit` (dv/unit/vec) |
-| Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] | 2.78e-7 and 2.75e-7 (targets 1e-6 and 2e-6) | `make test` (sigmoid_sweep) |
+| Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] | 2.78e-7 and 2.75e-7 (targets 1e-6 and 2e-6) at N = 16 and N = 4 | `make -C dv/tb long` (sigmoid_sweep) |
 | Simulation speed of the N = 16 top level | 3,100 to 4,200 cycles/s | `make -C dv/tb run TEST=speed` |
 | Update unit on ASAP7 at 533 MHz, slow corner, after global route | 8,900 µm², worst setup slack −189 ps | `make pnr UNIT=qn_upd` |
 | Scoreboard ordering, DMA read slots | proved, unbounded (abc pdr) | `make formal` |

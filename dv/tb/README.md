@@ -23,7 +23,7 @@ Builds go to build/tb (override with BUILD=dir). The RTL comes from rtl/qn_top.f
 make -C dv/tb build ARRAY_DIM=16
 make -C dv/tb run TEST=conv_layer SEED=1
 make -C dv/tb tests            # default list, prints "N passed, N failed"
-make -C dv/tb long             # conv_layer_long
+make -C dv/tb long             # conv_layer_long, sigmoid_sweep, util_step, train200
 make -C dv/tb selftest         # AXI memory and command builders, no RTL
 make -C dv/tb modelcheck       # test streams on the model alone, no RTL
 ```
@@ -60,12 +60,12 @@ curve with dv/numpy/qn_train.py.
 | regs_collide | W1C of IRQ_STATUS in the cycle hardware sets the cause, PEND_CLEAR against the pending flag at 46 offsets |
 | skip_latency | STEP_SKIPPED against the scratchpad write of the first flagged word, for CONV_BWD, MSE_GRAD, a load and an overflow |
 | skip_latency_wgrad | The same for CONV_WGRAD (outside the default list) |
-| sigmoid_sweep | SIGMOID and SIGMOID_BWD on 131,073 points of [−16, 16] against double precision |
+| sigmoid_sweep | SIGMOID and SIGMOID_BWD on 131,073 points of [−16, 16] against double precision (263,000 cycles, about 100 s at N = 16, so outside the default list) |
 | pooling | MAXPOOL with ties, signed zeros, infinities and NaNs, its mask, MAXPOOL_BWD, AVGPOOL and AVGPOOL_BWD |
 | util_step | Array utilization over a 16-image training step of a 3x3 layer (outside the default list) |
 | train200 | 200 training steps of a two-convolution, two-FC network against NumPy (outside the default list) |
 | checker_sanity | The memory comparison catches a flipped byte and a stray write |
-| conv_random | CONV_FWD with every K from 1 to 16 and CONV_BWD with K 1 to 4 on maps up to 64 columns, some with the kernel as large as the padded map, plus 16 random shapes, all checked by dv/numpy/qn_ref.py too |
+| conv_random | CONV_FWD with every K from 1 to 16 and CONV_BWD with K 1 to 4 on maps up to 64 columns, some with the kernel as large as the padded map, plus 8 random shapes, all checked by dv/numpy/qn_ref.py too |
 | conv_random_bwd_wide | CONV_BWD with every K from 5 to 16 (outside the default list) |
 | conv_layer | Two training steps of a 16-to-16 channel 3x3 layer on 32x32 maps in bands of 8 rows |
 | conv_layer_long | The same over eight images |
