@@ -35,10 +35,12 @@ lint:
 	  --top-module qn_top
 	@echo "lint: passed"
 
-# Yosys reads the whole design: no latch, loop, undriven or multiply driven net
+# Yosys reads the whole design: no latch, loop, undriven or multiply driven net.
+# The multithreaded opt_clean of this Yosys crashes at random on the flattened design, so
+# every Yosys pass of this check runs on one thread.
 elab:
 	@mkdir -p $(BUILD)/elab
-	@$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: passed"
 
 test: test-model test-unit test-top
