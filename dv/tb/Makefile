@@ -7,6 +7,8 @@ TEST ?= regs
 SEED ?= 1
 ARGS ?=
 JOBS ?= 2
+TEST_LIMIT ?= 1800
+RUN_ARGS = +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) $(ARGS)
 
 OBJ := $(BUILD)/obj_n$(ARRAY_DIM)
 BIN := $(OBJ)/Vqn_top
@@ -58,21 +60,16 @@ $(BIN): $(OBJ)/Vqn_top.mk $(TB_SOURCES) $(MODEL_SOURCES) $(HEADERS)
 	$(MAKE) -C $(OBJ) -f Vqn_top.mk -j$(JOBS) OPT_FAST=-O2 OPT_GLOBAL=-O2 Vqn_top
 
 run: $(BIN)
-	cd $(ROOT) && $(BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$(TEST) +seed=$(SEED) $(ARGS)
+	cd $(ROOT) && $(BIN) $(RUN_ARGS) +test=$(TEST)
 
+# Tests of one binary run as parallel processes, each under a wall-clock limit.
 tests: $(BIN)
-	@cd $(ROOT) && pass=0; fail=0; \
-	for t in $(DEFAULT_TESTS); do \
-	  if $(BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$t +seed=$(SEED) $(ARGS); \
-	  then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
-	done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	@cd $(ROOT) && $(TB_DIR)/run_tests.sh $(BIN) $(BUILD)/logs_n$(ARRAY_DIM) $(JOBS) $(TEST_LIMIT) \
+	  "$(RUN_ARGS)" $(DEFAULT_TESTS)
 
 long: $(BIN)
-	@cd $(ROOT) && pass=0; fail=0; \
-	for t in $(LONG_TESTS); do \
-	  if $(BIN) +verilator+rand+reset+2 +verilator+seed+$(SEED) +test=$$t +seed=$(SEED) $(ARGS); \
-	  then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
-	done; echo "$$pass passed, $$fail failed"; test $$fail -eq 0
+	@cd $(ROOT) && $(TB_DIR)/run_tests.sh $(BIN) $(BUILD)/logs_n$(ARRAY_DIM) $(JOBS) $(TEST_LIMIT) \
+	  "$(RUN_ARGS)" $(LONG_TESTS)
 
 $(BUILD)/selftest: $(TB_DIR)/selftest_axi.cpp $(HEADERS)
 	mkdir -p $(BUILD)
