@@ -13,11 +13,19 @@ export TMPDIR ?= /tmp
 
 .PHONY: ci lint elab test test-unit test-top test-model tools mutants formal synth pnr clean
 
-ci: tools lint elab test mutants
+# Each step prints its wall-clock time, so a slow step shows in the CI log.
+CI_STEPS := tools lint elab test mutants
+
+ci:
+	@for step in $(CI_STEPS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) -s $$step BUILD=$(BUILD) JOBS=$(JOBS) || { echo "ci: $$step failed"; exit 1; }; \
+	  echo "ci: $$step took $$(($$(date +%s) - start)) s"; \
+	done
 
 # every tool a target needs must be there, a missing one fails the run
 tools:
-	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) python3 g++; do \
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) python3 g++ timeout xargs; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@python3 -c "import numpy, ml_dtypes" || { echo "missing python packages numpy, ml_dtypes"; exit 1; }
@@ -43,30 +51,53 @@ elab:
 	@YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: passed"
 
-test: test-model test-unit test-top
+# The three parts share nothing, and the unit builds fill the cores while the top-level build
+# compiles its largest file.
+test:
+	@$(MAKE) -s -j3 --output-sync=recurse test-model test-unit test-top
 
 test-model:
 	@$(MAKE) -s -C dv/model run BUILD=$(BUILD)/model
 
+# unit testbenches, independent of each other
+UNIT_RUNS := unit-array unit-spad unit-wb-16 unit-wb-4 unit-dist-16 unit-dist-4 unit-vec unit-dma unit-cmd
+
 test-unit:
 	@mkdir -p $(BUILD)/unit
+	@$(MAKE) -s -j$(JOBS) --output-sync=target $(UNIT_RUNS)
+	@echo "test-unit: passed"
+
+unit-array:
 	@$(MAKE) -s -f dv/unit/array/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/array run
+
+unit-spad:
 	@$(MAKE) -s -f dv/unit/spad/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/spad run
-	@$(MAKE) -s -f dv/unit/wb/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/wb run N=16
-	@$(MAKE) -s -f dv/unit/wb/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/wb run N=4
-	@$(MAKE) -s -f dv/unit/dist/Makefile run BUILD=$(BUILD)/unit/dist N=16
-	@$(MAKE) -s -f dv/unit/dist/Makefile run BUILD=$(BUILD)/unit/dist N=4
+
+unit-wb-%:
+	@$(MAKE) -s -f dv/unit/wb/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/wb run N=$*
+
+unit-dist-%:
+	@$(MAKE) -s -f dv/unit/dist/Makefile run BUILD=$(BUILD)/unit/dist N=$*
+
+unit-vec:
 	@$(MAKE) -s -C dv/unit/vec run BUILD=$(BUILD)/unit/vec
+
+unit-dma:
 	@$(MAKE) -s -f dv/unit/dma/Makefile run BUILD=$(BUILD)/unit/dma
+
+unit-cmd:
 	@$(MAKE) -s -f dv/unit/cmd/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/cmd run
+
+# Each model is built once and its tests run as parallel processes.
+TOP_N4_TESTS := conv_layer conv_fwd_fp32
 
 test-top:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)
-	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=4 JOBS=$(JOBS) DEFAULT_TESTS="conv_layer conv_fwd_fp32"
+	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=4 JOBS=$(JOBS) DEFAULT_TESTS="$(TOP_N4_TESTS)"
 
 # deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy of the tree
 mutants:
-	@dv/mutants/run.sh -j $(JOBS)
+	@dv/mutants/run.sh -j $(JOBS) --work $(BUILD)/mutants
 
 # SymbiYosys proofs at small sizes
 formal:
