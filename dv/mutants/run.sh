@@ -7,12 +7,13 @@ export MUTANT_TABLE=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 export MUTANT_WORK=${MUTANT_WORK:-$root/build/mutants}
 export MUTANT_LIMIT=${MUTANT_LIMIT:-1800}
 export MUTANT_BUILD_LIMIT=${MUTANT_BUILD_LIMIT:-3600}
+export MUTANT_BASE_BUILD=${MUTANT_BASE_BUILD:-}
 jobs=2
 units=${MUTANT_UNITS:-}
 ids=""
 
 usage() {
-  echo "usage: run.sh [-j N] [-t SECONDS] [--table FILE] [--work DIR] [ID | UNIT ...]" >&2
+  echo "usage: run.sh [-j N] [-t SECONDS] [--table FILE] [--work DIR] [--base-build DIR] [--check] [ID | UNIT ...]" >&2
   exit 2
 }
 
@@ -29,14 +30,16 @@ copy_tree() {
   done
 }
 
-# build, then run, one test in a tree; prints the class and a detail line
+# Build, then run, one test in a tree, and print the class and a detail line. The build
+# takes the variable settings of the test command (ARRAY_DIM=4, N=4) and no goal.
 run_test() {
-  local tree=$1 build=$2 test=$3 log=$4 option folder goal status
+  local tree=$1 build=$2 test=$3 log=$4 option folder goal settings status
   read -r _ option folder goal <<<"$test"
+  settings=$(echo "$goal" | tr ' ' '\n' | grep '=' | tr '\n' ' ')
   mkdir -p "$build"
 
   # shellcheck disable=SC2086
-  (cd "$tree" && timeout -k 10 "$MUTANT_BUILD_LIMIT" make $option "$folder" ROOT="$tree" BUILD="$build") >"$log.build" 2>&1
+  (cd "$tree" && timeout -k 10 "$MUTANT_BUILD_LIMIT" make $option "$folder" ROOT="$tree" BUILD="$build" $settings) >"$log.build" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo "timeout build over ${MUTANT_BUILD_LIMIT}s"
@@ -58,17 +61,44 @@ run_test() {
   fi
 }
 
-# the unchanged tree must pass, or none of its mutants can be classified
+# The unchanged tree must pass, or none of its mutants can be classified. It runs in place,
+# and tests that share a make file or folder share one build under MUTANT_BASE_BUILD. CI points
+# that at the build folder of make test, so the baseline finds its binaries up to date.
 baseline() {
-  local name dir result
-  name=base-$(echo "$1" | tr -c 'A-Za-z0-9_\n' '_')
-  dir=$MUTANT_WORK/$name
-  copy_tree "$dir/tree"
-  result=$(run_test "$dir/tree" "$dir/build" "$1" "$dir/test.log")
-  rm -rf "$dir/build"
-  [ "$result" = survived ] && result=pass || result="fail $result"
-  printf '%s\t%s\n' "$1" "$result" >"$dir/result"
-  echo "baseline $1: $result"
+  local key=$1 folder dir result test
+  folder=$(echo "$key" | awk '{ print $2 }' | sed 's|/Makefile$||; s|^dv/||')
+  dir=$MUTANT_WORK/base-$(echo "$folder" | tr -c 'A-Za-z0-9_\n' '_')
+  mkdir -p "$dir"
+  : >"$dir/result"
+  while IFS= read -r test; do
+    result=$(run_test "$root" "$MUTANT_BASE_BUILD/$folder" "$test" "$dir/test-$(echo "$test" | tr -c 'A-Za-z0-9_\n' '_').log")
+    [ "$result" = survived ] && result=pass || result="fail $result"
+    printf '%s\t%s\n' "$test" "$result" >>"$dir/result"
+    echo "baseline $test: $result"
+  done < <(awk -v key="$key" '{ split($0, word, " "); if (word[2] " " word[3] == key) print }' "$MUTANT_TESTS")
+}
+
+# Every row must still find its old text on its line, the waived and proved rows too. A row
+# that cannot apply is reported with what its line holds now and fails the run before any build.
+check_rows() {
+  local id unit class file number old new test status current where bad=0
+  while IFS=$'\t' read -r id unit class file number old new test status; do
+    current=$(sed -n "${number}p" "$root/$file" 2>/dev/null | sed 's/^[ \t]*//; s/[ \t]*$//')
+    [ "$current" = "$old" ] && continue
+    bad=$((bad + 1))
+    {
+      echo "run.sh: $id does not apply, $file:$number"
+      echo "  expected: $old"
+      echo "  found:    ${current:-(no such line)}"
+      where=$(grep -n -F -x -- "$old" <(sed 's/^[ \t]*//; s/[ \t]*$//' "$root/$file" 2>/dev/null) | cut -d : -f 1 | tr '\n' ' ')
+      [ -n "$where" ] && echo "  the old text is now on line(s) $where"
+    } >&2
+  done < <(rows)
+  if [ $bad -gt 0 ]; then
+    echo "run.sh: $bad row(s) of $MUTANT_TABLE do not apply, update their line numbers" >&2
+    return 1
+  fi
+  echo "run.sh: all $(rows | wc -l) rows apply"
 }
 
 one() {
@@ -76,6 +106,20 @@ one() {
   IFS=$'\t' read -r id unit class file number old new test status < <(rows | awk -F '\t' -v id="$1" '$1 == id')
   dir=$MUTANT_WORK/$id
   tree=$dir/tree
+  mkdir -p "$dir"
+
+  # a row proved equivalent is proved again against the current RTL
+  if [[ $status == equivalent* ]]; then
+    if "$root/dv/mutants/prove.sh" "$id" >"$dir/proof.log" 2>&1; then
+      result="proved $(tail -n 1 "$dir/proof.log")"
+    else
+      result="unproved $(tail -n 1 "$dir/proof.log")"
+    fi
+    printf '%s\t%s\t%s\n' "$id" "$unit" "$result" >"$dir/result"
+    printf '%-4s %-6s %-9s %s:%s %s\n' "$id" "$unit" "${result%% *}" "$file" "$number" "${result#"${result%% *}"}"
+    return
+  fi
+
   copy_tree "$tree"
 
   # the old text must still be on its line
@@ -108,12 +152,16 @@ case ${1:-} in
   --baseline) baseline "$2"; exit 0 ;;
 esac
 
+check_only=0
+
 while [ $# -gt 0 ]; do
   case $1 in
     -j) jobs=$2; shift 2 ;;
     -t) export MUTANT_LIMIT=$2; shift 2 ;;
     --table) MUTANT_TABLE=$(realpath "$2"); shift 2 ;;
     --work) MUTANT_WORK=$(realpath -m "$2"); shift 2 ;;
+    --base-build) MUTANT_BASE_BUILD=$(realpath -m "$2"); shift 2 ;;
+    --check) check_only=1; shift ;;
     -*) usage ;;
     m[0-9]*) ids="$ids $1"; shift ;;
     *) units="$units $1"; shift ;;
@@ -121,9 +169,12 @@ while [ $# -gt 0 ]; do
 done
 
 [ -f "$MUTANT_TABLE" ] || { echo "run.sh: no table $MUTANT_TABLE" >&2; exit 2; }
+[ -n "$MUTANT_BASE_BUILD" ] || MUTANT_BASE_BUILD=$MUTANT_WORK/base
+check_rows || exit 1
+[ $check_only -eq 1 ] && exit 0
 mkdir -p "$MUTANT_WORK"
 
-# rows of the run, proved or waived rows are reported and not run
+# rows of the run, waived rows are reported and not run, proved rows are proved again
 selected=$(rows | awk -F '\t' -v ids="$ids" -v units="$units" '
   BEGIN { split(ids, i, " "); for (k in i) id[i[k]] = 1; split(units, u, " "); for (k in u) unit[u[k]] = 1 }
   (ids == "" && units == "") || ($1 in id) || ($2 in unit)')
@@ -133,24 +184,29 @@ if [ "$waived" -gt 2 ]; then
   echo "run.sh: $waived rows are waived, at most two may be" >&2
   exit 1
 fi
-echo "$selected" | awk -F '\t' '$9 ~ /^(equivalent|waived)/ { printf "%-4s %-6s %s\n", $1, $2, $9 }'
-to_run=$(echo "$selected" | awk -F '\t' '$9 !~ /^(equivalent|waived)/')
+echo "$selected" | awk -F '\t' '$9 ~ /^waived/ { printf "%-4s %-6s %s\n", $1, $2, $9 }'
+to_run=$(echo "$selected" | awk -F '\t' '$9 !~ /^waived/')
 
 failed=0
 if [ -n "$to_run" ]; then
-  echo "$to_run" | cut -f 8 | sort -u | xargs -d '\n' -P "$jobs" -n 1 "$0" --baseline
+  export MUTANT_TESTS=$MUTANT_WORK/tests.$$
+  echo "$to_run" | awk -F '\t' '$9 !~ /^equivalent/ { print $8 }' | sort -u >"$MUTANT_TESTS"
+  awk '{ print $2 " " $3 }' "$MUTANT_TESTS" | sort -u | xargs -r -d '\n' -P "$jobs" -n 1 "$0" --baseline
   while IFS= read -r test; do
     result=$(cat "$MUTANT_WORK"/base-*/result | awk -F '\t' -v test="$test" '$1 == test { print $2 }')
     [ "$result" = pass ] && continue
     echo "run.sh: the unchanged tree fails \"$test\", its mutants are not run" >&2
     to_run=$(echo "$to_run" | awk -F '\t' -v test="$test" '$8 != test')
     failed=1
-  done < <(echo "$to_run" | cut -f 8 | sort -u)
+  done <"$MUTANT_TESTS"
+  rm -f "$MUTANT_TESTS"
 fi
 
+# Rows of the top-level testbench start first, they take longest.
 if [ -n "$to_run" ]; then
   for id in $(echo "$to_run" | cut -f 1); do rm -f "$MUTANT_WORK/$id/result"; done
-  echo "$to_run" | cut -f 1 | xargs -P "$jobs" -n 1 "$0" --one
+  echo "$to_run" | awk -F '\t' '{ print ($8 ~ /dv\/tb/ ? 0 : 1) "\t" $1 }' | sort -s -k 1,1n | cut -f 2 |
+    xargs -r -P "$jobs" -n 1 "$0" --one
   for id in $(echo "$to_run" | cut -f 1); do
     cat "$MUTANT_WORK/$id/result" 2>/dev/null || printf '%s\t?\tunclassified\n' "$id"
   done >"$MUTANT_WORK/results.tsv"
@@ -171,8 +227,9 @@ awk -F '\t' -v open="$open_ids" '
     if (count["open"]) print count["open"] " open row(s) survived, see the known issues"
     if (count["line-gone"]) print count["line-gone"] " row(s) whose line is gone"
     if (count["unclassified"]) print count["unclassified"] " row(s) not classified"
-    printf "mutants: %d killed, %d survived, %d no-build, %d timeout\n",
-      count["killed"], count["survived"], count["no-build"], count["timeout"]
-    exit (count["survived"] + count["timeout"] + count["no-build"] + count["line-gone"] + count["unclassified"] > 0)
+    if (count["unproved"]) print count["unproved"] " row(s) marked equivalent failed their proof"
+    printf "mutants: %d killed, %d proved, %d survived, %d no-build, %d timeout\n",
+      count["killed"], count["proved"], count["survived"], count["no-build"], count["timeout"]
+    exit (count["survived"] + count["timeout"] + count["no-build"] + count["line-gone"] + count["unclassified"] + count["unproved"] > 0)
   }' "$MUTANT_WORK/results.tsv" || failed=1
 exit $failed

@@ -1,0 +1,78 @@
+// qn_upd_pass with the read port of the scratchpad around it
+// The scratchpad grants only a requesting port and returns its data exactly QN_SPAD_RD_LAT cycles
+// after the grant, so we build spad_upd_rd_valid from the grants instead of leaving it free.
+module qn_upd_pass_env (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         pass_check_start,
+    input  wire         pass_one_start,
+    input  wire         pass_two_start,
+    input  wire [ 12:0] pass_table_addr,
+    input  wire [  7:0] pass_table_last,
+    input  wire [  7:0] pass_ls_exp,
+    input  wire [ 31:0] pass_clip,
+    output wire         pass_check_done,
+    output wire         pass_check_bad,
+    output wire         pass_one_done,
+    output wire         pass_one_bad,
+    output wire [ 31:0] pass_partial0,
+    output wire [ 31:0] pass_partial1,
+    output wire [ 31:0] pass_partial2,
+    output wire [ 31:0] pass_partial3,
+    output wire         pass_two_done,
+    output wire         upd_spad_rd_req,
+    output wire [ 12:0] upd_spad_rd_addr,
+    input  wire         spad_grant_offer,
+    input  wire [255:0] spad_upd_rd_data,
+    output wire         upd_wb_valid,
+    input  wire         wb_upd_ready,
+    output wire [ 12:0] upd_wb_addr,
+    output wire [255:0] upd_wb_data,
+    output wire [  1:0] upd_wb_fmt,
+    input  wire         wb_upd_written
+);
+
+  `include "qn_params.vh"
+
+  wire spad_upd_rd_gnt = spad_grant_offer && upd_spad_rd_req;
+
+  reg [QN_SPAD_RD_LAT-1:0] env_return;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) env_return <= {QN_SPAD_RD_LAT{1'b0}};
+    else env_return <= {env_return[QN_SPAD_RD_LAT-2:0], spad_upd_rd_gnt};
+  end
+
+  qn_upd_pass u_pass (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pass_check_start (pass_check_start),
+      .pass_one_start   (pass_one_start),
+      .pass_two_start   (pass_two_start),
+      .pass_table_addr  (pass_table_addr),
+      .pass_table_last  (pass_table_last),
+      .pass_ls_exp      (pass_ls_exp),
+      .pass_clip        (pass_clip),
+      .pass_check_done  (pass_check_done),
+      .pass_check_bad   (pass_check_bad),
+      .pass_one_done    (pass_one_done),
+      .pass_one_bad     (pass_one_bad),
+      .pass_partial0    (pass_partial0),
+      .pass_partial1    (pass_partial1),
+      .pass_partial2    (pass_partial2),
+      .pass_partial3    (pass_partial3),
+      .pass_two_done    (pass_two_done),
+      .upd_spad_rd_req  (upd_spad_rd_req),
+      .upd_spad_rd_addr (upd_spad_rd_addr),
+      .spad_upd_rd_gnt  (spad_upd_rd_gnt),
+      .spad_upd_rd_valid(env_return[QN_SPAD_RD_LAT-1]),
+      .spad_upd_rd_data (spad_upd_rd_data),
+      .upd_wb_valid     (upd_wb_valid),
+      .wb_upd_ready     (wb_upd_ready),
+      .upd_wb_addr      (upd_wb_addr),
+      .upd_wb_data      (upd_wb_data),
+      .upd_wb_fmt       (upd_wb_fmt),
+      .wb_upd_written   (wb_upd_written)
+  );
+
+endmodule
