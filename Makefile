@@ -95,9 +95,10 @@ test-top:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=4 JOBS=$(JOBS) DEFAULT_TESTS="$(TOP_N4_TESTS)"
 
-# deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy of the tree
+# Deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy of the tree. The baseline
+# runs in place on the builds of make test.
 mutants:
-	@dv/mutants/run.sh -j $(JOBS) --work $(BUILD)/mutants
+	@dv/mutants/run.sh -j $(JOBS) --work $(BUILD)/mutants --base-build $(BUILD)
 
 # SymbiYosys proofs at small sizes
 formal:
