@@ -228,6 +228,11 @@ struct Bench {
   Acc chain_pre[4][N][N];
   // chain: after the four swaps it holds 4N results
   std::vector<std::vector<Acc>> chain;
+  // whether a non-empty preload went into an accumulator, carried along with its result
+  bool pre_any[4][N] = {};
+  bool acc_pre[4][N] = {};
+  bool shadow_pre[4][N] = {};
+  std::deque<bool> chain_pre_any;
   bool chain_busy = false;
   int chain_shifts = 0;
   int credit_timer = -1;
@@ -418,7 +423,15 @@ struct Bench {
         int row = N - 1 - k / 4, phase = 3 - k % 4;
         for (int c = 0; c < N; c++)
           chain_pre[phase][row][c] = {(bool)((top->dist_arr_pre_full >> c) & 1), piece(top->dist_arr_pre_data, c)};
-        write_result(descs.front(), row, phase, chain.front());
+        pre_any[phase][row] = top->dist_arr_pre_full != 0;
+
+        // A row or phase outside the block is not written, and its preload must be empty.
+        const Desc& d = descs.front();
+        if (!d.discard && (row >= d.rows || phase >= d.phases) && chain_pre_any.front())
+          fail("preload for a row or phase outside the block");
+        chain_pre_any.pop_front();
+
+        write_result(d, row, phase, chain.front());
         chain.erase(chain.begin());
         chain_shifts++;
         if (chain.empty()) {
@@ -484,19 +497,25 @@ struct Bench {
         last_phase_mask |= 1 << phase;
         last_slot_cycle = cycle;
         swaps_seen++;
-        for (int r = 0; r < N; r++)
+        for (int r = 0; r < N; r++) {
           for (int c = 0; c < N; c++) {
             shadow[phase][r][c] = acc[phase][r][c];
             acc[phase][r][c] = chain_pre[phase][r][c];
             chain_pre[phase][r][c] = {false, 0};
           }
+          shadow_pre[phase][r] = acc_pre[phase][r];
+          acc_pre[phase][r] = pre_any[phase][r];
+          pre_any[phase][r] = false;
+        }
         if (swaps_seen == 4) {
           if (last_phase_mask != 0xF) fail("last slots do not cover the four phases");
           swaps_seen = 0;
           chain.clear();
+          chain_pre_any.clear();
           for (int k = 0; k < 4 * N; k++) {
             int row = N - 1 - k / 4, ph = 3 - k % 4;
             chain.push_back(std::vector<Acc>(shadow[ph][row], shadow[ph][row] + N));
+            chain_pre_any.push_back(shadow_pre[ph][row]);
           }
           chain_busy = true;
           chain_shifts = 0;
