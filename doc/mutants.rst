@@ -37,13 +37,15 @@ seed, so the same RTL always gives the same table. The table is committed before
    * - status
      - blank, ``equivalent`` with the proof, ``waived`` with the reason, or ``open`` with the reason
 
-A unit with its own testbench is caught by that testbench (for example
-``make -f dv/unit/spad/Makefile run``). regs is caught by the top-level test ``regs``, upd by
-``conv_layer``, and common and top by the whole default top-level set (``make -C dv/tb tests``).
-
-Rows are never rewritten. A row is removed only when its fault does not build or its line has
-gone from the RTL. Replacements are added with ``draw.sh --append N``, which keeps the existing
-rows, draws half of the new ones from control logic and numbers them after the last id.
+Each row names the shortest test we know that kills it, so a fault of one unit does not wait for
+the whole top-level suite. A unit with its own testbench is caught by that testbench (for example
+``make -f dv/unit/spad/Makefile run``). The FP blocks of rtl/common are caught by the array
+testbench and qn_fifo by the DMA testbench. regs and upd have no testbench of their own and are
+caught by single top-level tests (``make -C dv/tb run TEST=regs``). The test of a row may be
+changed when a shorter one is found, and its line number is changed when someone moves the line.
+The old and new text are never rewritten, and a row leaves the table only when its line has gone
+from the RTL. Replacements are added with ``draw.sh --append N``, which keeps the existing rows,
+draws half of the new ones from control logic and numbers them after the last id.
 
 Candidate lines
 ---------------
@@ -102,13 +104,22 @@ because the result would rarely build.
 Running
 -------
 
-dv/mutants/run.sh copies rtl/, dv/ and sw/ to build/mutants/<id>/tree, checks that the old text
-is still on its line, puts in the new text and runs the catching test against the copy with
-``ROOT`` and ``BUILD`` pointing into it. Before any fault, the unchanged copy must pass each test
-involved, otherwise the faults of that test are reported as not run.
+dv/mutants/run.sh first checks that the old text of every row, waived and proved rows included,
+is still on its line. A row that does not apply is printed with what its line holds now (and where
+the old text went, if it is still in the file), and the run stops with an error before anything is
+built. ``run.sh --check`` does only this and takes a second, so run it after moving RTL lines.
+
+Before any fault, the unchanged tree must pass each test involved, otherwise the faults of that test
+are reported as not run. This baseline runs in place with its build folders under
+``--base-build DIR``. ``make mutants`` points that at the build folder of ``make test``, so the
+baseline finds its testbenches already built. Then every row gets its own copy of rtl/, dv/ and sw/
+under build/mutants/<id>/tree with the new text on its line, and its test runs against the copy
+with ``ROOT`` and ``BUILD`` pointing into it. Rows of the top-level testbench start first because
+they take longest.
 
 .. code-block:: sh
 
+   dv/mutants/run.sh --check           # every row still applies
    dv/mutants/run.sh -j 2              # every row
    dv/mutants/run.sh spad wb           # rows of these units
    MUTANT_UNITS="spad wb" dv/mutants/run.sh
@@ -122,6 +133,8 @@ involved, otherwise the faults of that test are reported as not run.
      - Meaning
    * - killed
      - the test failed, by a mismatch, an assertion or the cycle watchdog
+   * - proved
+     - a row marked ``equivalent`` passed its proof again
    * - survived
      - the test passed
    * - no-build
@@ -130,20 +143,20 @@ involved, otherwise the faults of that test are reported as not run.
      - the wall-clock limit ran out (1800 s per test by default), which is no kill
    * - line-gone
      - the old text is no longer on its line
+   * - unproved
+     - a row marked ``equivalent`` failed its proof or could not run it
 
-The run ends with ``mutants: K killed, S survived, B no-build, T timeout`` and exits non-zero
-when any row survived, timed out, did not build, lost its line or was not run. Each row leaves its
-logs in build/mutants/<id>/ and the results in build/mutants/results.tsv. The object files are kept
-only for survivors.
-
-A unit's rows join CI in the change where that unit's own tests first pass, by adding the unit to
-the list given to run.sh.
+The run ends with ``mutants: K killed, P proved, S survived, B no-build, T timeout`` and exits
+non-zero when any row survived, timed out, did not build, lost its line, failed its proof or was
+not run. Each row leaves its logs in build/mutants/<id>/ and the results in
+build/mutants/results.tsv. The object files are kept only for survivors.
 
 Survivors
 ---------
 
-A survivor gets a new test that kills it, or it is proved equivalent with eqy or mcy and its
-status becomes ``equivalent`` followed by the proof. At most two rows may be ``waived``, each with
+A survivor gets a new test that kills it, or it is proved equivalent with eqy and its status
+becomes ``equivalent`` followed by the proof. When the proof shows that the mutated line is
+redundant logic, the status says so and the line stays in the RTL. At most two rows may be ``waived``, each with
 a reason in the status column. run.sh reports these rows without running them and refuses a table
 with more than two waivers. A survivor that has neither a killing test nor a proof yet is marked
 ``open`` with its reason and stands in the known issues of the README. run.sh still runs it and
@@ -154,4 +167,31 @@ scratchpad write of the DMA after reset) is killed by a new assertion in the DMA
 checker, m23 (the record keeping the latest instead of the first fault cause) by the top-level test
 review_first_fault, and m08 (subnormal BF16 operands in the multiplier) by the array testbench,
 which drives subnormal operands that the top-level tests do not. m27 and m28 are waived because the
-registers they change are loaded from each command before any use. m13, m14 and m24 are open.
+registers they change are loaded from each command before any use. m13, m14 and m24 were left
+open.
+
+m14 lets the preload stream of qn_dist_pre read one more phase than the block has. The results of
+that phase are never written, so no output word changes, but the file's own rule is that rows and
+phases outside the block get empty preloads without a read. The distributor testbench now follows
+every preload through the accumulator to the result it starts, and it fails when a result that is
+not written had a non-empty preload. The accumulating OUTER cases with a partial last phase group
+kill m14 this way.
+
+m24 changes when a scratchpad read of qn_upd_pass counts as granted. kind_valid_pipe only qualifies
+``spad_upd_rd_valid``, and the scratchpad raises that exactly QN_SPAD_RD_LAT cycles after it grants
+a port that requests, so the pipeline never changes the outcome. dv/mutants/prove.sh builds a gold
+tree (the RTL as it is) and a gate tree (the row applied) and runs eqy on dv/mutants/eqy/m24.eqy.
+The design under proof is qn_upd_pass inside a small wrapper (dv/mutants/eqy/qn_upd_pass_env.v)
+that gives the grant only to a requesting port and raises the read valid from the grants, as the
+scratchpad does. The FP blocks are black boxes, which is sound here because both sides share
+them. The grant, the read valid and both valid pipelines are kept out of the name matching so that
+they stay inside one partition. Without that, eqy sees the read valid as a free input and cannot
+prove the walker's entry registers, which is what our first attempt showed. With it, all 2,288
+partitions pass, so kind_valid_pipe is redundant logic. run.sh proves every ``equivalent`` row
+again in each run, so a later RTL change cannot leave a stale proof. The eqy run takes about
+eleven minutes of CPU time.
+
+m13 stays open. It clears the grad flag of the descriptor of a discard group, which writes
+nothing, so the flag cannot reach a screened word. A proof has to span qn_dist_issue and the
+writeback, which we have not tried. The proof of the much smaller qn_upd_pass already needs 2,288
+partitions, and merging partitions to save time crashed eqy's partitioner.

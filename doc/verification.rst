@@ -84,3 +84,129 @@ Mutants and formal proofs
 -------------------------
 
 The mutation table and its rules are in doc/mutants.rst, the proofs in doc/formal.rst.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run`` on a clean clone with an empty HOME. It installs the packages the checks
+import and then runs ``make ci JOBS=$(nproc)``, which runs the steps below in order and prints
+the wall-clock time of each one (``ci: test took 412 s``). The run must finish within 120 minutes
+on 8 cores. We aim at about ten minutes for lint, elab and test together and about thirty for
+everything.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - What it runs
+   * - tools
+     - Every tool and Python package of the later steps must be present. A missing one fails.
+   * - lint
+     - Verilator -Wall and slang on N = 16 and N = 4, then Verilator on the bound checkers.
+   * - elab
+     - Yosys (read_slang) elaborates qn_top and checks for latches, loops, undriven and multiply
+       driven nets (syn/elab.ys).
+   * - test
+     - The model self-check, the unit testbenches and the top-level tests at N = 16 and N = 4.
+   * - mutants
+     - Every row of the mutation table (doc/mutants.rst).
+
+Most of the time goes into Verilator builds and the longest top-level tests, so the steps are
+arranged to run those side by side:
+
+* ``make test-unit`` runs the nine unit testbench builds and runs (array, spad, wb at N = 16 and
+  N = 4, dist at N = 16 and N = 4, vec, dma, cmd) as parallel make jobs. They share no files.
+* ``make test-top`` builds the N = 16 and the N = 4 model once each, and dv/tb/run_tests.sh runs the
+  tests of one binary as parallel processes, JOBS at a time. Every test has a wall-clock limit
+  (``TEST_LIMIT``, 1800 s), and a test that fails, crashes, runs out of time or exits without its
+  PASS line counts as a failure. The runner prints one line per test with its time and then
+  ``N passed, N failed``, and it fails if any test failed. The log of each test is kept in
+  build/tb/logs_n16/ and build/tb/logs_n4/.
+* ``make mutants`` reuses the builds of ``make test`` for its baseline and gives every row the
+  shortest test that kills it, so only the rows of qn_upd and qn_regs need a top-level build.
+
+Elaboration crash
+~~~~~~~~~~~~~~~~~
+
+The elab step used to stop at random with a segmentation fault in Yosys, in OPT_CLEAN right after
+PROC on the flattened qn_top (five crashes in six runs of ``make elab`` in one tree, and one in
+three in ours). The opt_clean of Yosys 0.69 removes unused signals on several threads (its
+``rmunused_module_signals`` runs on a ``ParallelDispatchThreadPool``), and the crash comes and goes
+with the thread timing while the input stays the same. We run the step with
+``YOSYS_MAX_THREADS=1``. It reads and checks exactly what it did before, with the same log hash,
+and it takes the same CPU time because the pass gains little from threads on one flat module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Runs of ``make elab``
+     - Threads
+     - Result
+     - Yosys user time
+   * - 3, at commit 339980d
+     - default
+     - 1 segmentation fault, 2 passed
+     - 78 to 86 s
+   * - 3, at commit 339980d, each with core dumps enabled
+     - default
+     - 3 passed
+     - 78 to 86 s
+   * - 10 in a row, at commit fd95695
+     - 1
+     - 10 passed, log hash dc2573632d every time
+     - 79 to 84 s
+
+The runs with the default thread count that passed were made while the machine was loaded far
+past its core count. That changes the thread timing, so they do not show that the crash is rare.
+
+Step times
+~~~~~~~~~~
+
+The table gives what we could measure on the 8-core development machine while seven other
+engineers and a synthesis run shared it (load average 20 to 30). We used at most JOBS=4. The
+wall-clock times are therefore far longer than CI will see, and the CPU time (user) is the better
+guide. Steps marked not measured did not finish in the session.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Target
+     - Wall clock
+     - CPU (user)
+   * - lint
+     - ``make lint``
+     - 15 min 39 s
+     - 1 min 28 s
+   * - elab
+     - ``make elab``
+     - 10 to 17 min
+     - 79 to 84 s
+   * - test, model
+     - ``make test-model``
+     - 5 min 48 s
+     - 30 s
+   * - test, units
+     - ``make test-unit JOBS=4``
+     - not measured
+     - not measured
+   * - test, top level
+     - ``make test-top JOBS=4``
+     - not measured, the N = 16 build alone ran for more than 90 minutes
+     - more than 10 min for the largest C++ group of the N = 16 model
+   * - mutants, proof of m24
+     - ``dv/mutants/prove.sh m24``
+     - 41 min 7 s
+     - 10 min 42 s
+   * - mutants, all rows
+     - ``make mutants JOBS=4``
+     - not measured
+     - not measured
+
+The N = 16 model is the longest single job of CI. Verilator puts its C++ into as many groups as
+build jobs (``-j``), and each group compiles on one core, so with JOBS=8 the groups are smaller
+than in our JOBS=4 build.
+
+The SymbiYosys proofs (``make formal``) are not part of ``make ci``. We did not get to measure
+them in this session, and the commit-gate proof is undecided, so it could only join CI with a
+bounded depth.
