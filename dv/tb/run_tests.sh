@@ -50,6 +50,8 @@ for test in "$@"; do
   else
     fail=$((fail + 1))
     [ -f "$logs/$test.result" ] || echo "FAIL $test: no result"
+    echo "--- last lines of $logs/$test.log"
+    tail -n 15 "$logs/$test.log" 2>/dev/null
   fi
 done
 echo "$pass passed, $fail failed"
