@@ -28,6 +28,12 @@ make -C dv/tb selftest         # AXI memory and command builders, no RTL
 make -C dv/tb modelcheck       # test streams on the model alone, no RTL
 ```
 
+`make tests` and `make long` run JOBS tests at a time, each as its own process of the same
+binary and each under a wall-clock limit of TEST_LIMIT seconds (1800 by default). The output of a
+test goes to build/tb/logs_n16/<test>.log (logs_n4 at N = 4), and the runner prints one line per
+test with its time, the last lines of every failing log and then "N passed, N failed". A crash, a
+timeout or an exit without the PASS line counts as a failure.
+
 Verilation reruns only when the RTL, rtl/qn_top.f or dv/sva/qn_sva.f changes. The bound
 checkers of dv/sva/qn_sva.f are compiled in with --assert, and a failing assertion fails the test.
 A new tests_*.cpp file needs `make clean` once, because the generated makefile lists the harness
