@@ -155,6 +155,10 @@ and it takes the same CPU time because the pass gains little from threads on one
      - 1
      - 10 passed, log hash dc2573632d every time
      - 79 to 84 s
+   * - 3 more, after merging main (commit c8fd8b9)
+     - 1
+     - 3 passed, log hash a2cd44811e every time
+     - 84 s
 
 The runs with the default thread count that passed were made while the machine was loaded far
 past its core count. That changes the thread timing, so they do not show that the crash is rare.
