@@ -90,7 +90,7 @@ Continuous integration
 
 CI runs ``.ci/run`` on a clean clone with an empty HOME. It installs the packages the checks
 import and then runs ``make ci JOBS=$(nproc)``, which runs the steps below in order and prints
-the wall-clock time of each one (``ci: test took 412 s``). The run must finish within 120 minutes
+a line ``ci: <step> took <seconds> s`` after each one. The run must finish within 120 minutes
 on 8 cores. We aim at about ten minutes for lint, elab and test together and about thirty for
 everything.
 
@@ -114,6 +114,8 @@ everything.
 Most of the time goes into Verilator builds and the longest top-level tests, so the steps are
 arranged to run those side by side:
 
+* ``make test`` runs its three parts (model, units, top level) at the same time, so the unit
+  builds fill the cores while the top-level build compiles its largest file.
 * ``make test-unit`` runs the nine unit testbench builds and runs (array, spad, wb at N = 16 and
   N = 4, dist at N = 16 and N = 4, vec, dma, cmd) as parallel make jobs. They share no files.
 * ``make test-top`` builds the N = 16 and the N = 4 model once each, and dv/tb/run_tests.sh runs the
@@ -131,10 +133,11 @@ Elaboration crash
 The elab step used to stop at random with a segmentation fault in Yosys, in OPT_CLEAN right after
 PROC on the flattened qn_top (five crashes in six runs of ``make elab`` in one tree, and one in
 three in ours). The opt_clean of Yosys 0.69 removes unused signals on several threads (its
-``rmunused_module_signals`` runs on a ``ParallelDispatchThreadPool``), and the crash comes and goes
-with the thread timing while the input stays the same. We run the step with
-``YOSYS_MAX_THREADS=1``. It reads and checks exactly what it did before, with the same log hash,
-and it takes the same CPU time because the pass gains little from threads on one flat module.
+``rmunused_module_signals`` runs on a ``ParallelDispatchThreadPool``). Nothing else in the run
+varies, and the crash comes and goes from run to run on the same input, which points at a race
+between those threads. We run the step with ``YOSYS_MAX_THREADS=1``. It reads and checks exactly
+what it did before and writes a log with the same hash. The user time stays at about 80 s, and an
+unloaded multithreaded run took 70 s of wall clock, so the single thread costs little.
 
 .. list-table::
    :header-rows: 1
