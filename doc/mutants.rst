@@ -42,9 +42,9 @@ the whole top-level suite. A unit with its own testbench is caught by that testb
 ``make -f dv/unit/spad/Makefile run``). The FP blocks of rtl/common are caught by the array
 testbench and qn_fifo by the DMA testbench. regs and upd have no testbench of their own and are
 caught by single top-level tests (``make -C dv/tb run TEST=regs``). The test of a row may be
-changed when a shorter one is found, and its line number is changed when someone moves the line.
-The old and new text are never rewritten, and a row leaves the table only when its line has gone
-from the RTL. Replacements are added with ``draw.sh --append N``, which keeps the existing rows,
+changed when a shorter one is found. Whoever moves a line or renames a signal on it updates the
+line number or the names of its row, and the fault itself stays the same. A row leaves the table
+only when its line has gone from the RTL. Replacements are added with ``draw.sh --append N``, which keeps the existing rows,
 draws half of the new ones from control logic and numbers them after the last id.
 
 Candidate lines
