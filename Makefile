@@ -25,7 +25,7 @@ ci:
 
 # every tool a target needs must be there, a missing one fails the run
 tools:
-	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) python3 g++ timeout xargs; do \
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) eqy python3 g++ timeout xargs; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@python3 -c "import numpy, ml_dtypes" || { echo "missing python packages numpy, ml_dtypes"; exit 1; }
