@@ -195,8 +195,8 @@ guide. Steps marked not measured did not finish in the session.
      - 30 s
    * - test, units
      - ``make test-unit JOBS=4``
-     - not measured
-     - not measured
+     - 26 min 22 s, nine testbenches passed
+     - 14 min 28 s
    * - test, top level
      - ``make test-top JOBS=4``
      - not measured, the N = 16 build alone ran for more than 90 minutes
