@@ -87,6 +87,7 @@ unit-dma:
 
 unit-cmd:
 	@$(MAKE) -s -f dv/unit/cmd/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/cmd run
+	@$(MAKE) -s -f dv/unit/regs/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/regs run
 
 # Each model is built once and its tests run as parallel processes.
 TOP_N4_TESTS := conv_layer conv_fwd_fp32

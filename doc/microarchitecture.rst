@@ -205,6 +205,13 @@ qn_dist takes array commands (convolution, fully connected, outer product) in or
 processor and generates the slots above, reading the scratchpad through read ports DIST_A0 and
 DIST_A1. For every swap group it pushes one descriptor to the writeback, in swap order.
 
+CONV_BWD needs the kernel rotated and channel-transposed, so its row lanes come from a transposer
+with a RAM of 256 words of N lanes. We load the kernel into the RAM in units of 16 output channels
+(16·K² words) while K ≤ 4, and in units of 8, 4, 2 or 1 output channel for larger K, which keeps
+the 3×3 rate and lets K go up to 16. A unit is reloaded for every block unless all units fit the
+RAM at once. A large kernel is therefore limited by the transposer reads (N words per kernel tap and
+unit) rather than by the array.
+
 .. list-table::
    :header-rows: 1
 
@@ -331,10 +338,11 @@ N-1, phase 3) down to (column 0, phase 0), to the same word packing as untranspo
 column vector carries the address that the sequencer computed for the row with the same number,
 which is the column's address above. To avoid a second store, the next transposed group is written
 in the other orientation, row r of a phase going to the line that held column r, and a row waits
-until that column has been read. Back-to-back transposed groups therefore still drain at one vector
-a cycle. A group that is not transposed waits until the reader is done. For example, at
-N = 16 an FP32 group with combine and transpose and words = 2 takes 64 drained vectors and writes 32
-words, rows 0 to 7 of column c at base + c × row_stride and rows 8 to 15 at the next address.
+until that column has been read, or is read in the same cycle. A transposed group therefore does not
+wait for the previous one to be read out. A group that is not transposed waits until the reader is
+done. For example, at N = 16 an FP32 group with combine and transpose and words = 2 takes 64 drained
+vectors and writes 32 words, rows 0 to 7 of column c at base + c × row_stride and rows 8 to 15 at
+the next address.
 
 With N < 16 a drained vector fills only part of a word (4 of the 16 BF16 lanes, or half of an
 FP32 word, for N = 4), and the scratchpad has no write mask. The distributor therefore issues the
@@ -343,10 +351,18 @@ of them complete. The writeback keeps an assembly buffer of 4N words, one per (r
 merges each vector into it at lane lane_tile × N. Words are written only with the complete block,
 and lanes that no tile covered are written as +0. For example, a BF16 output row of 6 columns at
 N = 4 takes two blocks, lane_tile 0 with cols = 4 and lane_tile 1 with cols = 2, and the second
-block writes the word with lanes 6 to 15 at +0. A transposed word is assembled in the same way from
-row tiles, with lane_tile counting rows and cols the same in every block of the word. At N = 4 a BF16 column word takes the four blocks of rows 0
-to 15, and an FP32 one the two blocks of rows 0 to 7. The buffer and its pipeline stage are
-generated only for N < 16. Outer products do not use column tiles yet and are not correct at N = 4.
+block writes the word with lanes 6 to 15 at +0. A transposed word is assembled in the same way
+from row tiles, with lane_tile counting rows and cols the same in every block of the word. At
+N = 4 a BF16 column word takes the four blocks of rows 0 to 15. An FP32 column word takes the two
+blocks of rows 0 to 7, and rows 8 to 15 form a second pair of blocks with base one higher. The
+buffer and its pipeline stage are generated only for N < 16.
+
+Outer products follow the same rule. The distributor splits each column tile of 16 features into
+slices of N features and issues the slices of a tile as consecutive blocks, so at N = 4 an FP32
+output word of 8 features is written by two blocks (lane_tile 0 and 1). For example, IN = 13 at
+N = 4 gives four blocks per neuron tile, with cols = 4, 4, 4 and 1, and the second and the fourth
+block complete the two words of the row. With ACC set, each block preloads its accumulators from the
+lanes of the target word that it covers.
 
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent

@@ -262,9 +262,9 @@ struct Bench {
   int desc_count = 0;
   uint64_t first_accept = 0, busy_cycles = 0;
 
+  // an outer product block covers N features of up to four column tiles of 16
   static int blocks_of(const Conv& c) {
-
-    if (c.outer) return c.rs * ((c.nin / 16 + 3) / 4 + (c.nin % 16 ? 1 : 0));
+    if (c.outer) return (c.nout + N - 1) / N * ((c.nin / 16 + 3) / 4 * (16 / N) + (c.nin % 16 + N - 1) / N);
     return ((c.co + N - 1) / N) * ((c.oh + 3) / 4) * ((c.ow + N - 1) / N);
   }
 
@@ -689,7 +689,7 @@ static Conv outer(int img, int nin, int nout) {
 }
 
 static Conv random_conv(bool bwd) {
-  if (N == 16 && urand(0, 5) == 0) {
+  if (urand(0, 5) == 0) {
     while (true) {
       Conv c = outer(urand(1, 16), urand(1, 90), urand(1, 40));
       c.acc = urand(0, 1);
@@ -700,7 +700,7 @@ static Conv random_conv(bool bwd) {
   while (true) {
     Conv c;
     c.bwd = bwd;
-    c.k = bwd ? urand(1, 4) : urand(1, 6);
+    c.k = urand(1, 6);
     c.pad = urand(0, c.k - 1);
     c.edge = urand(0, 15);
     c.cin = urand(1, 40);
@@ -792,8 +792,19 @@ int main(int argc, char** argv) {
       run_one(tb, c);
     }
 
+    // backward data with kernels past 4, down to one output channel per transposer unit
+    run_one(tb, conv(true, 6, 20, 9, 12, 5, 2, 0xF, true));
+    run_one(tb, conv(true, 3, 40, 10, 10, 7, 3, 0xF, false));
+    run_one(tb, conv(true, 5, 3, 11, 11, 9, 4, 0x5, true));
+    run_one(tb, conv(true, 5, 18, 16, 16, 16, 0, 0x0, true));
+    run_one(tb, conv(true, 2, 5, 12, 12, 12, 6, 0xF, false));
+    {
+      Conv c = conv(true, 4, 6, 7, 9, 7, 6, 0xF, true);
+      c.specials = true;
+      run_one(tb, c);
+    }
+
     // outer products
-    if (N == 16) {
     run_one(tb, outer(16, 64, 16));
     run_one(tb, outer(1, 1, 1));
     run_one(tb, outer(5, 40, 20));
@@ -807,11 +818,13 @@ int main(int argc, char** argv) {
       c.acc = true;
       run_one(tb, c);
     }
-    for (auto c : {outer(16, 64, 16), outer(1, 1, 1), outer(5, 40, 20), outer(16, 100, 33), outer(3, 7, 40)}) {
+    for (auto c : {outer(16, 64, 16), outer(1, 1, 1), outer(5, 40, 20), outer(16, 100, 33), outer(3, 7, 40),
+                   outer(2, 13, 6), outer(4, 22, 9)}) {
       c.acc = true;
       run_one(tb, c);
     }
-    }
+    run_one(tb, outer(2, 13, 6));
+    run_one(tb, outer(6, 150, 130));
 
     // slow scratchpad and writeback
     tb.p_grant = 0.25;
@@ -821,7 +834,8 @@ int main(int argc, char** argv) {
     run_one(tb, conv(false, 5, 17, 11, 35, 3, 1, 0x6, false));
     run_one(tb, conv(true, 18, 20, 7, 19, 3, 1, 0xF, true));
     run_one(tb, conv(false, 1, 16, 8, 64, 1, 0, 0x0, true));
-    if (N == 16) run_one(tb, outer(11, 70, 21));
+    run_one(tb, outer(11, 70, 21));
+    run_one(tb, conv(true, 9, 20, 8, 8, 6, 2, 0xF, false));
     tb.p_grant = 0.7;
     tb.p_wb = 0.7;
     tb.p_desc = 0.5;
