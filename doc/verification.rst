@@ -204,8 +204,8 @@ guide. Steps marked not measured did not finish in the session.
      - 14 min 28 s
    * - test, top level
      - ``make test-top JOBS=4``
-     - not measured, the N = 16 build alone ran for more than 90 minutes
-     - more than 10 min for the largest C++ group of the N = 16 model
+     - not measured, the N = 16 build alone (``make -C dv/tb build JOBS=4``) took 107 min
+     - 21 min 10 s for that build, of which more than 10 min for its largest C++ group
    * - mutants, proof of m24
      - ``dv/mutants/prove.sh m24``
      - 41 min 7 s
@@ -219,6 +219,9 @@ The N = 16 model is the longest single job of CI. Verilator puts its C++ into as
 build jobs (``-j``), and each group compiles on one core, so with JOBS=8 the groups are smaller
 than in our JOBS=4 build.
 
-The SymbiYosys proofs (``make formal``) are not part of ``make ci``. We did not get to measure
-them in this session, and the commit-gate proof is undecided, so it could only join CI with a
-bounded depth.
+The SymbiYosys proofs are not part of ``make ci`` yet. All seven tasks of ``make formal`` (the
+proofs and witnesses of qn_upd, qn_cmd_sb and qn_dma_rd) passed in 18 min 47 s of wall clock and
+9 min 56 s of CPU time with three tasks at a time (``make -C dv/formal -j3 all``, same load as
+above). They could run beside the mutants, but until a whole CI run has been timed we cannot show
+that they fit the thirty minutes. The commit-gate proof is undecided and sits in the separate
+``long`` target, so it stays out of CI until it has a bounded depth in the formal document.
