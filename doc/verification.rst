@@ -206,6 +206,11 @@ guide. Steps marked not measured did not finish in the session.
      - ``make test-top JOBS=4``
      - not measured, the N = 16 build alone (``make -C dv/tb build JOBS=4``) took 107 min
      - 21 min 10 s for that build, of which more than 10 min for its largest C++ group
+   * - test, top level, N = 16 runs only
+     - dv/tb/run_tests.sh on that binary, 20 default tests, four at a time
+     - 7 min 40 s, 20 passed (one after another they add up to 27 min 16 s, the longest
+       being conv_random with 273 s and conv_layer with 269 s)
+     - 5 min 4 s
    * - mutants, proof of m24
      - ``dv/mutants/prove.sh m24``
      - 41 min 7 s
