@@ -22,7 +22,8 @@ against double precision.
 dv/numpy/qn_ref.py computes the convolution, fully connected and bias-gradient passes in float64
 from BF16-rounded inputs (ml_dtypes) and checks every dot product of the engine against
 K·2^−24·Σ|a·b|, with K the number of terms. ``make -C dv/model crosscheck`` runs it against the
-model on random array commands, and the top-level test conv_fwd_fp32 runs it on the RTL.
+model on random array commands, and the top-level tests conv_fwd_fp32, conv_random, outer and
+conv_bwd_large_k run it on the RTL. In outer and conv_bwd_large_k a missing script fails the test.
 
 Top-level testbench
 -------------------

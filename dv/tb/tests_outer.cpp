@@ -129,7 +129,7 @@ QN_TEST(outer) {
     tb.push(cmds);
     finish_case(tb, describe(c), all_regions);
 
-    // The FP32 initial value is read from the FP32 rows, so it goes to NumPy as it was loaded.
+    // NumPy gets the initial FP32 values of an ACC case as they were loaded
     std::string tag = dir + "/case" + std::to_string(index);
     auto s_values = read_rows<uint16_t>(tb, s_mem, c.images, c.out);
     auto x_values = read_rows<uint16_t>(tb, x_mem, c.images, c.in);
