@@ -22,9 +22,9 @@ against double precision.
 dv/numpy/qn_ref.py computes the convolution, fully connected and bias-gradient passes in float64
 from BF16-rounded inputs (ml_dtypes) and checks every dot product of the engine against
 K·2^−24·Σ|a·b|, with K the number of terms. ``make -C dv/model crosscheck`` runs it against the
-model on random array commands, and the top-level tests conv_fwd_fp32 and conv_random run it on the
-RTL. The bound holds for any summation order, so it is the same at N = 16 and N = 4. A test whose
-checker script cannot be read fails.
+model on random array commands, and the top-level tests conv_fwd_fp32, conv_random, outer,
+conv_bwd_large_k, conv_wgrad, fc_fwd and fc_bwd run it on the RTL. The bound holds for any summation
+order, so it is the same at N = 16 and N = 4. A test whose checker script cannot be read fails.
 
 dv/numpy/qn_train.py trains the train200 network (two 3×3 convolutions and two fully connected
 layers, see dv/tb/qn_train.h) in float64 from the same BF16 weights and data. The engine's loss at
