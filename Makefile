@@ -93,7 +93,7 @@ unit-regs:
 	@$(MAKE) -s -f dv/unit/regs/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/regs run
 
 # Each model is built once and its tests run as parallel processes.
-TOP_N4_TESTS := conv_layer conv_fwd_fp32 outer conv_bwd_large_k fc_bwd mode_switch regs_irq regs_held regs_collide \
+TOP_N4_TESTS := conv_layer conv_fwd_fp32 conv_wgrad outer conv_bwd_large_k fc_bwd mode_switch regs_irq regs_held regs_collide \
   skip_latency pooling
 
 test-top:
