@@ -22,7 +22,10 @@ against double precision.
 dv/numpy/qn_ref.py computes the convolution, fully connected and bias-gradient passes in float64
 from BF16-rounded inputs (ml_dtypes) and checks every dot product of the engine against
 K·2^−24·Σ|a·b|, with K the number of terms. ``make -C dv/model crosscheck`` runs it against the
-model on random array commands, and the top-level test conv_fwd_fp32 runs it on the RTL.
+model on random array commands. On the RTL it checks conv_fwd_fp32 and every array result of the
+step tests, corner_mode_switch and corner_kernel_map. A weight gradient accumulated with ACC over
+several images is checked against the sum over those images. A missing script, interpreter or
+module fails the test.
 
 Top-level testbench
 -------------------
@@ -36,6 +39,14 @@ and is built with the bound SystemVerilog checkers of dv/sva and ``--assert``. A
 idle, every memory byte the model knows in the regions a test stores to is compared, and so are the
 error, ring, step, loss-scale and health registers and the health records. The tests are listed in
 dv/tb/README.md.
+
+Two tests run whole training steps. step_conv trains a 16-to-16-channel 3×3 layer on two 32×32
+images in bands of 8 rows, with CONV_WGRAD accumulating the kernel gradient over every band of
+both images, and commits the kernel and the bias in one COMMIT. step_fc trains a pair of fully
+connected layers on two batches of 8 images and takes the weight gradients from OUTER. Both check
+the stored FP32 masters against the model and every BF16 copy against the rounding of its master.
+The corner tests take the customer's requirements one at a time, for example a NaN in the last
+lane of the last gradient word of a step, or rst_n asserted while COMMIT runs.
 
 Unit testbenches
 ----------------

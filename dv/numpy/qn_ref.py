@@ -100,6 +100,10 @@ def conv_bwd_terms(e, w, pads):
 
 
 def wgrad_terms(x, e, pads):
+    # a leading image axis sums the gradients of the images, as ACC does
+    if x.ndim == 4:
+        parts = [wgrad_terms(xi, ei, pads) for xi, ei in zip(x, e)]
+        return tuple(sum(part[i] for part in parts) for i in range(3))
     mask = np.ones((1,) + x.shape[1:])
     count = conv_weight_gradient(mask, np.ones((1,) + e.shape[1:]), pads)
     return conv_weight_gradient(x, e, pads), conv_weight_gradient(np.abs(x), np.abs(e), pads), count
@@ -126,7 +130,7 @@ OPS = {
     # name: (terms, operand names and shapes, operands rounded to BF16)
     "conv_fwd": (conv_terms, "x (CIN,H,W) w (COUT,CIN,K,K)", True),
     "conv_bwd": (conv_bwd_terms, "e (COUT,H,W) w (COUT,CIN,K,K)", True),
-    "conv_wgrad": (wgrad_terms, "x (CIN,H,W) e (COUT,OH,OW)", True),
+    "conv_wgrad": (wgrad_terms, "x ([IMG,]CIN,H,W) e ([IMG,]COUT,OH,OW)", True),
     "fc_fwd": (fc_terms, "w (OUT,IN) x (IMG,IN)", True),
     "fc_bwd": (fc_bwd_terms, "w (OUT,IN) e (IMG,OUT)", True),
     "outer": (outer_terms, "s (IMG,OUT) x (IMG,IN)", True),

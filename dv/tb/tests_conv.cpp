@@ -103,10 +103,12 @@ QN_TEST(conv_fwd_fp32) {
   int status = 0;
   std::string command = std::string("python3 ") + script + " check conv_fwd " + dir + "/x.npy " +
                         dir + "/w.npy " + dir + "/y.npy --pad 1 1 1 1";
-  if (probe)
+  if (probe) {
     status = system(command.c_str());
-  else
-    tb.note("NumPy check skipped: dv/numpy/qn_ref.py is missing");
+  } else {
+    command = "dv/numpy/qn_ref.py is missing";
+    status = -1;
+  }
   tb.check_all();
   tb.check(status == 0, "NumPy reference disagrees: " + command);
 }

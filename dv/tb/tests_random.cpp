@@ -115,8 +115,8 @@ QN_TEST(conv_random) {
   std::vector<Region> all_regions;
   int numpy_failed = 0;
   bool keep_going = std::string(Verilated::commandArgsPlusMatch("keep_going")) == "+keep_going";
-  bool with_numpy = std::string(Verilated::commandArgsPlusMatch("no_numpy")) != "+no_numpy" &&
-                    access("dv/numpy/qn_ref.py", R_OK) == 0;
+  bool with_numpy = std::string(Verilated::commandArgsPlusMatch("no_numpy")) != "+no_numpy";
+  tb.check(!with_numpy || access("dv/numpy/qn_ref.py", R_OK) == 0, "dv/numpy/qn_ref.py is missing");
   // +shape=OP,CIN,COUT,H,W,K,PAD,EDGE,FP32 runs that one case (OP 16 forward, 17 backward)
   std::string forced = Verilated::commandArgsPlusMatch("shape=");
   if (!forced.empty()) count = 1;

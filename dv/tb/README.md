@@ -60,6 +60,15 @@ check.
 | hard_reset | rst_n in mid-traffic, doorbell as the first access after reset, one step afterwards |
 | soft_reset | CTRL.SOFT_RESET in mid-traffic, drain, RING_TAIL, pending flag, resume |
 | speed | Simulation speed and PERF counters on eight full-map forward convolutions |
+| step_conv | One training step of the conv layer over two images, CONV_WGRAD with ACC over all bands, COMMIT of kernel and bias, NumPy check of every array result |
+| step_fc | Two fully connected layers over two batches, FC_FWD, FC_BWD, OUTER with ACC, COMMIT of both weight matrices, NumPy check |
+| corner_nan_last_lane | NaN in the last lane of the last word written by CONV_BWD, OUTER and CONV_WGRAD in a step: skip, masters kept, STEP_SKIPPED latency |
+| corner_mode_switch | CONV_FWD, CONV_BWD, FC_FWD, OUTER and FC_BWD (with ACC) back to back without dependences |
+| corner_kernel_map | Kernels exactly as large as the padded map for CONV_FWD, CONV_BWD and CONV_WGRAD, and one larger, rejected with KERNEL and no side effect |
+| corner_slverr_weight_wb | SLVERR inside a burst of the master store after COMMIT, the pending flag, work and steps afterwards |
+| corner_reset_commit | rst_n halfway through a COMMIT of 16384 elements, masters reloaded, a clean step afterwards |
+| corner_commit_table | Every bad commit table entry (non-finite eta, COUNT, ranges) and a COMMIT with a bad table address, masters kept |
+| corner_loss_scale_limits | Loss-scale exponent down to -126 and up to 127, subnormal gradients and scale factors |
 
 Each layer step loads the input band with its halo rows, runs CONV_FWD, BIAS_ADD, RELU,
 MSE_GRAD, RELU_BWD and BIAS_GRAD (into alternating FP32 buffers), and stores every result. The
@@ -70,6 +79,11 @@ so the loss scale grows after each step.
 The soft reset test skips the rest of the abandoned stream by writing RING_TAIL and then runs a
 fresh stream. The model runs only the commands the engine dispatched (RING_TAIL after the drain)
 and does not see BUSY fall during the drain, so the test checks the IDLE cause itself.
+
+The NaN test cannot see the scratchpad write of the last gradient word, so it measures the
+STEP_SKIPPED latency from the AW of a one-word STORE of that word. The STORE waits for the write,
+so a latency above 16 cycles from its AW is a failure, while a smaller figure is only a lower
+bound.
 
 The first APB access after rst_n rises may see PREADY low while the internal reset synchronizer
 releases. Only hard_reset accesses the block in that cycle, and it counts the wait cycles.
