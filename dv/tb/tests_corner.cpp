@@ -355,9 +355,26 @@ QN_TEST(corner_kernel_map) {
       {QN_OP_CONV_WGRAD, 2, 3, 4, 8, 6, 1, QN_EDGE_BOTTOM | QN_EDGE_LEFT | QN_EDGE_RIGHT},
   };
 
-  NumpyCheck numpy("kernel_map");
+  // Rejected commands leave C as loaded from the witness pattern.
   uint64_t out = kOut;
   int index = 0;
+  for (const auto& c : too_large) {
+    std::string name = "case" + std::to_string(index++) + " (K " + std::to_string(c.k) + ")";
+    bool wgrad = c.op == QN_OP_CONV_WGRAD;
+    tb.push({qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, kSpC, kWitnessMem, 512)});
+    uint32_t bad = tb.ring->head();
+    QnCmd cmd = qn_conv(c.op, c.edge, c.pad, true, kSpA, wgrad ? kSpB : kSpKernel, kSpC, false,
+                        c.cin, c.cout, c.h, c.w, c.k);
+    tb.push({cmd, qn_dma_block(QN_OP_STORE, 0, kSpC, out, 512)});
+    settle(tb, name);
+    expect(tb, read(tb, QN_REG_ERR_CAUSE), QN_CAUSE_KERNEL, name + ": ERR_CAUSE");
+    expect(tb, read(tb, QN_REG_ERR_INDEX), bad & mask, name + ": ERR_INDEX");
+    tb.check(same_bytes(tb, out, kWitnessMem, kSpCBytes), name + ": C changed");
+    clear_faults(tb);
+    out += 0x4000;
+  }
+
+  NumpyCheck numpy("kernel_map");
   for (const auto& c : fits) {
     std::string name = "case" + std::to_string(index++);
     uint32_t pt = c.edge & QN_EDGE_TOP ? c.pad : 0, pb = c.edge & QN_EDGE_BOTTOM ? c.pad : 0;
@@ -394,24 +411,6 @@ QN_TEST(corner_kernel_map) {
     out += 0x8000;
   }
   numpy.finish(tb);
-  tb.check_all();
-
-  // Rejected commands leave C as loaded from the witness pattern.
-  for (const auto& c : too_large) {
-    std::string name = "case" + std::to_string(index++) + " (K " + std::to_string(c.k) + ")";
-    bool wgrad = c.op == QN_OP_CONV_WGRAD;
-    tb.push({qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, kSpC, kWitnessMem, 512)});
-    uint32_t bad = tb.ring->head();
-    QnCmd cmd = qn_conv(c.op, c.edge, c.pad, true, kSpA, wgrad ? kSpB : kSpKernel, kSpC, false,
-                        c.cin, c.cout, c.h, c.w, c.k);
-    tb.push({cmd, qn_dma_block(QN_OP_STORE, 0, kSpC, out, 512)});
-    settle(tb, name);
-    expect(tb, read(tb, QN_REG_ERR_CAUSE), QN_CAUSE_KERNEL, name + ": ERR_CAUSE");
-    expect(tb, read(tb, QN_REG_ERR_INDEX), bad & mask, name + ": ERR_INDEX");
-    tb.check(same_bytes(tb, out, kWitnessMem, kSpCBytes), name + ": C changed");
-    clear_faults(tb);
-    out += 0x4000;
-  }
   tb.check_all();
 }
 

@@ -196,7 +196,7 @@ std::vector<uint16_t> kernel_for_numpy(Harness& tb) {
 
 QN_TEST(step_conv) {
   using namespace layer;
-  tb.watchdog = 30000000;
+  tb.watchdog = 4000000;
   configure(tb, kRing, 7, kRecords, 2);
   write_data(tb);
   tb.store_region(kOut, kOutBytes);
@@ -208,7 +208,7 @@ QN_TEST(step_conv) {
   tb.note(std::to_string(cmds.size()) + " commands");
   uint64_t start = tb.cycles;
   tb.push(cmds);
-  tb.wait_idle_or_fail(8000000, "the training step");
+  tb.wait_idle_or_fail(2000000, "the training step");
   tb.note("step ran in " + std::to_string(tb.cycles - start) + " cycles");
   tb.run_model();
 
@@ -409,14 +409,14 @@ std::vector<T> block(Harness& tb, uint64_t addr, uint32_t count) {
 
 QN_TEST(step_fc) {
   using namespace fc;
-  tb.watchdog = 20000000;
+  tb.watchdog = 2000000;
   configure(tb, kRing, 6, kRecords, 2);
   write_data(tb);
   tb.store_region(kOut, kOutBytes);
   tb.enable();
 
   tb.push(stream());
-  tb.wait_idle_or_fail(4000000, "the fully connected step");
+  tb.wait_idle_or_fail(1000000, "the fully connected step");
   tb.run_model();
   uint32_t flags = tb.model->apb_read(QN_REG_H_FLAGS);
   tb.check(!(flags & QN_HF_SKIPPED), "the model skipped the step, so the test is wrong (H_FLAGS " +
