@@ -40,7 +40,8 @@ VFLAGS := --cc --exe --assert $(VLINT) $(EXTRA_VFLAGS) -O2 -j $(JOBS) \
 DEFAULT_TESTS := regs checker_sanity conv_random conv_layer conv_fwd_fp32 malformed axi_errors hard_reset soft_reset speed \
   review_step_order review_soft_reset_queue review_skip_latency review_cvt_align review_fetch_room \
   review_commit_late_fault review_stale_nan_gradient review_raw_not_screened review_loss_scale \
-  review_first_fault
+  review_first_fault corner_commit_table corner_loss_scale_limits corner_slverr_weight_wb \
+  corner_reset_commit
 LONG_TESTS := conv_layer_long
 
 .PHONY: build run tests long selftest modelcheck clean
