@@ -32,6 +32,10 @@ every step must be within 10% of the NumPy loss at that step, and the NumPy loss
 over the 200 steps, so that the comparison shows learning. On the reference model alone
 (``make -C dv/tb modelcheck``) the largest deviation is 2.7% at N = 16 and N = 4.
 
+The step tests, corner_mode_switch and corner_kernel_map also check every array result against
+qn_ref.py. A weight gradient accumulated with ACC over several images is checked against the sum
+over those images. A missing script, interpreter or module fails the test.
+
 Top-level testbench
 -------------------
 
@@ -80,6 +84,14 @@ util_step and train200 are long runs and are left out of the default list.
    * - 200 training steps track NumPy
      - train200
      - The loss tolerance above, plus bit-exactness against the model.
+
+Two tests run whole training steps. step_conv trains a 16-to-16-channel 3×3 layer on two 32×32
+images in bands of 8 rows, with CONV_WGRAD accumulating the kernel gradient over every band of
+both images, and commits the kernel and the bias in one COMMIT. step_fc trains a pair of fully
+connected layers on two batches of 8 images and takes the weight gradients from OUTER. Both check
+the stored FP32 masters against the model and every BF16 copy against the rounding of its master.
+The corner tests take the customer's requirements one at a time, for example a NaN in the last
+lane of the last gradient word of a step, or rst_n asserted while COMMIT runs.
 
 Unit testbenches
 ----------------

@@ -44,7 +44,8 @@ DEFAULT_TESTS := regs checker_sanity conv_random conv_layer conv_fwd_fp32 conv_w
   review_step_order review_soft_reset_queue review_skip_latency review_cvt_align review_fetch_room \
   review_commit_late_fault review_stale_nan_gradient review_raw_not_screened review_loss_scale \
   review_first_fault outer conv_bwd_large_k fc_bwd mode_switch regs_irq regs_held regs_perf \
-  regs_collide skip_latency pooling
+  regs_collide skip_latency pooling corner_commit_table corner_loss_scale_limits \
+  corner_slverr_weight_wb corner_reset_commit
 LONG_TESTS := conv_layer_long sigmoid_sweep util_step train200
 
 .PHONY: build run tests long selftest modelcheck clean
