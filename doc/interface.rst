@@ -707,6 +707,8 @@ writers put +0 in pad lanes and readers ignore them.
      - base + c div L
 
 L is 16 for BF16 and 8 for FP32. The lane of an element is its innermost index mod L unless given.
+The kernel gradient always takes both words of a pair, so a last output-channel tile of at most 8
+channels still has its second word written (as +0) and counted in the operand range.
 
 Numerics
 --------

@@ -250,8 +250,8 @@ module qn_cmd_shape (
             1'b0,
             1'b0
           );
-          // FP32 gradient words come in pairs, and the odd word of the last pair is unused
-          // when the last tile holds at most 8 output channels
+          // FP32 gradient words come in pairs. The odd word of the last pair is written as +0
+          // when the last tile holds at most 8 output channels, so it stays in the range.
           slot[2] = pack(
             addr_c,
             {
@@ -263,7 +263,7 @@ module qn_cmd_shape (
             conv_k,
             conv_k,
             1'b1,
-            !conv_cout_m1[3],
+            1'b0,
             1'b0
           );
         end

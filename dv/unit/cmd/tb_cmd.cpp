@@ -186,7 +186,7 @@ Judge judge(const Cmd& c) {
       for (int64_t co = 0; co < cout; co++) {
         int64_t pos = ((co / 16 * cin + cin - 1) * k + k - 1) * k + k - 1;
         kern_last = std::max(kern_last, pos);
-        grad_last = std::max(grad_last, 2 * pos + (co % 16) / 8);
+        grad_last = std::max(grad_last, 2 * pos + 1);
       }
       int64_t out_lanes = fp32 ? 8 : 16;
       if (op == OP_CONV_FWD) {
