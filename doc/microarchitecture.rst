@@ -317,10 +317,7 @@ DIST_A1). Features go out in quads that start at a phase-0 slot, so feature i al
 i mod 4, and the quad that holds the last feature of a block carries the four last slots. A block
 covers one tile of N neurons and N images over every input feature. Its descriptor sets combine and
 transpose, so the writeback adds the four phases as ((a0 + a1) + (a2 + a3)) and writes image-major
-words at base + column × row_stride, where row_stride is the output row length of an image. The
-sequencer relies on these rules for such a descriptor: columns at or past cols are not written,
-row r goes to lane lane_tile × N + r, rows at or past rows are +0, and with FP32 and words = 2 the
-word at address + 1 holds rows 8 to 15. With
+words at base + column × row_stride, where row_stride is the output row length of an image. With
 ACC, two discard groups first move the FP32 values at C into the accumulators as phase 0 preloads,
 so a0 starts from them. Preloads run two blocks ahead, as for OUTER, and come from a second read
 stream on DIST_A1 that reads one word per image and 8 neurons and hands them to the chain

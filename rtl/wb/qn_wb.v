@@ -411,17 +411,17 @@ module qn_wb #(
 
   // Mode B results share the array ports. A mode B fence waits until every mode A command before
   // it has pushed its own fence, so both ports hand out tokens in the same command order.
-  wire [             1:0] b_push;
-  wire                    b_word;
-  wire                    b_fence;
-  wire [    QN_TAG_W-1:0] b_tag;
-  wire [  QN_SPAD_AW-1:0] b_addr;
-  wire [   QN_WORD_W-1:0] b_data;
-  wire                    b_numeric;
-  wire [ NONFINITE_W-1:0] b_nonfinite;
-  wire                    b_overflow;
-  reg  [             3:0] a_fences_owed;
-  wire [             1:0] a_push = {2{en}} & entry_valid;
+  wire [ARRAY_PORTS-1:0] b_push;
+  wire                   b_word;
+  wire                   b_fence;
+  wire [   QN_TAG_W-1:0] b_tag;
+  wire [ QN_SPAD_AW-1:0] b_addr;
+  wire [  QN_WORD_W-1:0] b_data;
+  wire                   b_numeric;
+  wire [NONFINITE_W-1:0] b_nonfinite;
+  wire                   b_overflow;
+  reg  [            3:0] a_fences_owed;
+  wire [ARRAY_PORTS-1:0] a_push = {ARRAY_PORTS{en}} & entry_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) a_fences_owed <= 4'd0;
