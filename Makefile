@@ -60,7 +60,8 @@ test-unit:
 
 test-top:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)
-	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=4 JOBS=$(JOBS) DEFAULT_TESTS="conv_layer conv_fwd_fp32"
+	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=4 JOBS=$(JOBS) \
+	  DEFAULT_TESTS="conv_layer conv_fwd_fp32 corner_commit_table corner_loss_scale_limits corner_slverr_weight_wb"
 
 # deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy of the tree
 mutants:
