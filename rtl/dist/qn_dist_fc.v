@@ -113,6 +113,11 @@ module qn_dist_fc #(
   reg  [     1:0] c_last_nt;
 
 
+  // verilator lint_off UNUSEDSIGNAL
+  wire [          3:0] img_tiles = f_img >> LOGN;
+  wire [          9:0] out_span = cst_fwd ? f_out : f_in;
+  // verilator lint_on UNUSEDSIGNAL
+
   always @(posedge clk) begin
     if (start) begin
       f_a      <= start_cmd[QN_F_ARR_A_LSB+:AW];
@@ -166,8 +171,6 @@ module qn_dist_fc #(
   wire                 tile_complete = last_m || (lane_tile == (cst_fp32 ? TILE_MASK_FP32 : TILE_MASK_BF16));
   // verilator lint_off UNUSEDSIGNAL
   wire [          9:0] m_scaled = {m, {LOGN{1'b0}}};
-  wire [          3:0] img_tiles = f_img >> LOGN;
-  wire [          9:0] out_span = cst_fwd ? f_out : f_in;
   // verilator lint_on UNUSEDSIGNAL
   wire [       AW-1:0] fwd_col_word = cst_fp32 ? {{(AW - 7) {1'b0}}, m_scaled[9:3]} : {{(AW - 6) {1'b0}}, m_scaled[9:4]};
   wire [       AW-1:0] bwd_col_word = cst_fp32 ? {{(AW - 7) {1'b0}}, k, 1'b0} : {{(AW - 6) {1'b0}}, k};

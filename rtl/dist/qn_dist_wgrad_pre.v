@@ -25,7 +25,7 @@ module qn_dist_wgrad_pre #(
     output wire          item_read,
 
     input wire              ret_valid,
-    input wire [   NW+1:0] ret_index,
+    input wire [$clog2(N)+1:0] ret_index,
     input wire              ret_row_valid,
     input wire [WORD_W-1:0] ret_data,
 
