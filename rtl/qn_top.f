@@ -6,6 +6,7 @@ rtl/common/qn_rr_arb.v
 rtl/common/qn_rst_sync.v
 rtl/common/qn_ram_sp.v
 rtl/common/qn_bf16_mul.v
+rtl/common/qn_fp_unpack.v
 rtl/common/qn_fp_add.v
 rtl/common/qn_fp_mul.v
 rtl/common/qn_f32_to_bf16.v

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/vec
 rtl/common/qn_fifo.v
+rtl/common/qn_fp_unpack.v
 rtl/common/qn_fp_add.v
 rtl/common/qn_fp_mul.v
 rtl/common/qn_f32_to_bf16.v

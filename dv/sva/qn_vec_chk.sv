@@ -1,5 +1,7 @@
 // Bound checker for qn_vec
-module qn_vec_chk (
+module qn_vec_chk #(
+    parameter int OUT_DEPTH = 16
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         vseq_vec_valid,
@@ -141,9 +143,9 @@ module qn_vec_chk (
   else $error("qn_vec: sigmoid element entered a busy loop slot");
 
   a_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) out_reserved <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(out_reserved) <= OUT_DEPTH);
   // verilator lint_on SYNCASYNCNET
 
 endmodule
 
-bind qn_vec qn_vec_chk u_chk (.*);
+bind qn_vec qn_vec_chk #(.OUT_DEPTH(OUT_DEPTH)) u_chk (.*);

@@ -22,46 +22,49 @@ module qn_bf16_mul (
   localparam integer EXT_W = F32_SIG_W + 2;
   localparam integer ESUM_W = 10;
   localparam integer SHIFT_W = 5;
-  localparam integer LZ_W = 4;
-  localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
   localparam [ESUM_W-1:0] EXP_BIAS = 10'd127;
   localparam [ESUM_W-1:0] EXP_OVERFLOW = 10'd255;
   localparam [31:0] FP32_INF = 32'h7F80_0000;
 
-  function [LZ_W-1:0] lead_zeros;
-    input [SIG_W-1:0] value;
-    integer i;
-    begin
-      lead_zeros = SIG_W[LZ_W-1:0];
-      for (i = 0; i < SIG_W; i = i + 1) begin
-        if (value[i]) lead_zeros = SIG_W[LZ_W-1:0] - 1'b1 - i[LZ_W-1:0];
-      end
-    end
-  endfunction
-
   // Unpack
-  wire [EXP_W-1:0] exp_a = in_a[14:7];
-  wire [EXP_W-1:0] exp_b = in_b[14:7];
-  wire [MANT_W-1:0] mant_a = in_a[6:0];
-  wire [MANT_W-1:0] mant_b = in_b[6:0];
+  wire sign_a;
+  wire sign_b;
+  wire nan_a;
+  wire nan_b;
+  wire inf_a;
+  wire inf_b;
+  wire zero_a;
+  wire zero_b;
+  wire [SIG_W-1:0] norm_a;
+  wire [SIG_W-1:0] norm_b;
+  wire [ESUM_W-1:0] eexp_a;
+  wire [ESUM_W-1:0] eexp_b;
 
-  wire nan_a = (exp_a == EXP_ONES) && (mant_a != 0);
-  wire nan_b = (exp_b == EXP_ONES) && (mant_b != 0);
-  wire inf_a = (exp_a == EXP_ONES) && (mant_a == 0);
-  wire inf_b = (exp_b == EXP_ONES) && (mant_b == 0);
-  wire zero_a = (exp_a == 0) && (mant_a == 0);
-  wire zero_b = (exp_b == 0) && (mant_b == 0);
+  qn_fp_unpack #(
+      .MANT_W(MANT_W)
+  ) u_unpack_a (
+      .in_value(in_a),
+      .out_sign(sign_a),
+      .out_nan (nan_a),
+      .out_inf (inf_a),
+      .out_zero(zero_a),
+      .out_sig (norm_a),
+      .out_exp (eexp_a)
+  );
 
-  // Normalize inputs and multiply
-  wire [SIG_W-1:0] sig_a = {exp_a != 0, mant_a};
-  wire [SIG_W-1:0] sig_b = {exp_b != 0, mant_b};
-  wire [LZ_W-1:0] zeros_a = lead_zeros(sig_a);
-  wire [LZ_W-1:0] zeros_b = lead_zeros(sig_b);
-  wire [SIG_W-1:0] norm_a = sig_a << zeros_a;
-  wire [SIG_W-1:0] norm_b = sig_b << zeros_b;
-  wire [ESUM_W-1:0] eexp_a = ((exp_a == 0) ? 10'd1 : {2'b00, exp_a}) - {6'd0, zeros_a};
-  wire [ESUM_W-1:0] eexp_b = ((exp_b == 0) ? 10'd1 : {2'b00, exp_b}) - {6'd0, zeros_b};
+  qn_fp_unpack #(
+      .MANT_W(MANT_W)
+  ) u_unpack_b (
+      .in_value(in_b),
+      .out_sign(sign_b),
+      .out_nan (nan_b),
+      .out_inf (inf_b),
+      .out_zero(zero_b),
+      .out_sig (norm_b),
+      .out_exp (eexp_b)
+  );
 
+  // Multiply
   reg [PROD_W-1:0] prod_s0;
   reg [ESUM_W-1:0] exp_sum_s0;
   reg sign_s0;
@@ -73,7 +76,7 @@ module qn_bf16_mul (
     if (en) begin
       prod_s0 <= norm_a * norm_b;
       exp_sum_s0 <= eexp_a + eexp_b - EXP_BIAS;
-      sign_s0 <= in_a[15] ^ in_b[15];
+      sign_s0 <= sign_a ^ sign_b;
       nan_s0 <= nan_a | nan_b | (inf_a & zero_b) | (zero_a & inf_b);
       inf_s0 <= inf_a | inf_b;
       zero_s0 <= zero_a | zero_b;

@@ -70,7 +70,7 @@ localparam [1:0] QN_UNIT_UPD        = 2'd3;
 // arithmetic pipeline latencies
 localparam integer QN_BMUL_LAT      = 2;
 localparam integer QN_FADD_LAT      = 4;
-localparam integer QN_FMUL_LAT      = 3;
+localparam integer QN_FMUL_LAT      = 5;
 localparam integer QN_FANOUT_LAT    = 2;
 localparam integer QN_PHASES        = 4;
 /* verilator lint_on UNUSEDPARAM */

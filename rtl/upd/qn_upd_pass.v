@@ -253,10 +253,14 @@ module qn_upd_pass (
   wire [ 7:0] e0_exp = e0_grad[30:23];
   wire        e0_bad = (e0_exp == 8'hFF) || ({2'b00, e0_exp} >= overflow_exp);
 
+  // The square reaches the adder 2 + 2 * QN_FMUL_LAT cycles after its serializer slot, which
+  // must be a multiple of four so that phase j lands in partial sum j.
+  localparam integer SQUARE_AT = 2 * QN_FMUL_LAT;
+
   wire [31:0] descaled;
   wire [31:0] square;
   wire [31:0] partial_out;
-  reg  [ 5:0] square_valid;
+  reg  [SQUARE_AT-1:0] square_valid;
   reg  [ 2:0] clear_count;
 
   qn_fp_mul u_descale (
@@ -278,17 +282,17 @@ module qn_upd_pass (
   qn_fp_add u_partial (
       .clk    (clk),
       .en     (1'b1),
-      .in_a   (square_valid[5] ? square : FP_NEG_ZERO),
+      .in_a   (square_valid[SQUARE_AT-1] ? square : FP_NEG_ZERO),
       .in_b   ((clear_count != 3'd0) ? FP_NEG_ZERO : partial_out),
       .out_sum(partial_out)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_valid <= 6'd0;
+      square_valid <= {SQUARE_AT{1'b0}};
       clear_count  <= 3'd0;
     end else begin
-      square_valid <= {square_valid[4:0], e0_valid && (mode == MODE_ONE)};
+      square_valid <= {square_valid[SQUARE_AT-2:0], e0_valid && (mode == MODE_ONE)};
       if (pass_one_start) begin
         clear_count <= 3'd4;
       end else if (clear_count != 3'd0) begin
@@ -430,7 +434,7 @@ module qn_upd_pass (
   // walker
   wire stream_idle = !land_valid && !word_loaded && !have_grad && !e0_valid &&
                      (reserved == 4'd0);
-  wire pipes_idle = (square_valid == 6'd0) && (update_valid == 0) && !copy_push &&
+  wire pipes_idle = (square_valid == {SQUARE_AT{1'b0}}) && (update_valid == 0) && !copy_push &&
                     !upd_wb_valid && (writes_open == 5'd0);
   wire want_stream = (walk_state == WK_STREAM) && (reserved < LAND_DEPTH[3:0]);
   wire read_slot_free = !upd_spad_rd_req || spad_upd_rd_gnt;

@@ -45,16 +45,19 @@ module qn_vec (
   localparam integer FP32_W = 32;
   localparam integer BF16_W = 16;
   localparam integer QUADS = 4;
-  localparam integer OUT_DEPTH = 16;
-  localparam integer RES_W = $clog2(OUT_DEPTH + 1);
-  localparam [31:0] OUT_DEPTH_U = OUT_DEPTH;
-  localparam [RES_W-1:0] RES_LIMIT = OUT_DEPTH_U[RES_W-1:0] - 5'd2;
 
   // cycle after a chain pass at which a lane sees each step
   localparam integer MUL1_AT = 1 + QN_FADD_LAT;
   localparam integer MUL2_AT = MUL1_AT + QN_FMUL_LAT;
   localparam integer DONE_AT = MUL2_AT + QN_FMUL_LAT;
   localparam integer SNAP_AT = MUL1_AT + 1;
+
+  // The output FIFO is sized from the chain latency, because its reservations cover every word
+  // in flight and two-word FP32 groups would otherwise stall the issue.
+  localparam integer OUT_DEPTH = DONE_AT + 5;
+  localparam integer RES_W = $clog2(OUT_DEPTH + 1);
+  localparam [31:0] OUT_DEPTH_U = OUT_DEPTH;
+  localparam [RES_W-1:0] RES_LIMIT = OUT_DEPTH_U[RES_W-1:0] - 5'd2;
 
   // cycle after a group start at which pooling and the sigmoid reach the chain
   localparam integer POOL_AT = 2 + QN_FADD_LAT;

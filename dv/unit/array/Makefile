@@ -4,8 +4,9 @@ BUILD     ?= $(ROOT)/build/array
 VERILATOR ?= verilator
 VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique
 TB_DIR    := $(ROOT)/dv/unit/array
-FP_FILES  := $(ROOT)/rtl/common/qn_bf16_mul.v $(ROOT)/rtl/common/qn_fp_add.v \
-             $(ROOT)/rtl/common/qn_fp_mul.v $(ROOT)/rtl/common/qn_f32_to_bf16.v
+FP_FILES  := $(ROOT)/rtl/common/qn_fp_unpack.v $(ROOT)/rtl/common/qn_bf16_mul.v \
+             $(ROOT)/rtl/common/qn_fp_add.v $(ROOT)/rtl/common/qn_fp_mul.v \
+             $(ROOT)/rtl/common/qn_f32_to_bf16.v
 ARR_FILES := -f $(ROOT)/rtl/array.f $(ROOT)/dv/sva/qn_array_chk.sv $(ROOT)/dv/sva/qn_pe_chk.sv
 
 .PHONY: all run clean

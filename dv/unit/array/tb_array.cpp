@@ -224,24 +224,24 @@ int run_fp(long cycles) {
     add_edges.push_back(add_in);
     mul_edges.push_back(mul_in);
 
-    if (bmul_edges.size() >= 2) {
-      FpPair in = bmul_edges[bmul_edges.size() - 2];
+    if (bmul_edges.size() >= top.bmul_latency) {
+      FpPair in = bmul_edges[bmul_edges.size() - top.bmul_latency];
       uint32_t expect = ref_bmul(uint16_t(in.a), uint16_t(in.b));
       if (top.bmul_product != expect)
         report("FAIL bf16_mul(%04x, %04x) = %08x, expected %08x\n", in.a, in.b,
                top.bmul_product, expect);
       checked_bmul++;
     }
-    if (add_edges.size() >= 4) {
-      FpPair in = add_edges[add_edges.size() - 4];
+    if (add_edges.size() >= top.add_latency) {
+      FpPair in = add_edges[add_edges.size() - top.add_latency];
       uint32_t expect = ref_add(in.a, in.b);
       if (top.add_sum != expect)
         report("FAIL fp_add(%08x, %08x) = %08x, expected %08x\n", in.a, in.b, top.add_sum,
                expect);
       checked_add++;
     }
-    if (mul_edges.size() >= 3) {
-      FpPair in = mul_edges[mul_edges.size() - 3];
+    if (mul_edges.size() >= top.mul_latency) {
+      FpPair in = mul_edges[mul_edges.size() - top.mul_latency];
       uint32_t expect = ref_mul(in.a, in.b);
       if (top.mul_product != expect)
         report("FAIL fp_mul(%08x, %08x) = %08x, expected %08x\n", in.a, in.b, top.mul_product,

@@ -12,8 +12,19 @@ module tb_fp_top (
     input  logic [31:0] mul_b,
     output logic [31:0] mul_product,
     input  logic [31:0] cvt_in,
-    output logic [15:0] cvt_out
+    output logic [15:0] cvt_out,
+    output logic [ 7:0] bmul_latency,
+    output logic [ 7:0] add_latency,
+    output logic [ 7:0] mul_latency
 );
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qn_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  assign bmul_latency = 8'(QN_BMUL_LAT);
+  assign add_latency = 8'(QN_FADD_LAT);
+  assign mul_latency = 8'(QN_FMUL_LAT);
 
   qn_bf16_mul u_bmul (
       .clk        (clk),
