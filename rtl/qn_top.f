@@ -21,6 +21,7 @@ rtl/cmd/qn_cmd_dispatch.v
 rtl/cmd/qn_cmd.v
 rtl/dma/qn_dma_agen.v
 rtl/dma/qn_dma_hazard.v
+rtl/dma/qn_dma_retire.v
 rtl/dma/qn_dma_rd.v
 rtl/dma/qn_dma_wr.v
 rtl/dma/qn_dma.v

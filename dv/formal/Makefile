@@ -10,8 +10,8 @@ CMD_SB_TASKS := prove reach
 DMA_RD_TASKS := prove full reach
 UPD_RTL      := $(wildcard ../../rtl/upd/*.v ../../rtl/upd/*.vh) ../../rtl/common/qn_fifo.v
 CMD_SB_RTL   := ../../rtl/cmd/qn_cmd_sb.v ../../rtl/cmd/qn_cmd_dispatch.v
-DMA_RD_RTL   := ../../rtl/dma/qn_dma_rd.v ../../rtl/dma/qn_dma_agen.v ../../rtl/common/qn_fifo.v \
-                ../../rtl/common/qn_ram_sp.v
+DMA_RD_RTL   := ../../rtl/dma/qn_dma_rd.v ../../rtl/dma/qn_dma_retire.v ../../rtl/dma/qn_dma_agen.v \
+                ../../rtl/common/qn_fifo.v ../../rtl/common/qn_ram_sp.v
 
 .PHONY: all long upd cmd_sb dma_rd clean
 

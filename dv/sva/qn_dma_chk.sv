@@ -140,8 +140,9 @@ module qn_dma_chk (
   a_wstrb :
   assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> axi_wstrb == '1);
 
+  // BREADY comes from a flop, so it rises one cycle after the reset release
   a_bready :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_bready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_bready);
 
   // reads in flight, one burst per ID at most
   int read_left  [Ids];

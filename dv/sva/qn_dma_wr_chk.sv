@@ -14,11 +14,16 @@ module qn_dma_wr_chk (
     input logic [4:0] credit,
     input logic [4:0] data_count,
     input logic [4:0] wr_outstanding,
-    input logic [3:0] entry_count
+    input logic [3:0] entry_count,
+    input logic       axi_bready
 );
 
   // verilator lint_off SYNCASYNCNET
   // The checker samples rst_n synchronously while the engine resets asynchronously.
+  a_bready_reset :
+  assert property (@(posedge clk) !rst_n |-> !axi_bready)
+  else $error("qn_dma_wr: BREADY high while the engine is in reset");
+
   a_queues_room :
   assert property (@(posedge clk) disable iff (!rst_n) aw_issue |->
       beats_push_ready && resp_push_ready && (!store_issue || read_push_ready))

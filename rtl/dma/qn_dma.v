@@ -91,9 +91,9 @@ module qn_dma (
   wire         ld_ready;
   wire         st_valid;
   wire         st_ready;
-  wire [127:0] hz_cmd;
-  wire [  2:0] hz_tag;
-  wire         hz_busy;
+  wire [127:0] hazard_cmd;
+  wire [  2:0] hazard_tag;
+  wire         hazard_busy;
   wire         rd_busy;
 
   // slot and burst state for the bound checker
@@ -114,11 +114,11 @@ module qn_dma (
       .ld_ready     (ld_ready),
       .st_valid     (st_valid),
       .st_ready     (st_ready),
-      .hz_cmd       (hz_cmd),
-      .hz_tag       (hz_tag),
+      .hazard_cmd   (hazard_cmd),
+      .hazard_tag   (hazard_tag),
       .ld_done      (dma_cmd_rd_done),
       .st_done      (dma_cmd_wr_done),
-      .hz_busy      (hz_busy)
+      .hazard_busy  (hazard_busy)
   );
 
   qn_dma_rd u_rd (
@@ -126,8 +126,8 @@ module qn_dma (
       .rst_n                (rst_n),
       .ld_valid             (ld_valid),
       .ld_ready             (ld_ready),
-      .ld_cmd               (hz_cmd),
-      .ld_tag               (hz_tag),
+      .ld_cmd               (hazard_cmd),
+      .ld_tag               (hazard_tag),
       .dma_cmd_rd_done      (dma_cmd_rd_done),
       .dma_cmd_rd_tag       (dma_cmd_rd_tag),
       .dma_cmd_rd_err       (dma_cmd_rd_err),
@@ -167,8 +167,8 @@ module qn_dma (
       .rst_n            (rst_n),
       .st_valid         (st_valid),
       .st_ready         (st_ready),
-      .st_cmd           (hz_cmd),
-      .st_tag           (hz_tag),
+      .st_cmd           (hazard_cmd),
+      .st_tag           (hazard_tag),
       .dma_cmd_wr_done  (dma_cmd_wr_done),
       .dma_cmd_wr_tag   (dma_cmd_wr_tag),
       .dma_cmd_wr_err   (dma_cmd_wr_err),
@@ -206,7 +206,7 @@ module qn_dma (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) dma_idle <= 1'b0;
     else
-      dma_idle <= !hz_busy && !rd_busy && !wr_busy && !(cmd_dma_valid && dma_cmd_ready) &&
+      dma_idle <= !hazard_busy && !rd_busy && !wr_busy && !(cmd_dma_valid && dma_cmd_ready) &&
                   !(cmd_dma_fetch_valid && dma_cmd_fetch_ready) &&
                   !(upd_dma_rec_valid && dma_upd_rec_ready);
   end

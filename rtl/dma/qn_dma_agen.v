@@ -37,6 +37,7 @@ module qn_dma_agen (
   localparam integer EDGE_BIT = 7;
   localparam integer ROW_W = 8;
   localparam integer BEAT_W = 4;
+  localparam integer ENTRY_W = 3;
   localparam integer CAP_BIT = 3;
   localparam [BEAT_W-1:0] MAX_BEATS = QN_AXI_MAX_BEATS[BEAT_W-1:0];
 
@@ -45,18 +46,18 @@ module qn_dma_agen (
   wire start_cvt = (start_op == QN_OP_LOAD_CVT) || (start_op == QN_OP_STORE_CVT);
   wire [UNIT_W-1:0] start_mem = start_cmd[QN_F_DMA_MEM_LSB+:UNIT_W];
   wire [QN_SPAD_AW-1:0] start_spad = start_cmd[QN_F_DMA_SPAD_LSB+:QN_SPAD_AW];
-  wire [QN_F_DMA_LEN0_W-1:0] start_len0 = start_cmd[QN_F_DMA_LEN0_LSB+:QN_F_DMA_LEN0_W];
+  wire [QN_F_DMA_LEN0_W-1:0] start_last_word = start_cmd[QN_F_DMA_LEN0_LSB+:QN_F_DMA_LEN0_W];
 
   reg busy;
-  reg [2:0] index;
+  reg [ENTRY_W-1:0] index;
   reg cvt;
-  reg [QN_F_DMA_LEN0_W-1:0] len0;
-  reg [QN_F_DMA_LEN1_W-1:0] len1;
-  reg [QN_F_DMA_LEN2_W-1:0] len2;
-  reg [QN_F_DMA_MSTR1_W-1:0] mstr1;
-  reg [QN_F_DMA_MSTR2_W-1:0] mstr2;
-  reg [QN_F_DMA_SSTR1_W-1:0] sstr1;
-  reg [QN_F_DMA_SSTR2_W-1:0] sstr2;
+  reg [QN_F_DMA_LEN0_W-1:0] last_word;
+  reg [QN_F_DMA_LEN1_W-1:0] last_row;
+  reg [QN_F_DMA_LEN2_W-1:0] last_plane;
+  reg [QN_F_DMA_MSTR1_W-1:0] mem_row_stride;
+  reg [QN_F_DMA_MSTR2_W-1:0] mem_plane_stride;
+  reg [QN_F_DMA_SSTR1_W-1:0] spad_row_stride;
+  reg [QN_F_DMA_SSTR2_W-1:0] spad_plane_stride;
 
   // walk state
   reg [UNIT_W-1:0] plane_mem;
@@ -77,9 +78,9 @@ module qn_dma_agen (
   wire step = busy && !abort && (!burst_valid || burst_ready);
 
   // beats in a full row
-  wire [ROW_W-1:0] words_per_row = {{(ROW_W - QN_F_DMA_LEN0_W) {1'b0}}, len0} + 1'b1;
+  wire [ROW_W-1:0] words_per_row = {{(ROW_W - QN_F_DMA_LEN0_W) {1'b0}}, last_word} + 1'b1;
   wire [ROW_W-1:0] beats_per_row = cvt ? {words_per_row[ROW_W-2:0], 1'b0} : words_per_row;
-  wire [ROW_W-1:0] start_words = {{(ROW_W - QN_F_DMA_LEN0_W) {1'b0}}, start_len0} + 1'b1;
+  wire [ROW_W-1:0] start_words = {{(ROW_W - QN_F_DMA_LEN0_W) {1'b0}}, start_last_word} + 1'b1;
   wire [ROW_W-1:0] start_beats = start_cvt ? {start_words[ROW_W-2:0], 1'b0} : start_words;
 
   // burst cut at row end, 4 KiB edge or eight beats
@@ -89,8 +90,8 @@ module qn_dma_agen (
   wire [BEAT_W-1:0] beats = (row_cap < edge_cap) ? row_cap : edge_cap;
   wire [BEAT_W-1:0] words = cvt ? {1'b0, beats[BEAT_W-1:1]} : beats;
   wire row_done = (row_left == {{(ROW_W - BEAT_W) {1'b0}}, beats});
-  wire plane_done = (row_count == len1);
-  wire last = row_done && plane_done && (plane_count == len2);
+  wire plane_done = (row_count == last_row);
+  wire last = row_done && plane_done && (plane_count == last_plane);
 
   // Only the low seven bits carry inside a burst, because bursts stop at 4 KiB edges. We add
   // there and select a precomputed upper increment to keep the adder short.
@@ -101,23 +102,26 @@ module qn_dma_agen (
   };
 
   // next row and plane bases
-  wire [UNIT_W-1:0] next_row_mem = row_mem + {{(UNIT_W - QN_F_DMA_MSTR1_W) {1'b0}}, mstr1};
-  wire [UNIT_W-1:0] next_plane_mem = plane_mem + {{(UNIT_W - QN_F_DMA_MSTR2_W) {1'b0}}, mstr2};
-  wire [QN_SPAD_AW-1:0] next_row_spad = row_spad + {{(QN_SPAD_AW - QN_F_DMA_SSTR1_W) {1'b0}}, sstr1};
-  wire [QN_SPAD_AW-1:0] next_plane_spad = plane_spad + {{(QN_SPAD_AW - QN_F_DMA_SSTR2_W) {1'b0}}, sstr2};
+  wire [UNIT_W-1:0] next_row_mem = row_mem + {{(UNIT_W - QN_F_DMA_MSTR1_W) {1'b0}}, mem_row_stride};
+  wire [UNIT_W-1:0] next_plane_mem =
+      plane_mem + {{(UNIT_W - QN_F_DMA_MSTR2_W) {1'b0}}, mem_plane_stride};
+  wire [QN_SPAD_AW-1:0] next_row_spad =
+      row_spad + {{(QN_SPAD_AW - QN_F_DMA_SSTR1_W) {1'b0}}, spad_row_stride};
+  wire [QN_SPAD_AW-1:0] next_plane_spad =
+      plane_spad + {{(QN_SPAD_AW - QN_F_DMA_SSTR2_W) {1'b0}}, spad_plane_stride};
 
   // command registers
   always @(posedge clk) begin
     if (start_fire) begin
-      index <= start_index;
-      cvt   <= start_cvt;
-      len0  <= start_len0;
-      len1  <= start_cmd[QN_F_DMA_LEN1_LSB+:QN_F_DMA_LEN1_W];
-      len2  <= start_cmd[QN_F_DMA_LEN2_LSB+:QN_F_DMA_LEN2_W];
-      mstr1 <= start_cmd[QN_F_DMA_MSTR1_LSB+:QN_F_DMA_MSTR1_W];
-      mstr2 <= start_cmd[QN_F_DMA_MSTR2_LSB+:QN_F_DMA_MSTR2_W];
-      sstr1 <= start_cmd[QN_F_DMA_SSTR1_LSB+:QN_F_DMA_SSTR1_W];
-      sstr2 <= start_cmd[QN_F_DMA_SSTR2_LSB+:QN_F_DMA_SSTR2_W];
+      index             <= start_index;
+      cvt               <= start_cvt;
+      last_word         <= start_last_word;
+      last_row          <= start_cmd[QN_F_DMA_LEN1_LSB+:QN_F_DMA_LEN1_W];
+      last_plane        <= start_cmd[QN_F_DMA_LEN2_LSB+:QN_F_DMA_LEN2_W];
+      mem_row_stride    <= start_cmd[QN_F_DMA_MSTR1_LSB+:QN_F_DMA_MSTR1_W];
+      mem_plane_stride  <= start_cmd[QN_F_DMA_MSTR2_LSB+:QN_F_DMA_MSTR2_W];
+      spad_row_stride   <= start_cmd[QN_F_DMA_SSTR1_LSB+:QN_F_DMA_SSTR1_W];
+      spad_plane_stride <= start_cmd[QN_F_DMA_SSTR2_LSB+:QN_F_DMA_SSTR2_W];
     end
   end
 

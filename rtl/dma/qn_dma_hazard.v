@@ -15,11 +15,11 @@ module qn_dma_hazard (
     input  wire         ld_ready,
     output wire         st_valid,
     input  wire         st_ready,
-    output wire [127:0] hz_cmd,
-    output wire [  2:0] hz_tag,
+    output wire [127:0] hazard_cmd,
+    output wire [  2:0] hazard_tag,
     input  wire         ld_done,
     input  wire         st_done,
-    output wire         hz_busy
+    output wire         hazard_busy
 );
 
   // shared headers carry more constants than one module uses
@@ -34,131 +34,132 @@ module qn_dma_hazard (
   localparam integer HULL_W = UNIT_W + 1;
   localparam integer SPAN_W = 24;
   localparam integer EXT_W = QN_F_DMA_LEN2_W + QN_F_DMA_MSTR2_W;
+  localparam integer WORD_EXT_W = QN_F_DMA_LEN0_W + 1;
 
   // intake stage
-  reg                 a_valid;
-  reg  [QN_CMD_W-1:0] a_cmd;
-  reg  [         2:0] a_tag;
+  reg intake_valid;
+  reg [QN_CMD_W-1:0] intake_cmd;
+  reg [QN_TAG_W-1:0] intake_tag;
 
   // extent stage
-  reg                 b_valid;
-  reg  [QN_CMD_W-1:0] b_cmd;
-  reg  [         2:0] b_tag;
-  reg  [   EXT_W-1:0] b_plane_ext;
-  reg  [   EXT_W-1:0] b_row_ext;
-  reg  [         6:0] b_word_ext;
+  reg extent_valid;
+  reg [QN_CMD_W-1:0] extent_cmd;
+  reg [QN_TAG_W-1:0] extent_tag;
+  reg [EXT_W-1:0] plane_extent;
+  reg [EXT_W-1:0] row_extent;
+  reg [WORD_EXT_W-1:0] word_extent;
 
   // span stage
-  reg                 c_valid;
-  reg  [QN_CMD_W-1:0] c_cmd;
-  reg  [         2:0] c_tag;
-  reg  [  SPAN_W-1:0] c_span;
+  reg span_valid;
+  reg [QN_CMD_W-1:0] span_cmd;
+  reg [QN_TAG_W-1:0] span_tag;
+  reg [SPAN_W-1:0] span_units;
 
   // candidate stage
-  reg                 d_valid;
-  reg  [QN_CMD_W-1:0] d_cmd;
-  reg  [         2:0] d_tag;
-  reg                 d_store;
-  reg  [  UNIT_W-1:0] d_low;
-  reg  [  HULL_W-1:0] d_high;
-  reg                 d_checked;
-  reg  [ ENTRIES-1:0] d_hit;
+  reg candidate_valid;
+  reg [QN_CMD_W-1:0] candidate_cmd;
+  reg [QN_TAG_W-1:0] candidate_tag;
+  reg candidate_store;
+  reg [UNIT_W-1:0] candidate_low;
+  reg [HULL_W-1:0] candidate_high;
+  reg candidate_checked;
+  reg [ENTRIES-1:0] candidate_hit;
 
   // hull tables
-  reg  [ ENTRIES-1:0] ld_live;
-  reg  [  UNIT_W-1:0] ld_low                                                         [0:ENTRIES-1];
-  reg  [  HULL_W-1:0] ld_high                                                        [0:ENTRIES-1];
-  reg  [ ENTRY_W-1:0] ld_head;
-  reg  [ ENTRY_W-1:0] ld_tail;
-  reg  [ ENTRIES-1:0] st_live;
-  reg  [  UNIT_W-1:0] st_low                                                         [0:ENTRIES-1];
-  reg  [  HULL_W-1:0] st_high                                                        [0:ENTRIES-1];
-  reg  [ ENTRY_W-1:0] st_head;
-  reg  [ ENTRY_W-1:0] st_tail;
+  reg [ENTRIES-1:0] ld_live;
+  reg [UNIT_W-1:0] ld_low[0:ENTRIES-1];
+  reg [HULL_W-1:0] ld_high[0:ENTRIES-1];
+  reg [ENTRY_W-1:0] ld_head;
+  reg [ENTRY_W-1:0] ld_tail;
+  reg [ENTRIES-1:0] st_live;
+  reg [UNIT_W-1:0] st_low[0:ENTRIES-1];
+  reg [HULL_W-1:0] st_high[0:ENTRIES-1];
+  reg [ENTRY_W-1:0] st_head;
+  reg [ENTRY_W-1:0] st_tail;
 
   // dispatch
-  wire [ ENTRIES-1:0] other_live = d_store ? ld_live : st_live;
-  wire                clear = d_checked && ((d_hit & other_live) == {ENTRIES{1'b0}});
-  wire                room = d_store ? !st_live[st_tail] : !ld_live[ld_tail];
+  wire [ENTRIES-1:0] other_live = candidate_store ? ld_live : st_live;
+  wire clear = candidate_checked && ((candidate_hit & other_live) == {ENTRIES{1'b0}});
+  wire room = candidate_store ? !st_live[st_tail] : !ld_live[ld_tail];
 
-  assign ld_valid = d_valid && !d_store && clear && room;
-  assign st_valid = d_valid && d_store && clear && room;
-  assign hz_cmd   = d_cmd;
-  assign hz_tag   = d_tag;
+  assign ld_valid   = candidate_valid && !candidate_store && clear && room;
+  assign st_valid   = candidate_valid && candidate_store && clear && room;
+  assign hazard_cmd = candidate_cmd;
+  assign hazard_tag = candidate_tag;
 
   wire ld_fire = ld_valid && ld_ready;
   wire st_fire = st_valid && st_ready;
-  wire d_move = ld_fire || st_fire;
-  wire c_move = c_valid && (!d_valid || d_move);
-  wire b_move = b_valid && (!c_valid || c_move);
-  wire a_move = a_valid && (!b_valid || b_move);
+  wire candidate_move = ld_fire || st_fire;
+  wire span_move = span_valid && (!candidate_valid || candidate_move);
+  wire extent_move = extent_valid && (!span_valid || span_move);
+  wire intake_move = intake_valid && (!extent_valid || extent_move);
   wire take = cmd_dma_valid && dma_cmd_ready;
 
   // stage valids
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_valid       <= 1'b0;
-      b_valid       <= 1'b0;
-      c_valid       <= 1'b0;
-      d_valid       <= 1'b0;
-      d_checked     <= 1'b0;
-      dma_cmd_ready <= 1'b0;
+      intake_valid      <= 1'b0;
+      extent_valid      <= 1'b0;
+      span_valid        <= 1'b0;
+      candidate_valid   <= 1'b0;
+      candidate_checked <= 1'b0;
+      dma_cmd_ready     <= 1'b0;
     end else begin
-      a_valid       <= take || (a_valid && !a_move);
-      b_valid       <= a_move || (b_valid && !b_move);
-      c_valid       <= b_move || (c_valid && !c_move);
-      d_valid       <= c_move || (d_valid && !d_move);
-      d_checked     <= !c_move && d_valid && !d_move;
-      dma_cmd_ready <= !take && !(a_valid && !a_move);
+      intake_valid      <= take || (intake_valid && !intake_move);
+      extent_valid      <= intake_move || (extent_valid && !extent_move);
+      span_valid        <= extent_move || (span_valid && !span_move);
+      candidate_valid   <= span_move || (candidate_valid && !candidate_move);
+      candidate_checked <= !span_move && candidate_valid && !candidate_move;
+      dma_cmd_ready     <= !take && !(intake_valid && !intake_move);
     end
   end
 
   // intake
   always @(posedge clk) begin
     if (take) begin
-      a_cmd <= cmd_dma_cmd;
-      a_tag <= cmd_dma_tag;
+      intake_cmd <= cmd_dma_cmd;
+      intake_tag <= cmd_dma_tag;
     end
   end
 
   // extents
-  wire [7:0] a_op = a_cmd[QN_F_OP_LSB+:QN_F_OP_W];
-  wire a_cvt = (a_op == QN_OP_LOAD_CVT) || (a_op == QN_OP_STORE_CVT);
-  wire [QN_F_DMA_LEN0_W-1:0] a_len0 = a_cmd[QN_F_DMA_LEN0_LSB+:QN_F_DMA_LEN0_W];
-  wire [QN_F_DMA_LEN1_W-1:0] a_len1 = a_cmd[QN_F_DMA_LEN1_LSB+:QN_F_DMA_LEN1_W];
-  wire [QN_F_DMA_LEN2_W-1:0] a_len2 = a_cmd[QN_F_DMA_LEN2_LSB+:QN_F_DMA_LEN2_W];
-  wire [QN_F_DMA_MSTR1_W-1:0] a_mstr1 = a_cmd[QN_F_DMA_MSTR1_LSB+:QN_F_DMA_MSTR1_W];
-  wire [QN_F_DMA_MSTR2_W-1:0] a_mstr2 = a_cmd[QN_F_DMA_MSTR2_LSB+:QN_F_DMA_MSTR2_W];
+  wire [QN_F_OP_W-1:0] intake_op = intake_cmd[QN_F_OP_LSB+:QN_F_OP_W];
+  wire intake_cvt = (intake_op == QN_OP_LOAD_CVT) || (intake_op == QN_OP_STORE_CVT);
+  wire [QN_F_DMA_LEN0_W-1:0] intake_last_word = intake_cmd[QN_F_DMA_LEN0_LSB+:QN_F_DMA_LEN0_W];
+  wire [QN_F_DMA_LEN1_W-1:0] intake_last_row = intake_cmd[QN_F_DMA_LEN1_LSB+:QN_F_DMA_LEN1_W];
+  wire [QN_F_DMA_LEN2_W-1:0] intake_last_plane = intake_cmd[QN_F_DMA_LEN2_LSB+:QN_F_DMA_LEN2_W];
+  wire [QN_F_DMA_MSTR1_W-1:0] intake_row_stride = intake_cmd[QN_F_DMA_MSTR1_LSB+:QN_F_DMA_MSTR1_W];
+  wire [QN_F_DMA_MSTR2_W-1:0] intake_plane_stride = intake_cmd[QN_F_DMA_MSTR2_LSB+:QN_F_DMA_MSTR2_W];
 
   always @(posedge clk) begin
-    if (a_move) begin
-      b_cmd       <= a_cmd;
-      b_tag       <= a_tag;
-      b_plane_ext <= a_len2 * a_mstr2;
-      b_row_ext   <= a_len1 * a_mstr1;
-      b_word_ext  <= a_cvt ? {a_len0, 1'b1} : {1'b0, a_len0};
+    if (intake_move) begin
+      extent_cmd   <= intake_cmd;
+      extent_tag   <= intake_tag;
+      plane_extent <= intake_last_plane * intake_plane_stride;
+      row_extent   <= intake_last_row * intake_row_stride;
+      word_extent  <= intake_cvt ? {intake_last_word, 1'b1} : {1'b0, intake_last_word};
     end
   end
 
   always @(posedge clk) begin
-    if (b_move) begin
-      c_cmd <= b_cmd;
-      c_tag <= b_tag;
-      c_span <= {{(SPAN_W - EXT_W) {1'b0}}, b_plane_ext} + {{(SPAN_W - EXT_W) {1'b0}}, b_row_ext}
-                + {{(SPAN_W - 7) {1'b0}}, b_word_ext};
+    if (extent_move) begin
+      span_cmd <= extent_cmd;
+      span_tag <= extent_tag;
+      span_units <= {{(SPAN_W - EXT_W) {1'b0}}, plane_extent} + {{(SPAN_W - EXT_W) {1'b0}}, row_extent}
+                + {{(SPAN_W - WORD_EXT_W) {1'b0}}, word_extent};
     end
   end
 
-  wire [7:0] c_op = c_cmd[QN_F_OP_LSB+:QN_F_OP_W];
-  wire [UNIT_W-1:0] c_mem = c_cmd[QN_F_DMA_MEM_LSB+:UNIT_W];
+  wire [QN_F_OP_W-1:0] span_op = span_cmd[QN_F_OP_LSB+:QN_F_OP_W];
+  wire [UNIT_W-1:0] span_mem = span_cmd[QN_F_DMA_MEM_LSB+:UNIT_W];
 
   always @(posedge clk) begin
-    if (c_move) begin
-      d_cmd   <= c_cmd;
-      d_tag   <= c_tag;
-      d_store <= (c_op == QN_OP_STORE) || (c_op == QN_OP_STORE_CVT);
-      d_low   <= c_mem;
-      d_high  <= {1'b0, c_mem} + {{(HULL_W - SPAN_W) {1'b0}}, c_span};
+    if (span_move) begin
+      candidate_cmd   <= span_cmd;
+      candidate_tag   <= span_tag;
+      candidate_store <= (span_op == QN_OP_STORE) || (span_op == QN_OP_STORE_CVT);
+      candidate_low   <= span_mem;
+      candidate_high  <= {1'b0, span_mem} + {{(HULL_W - SPAN_W) {1'b0}}, span_units};
     end
   end
 
@@ -167,20 +168,22 @@ module qn_dma_hazard (
   integer i;
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
-      if (d_store) d_hit[i] <= ({1'b0, d_low} <= ld_high[i]) && ({1'b0, ld_low[i]} <= d_high);
-      else d_hit[i] <= ({1'b0, d_low} <= st_high[i]) && ({1'b0, st_low[i]} <= d_high);
+      if (candidate_store)
+        candidate_hit[i] <= ({1'b0, candidate_low} <= ld_high[i]) && ({1'b0, ld_low[i]} <= candidate_high);
+      else
+        candidate_hit[i] <= ({1'b0, candidate_low} <= st_high[i]) && ({1'b0, st_low[i]} <= candidate_high);
     end
   end
 
   // tables
   always @(posedge clk) begin
     if (ld_fire) begin
-      ld_low[ld_tail]  <= d_low;
-      ld_high[ld_tail] <= d_high;
+      ld_low[ld_tail]  <= candidate_low;
+      ld_high[ld_tail] <= candidate_high;
     end
     if (st_fire) begin
-      st_low[st_tail]  <= d_low;
-      st_high[st_tail] <= d_high;
+      st_low[st_tail]  <= candidate_low;
+      st_high[st_tail] <= candidate_high;
     end
   end
 
@@ -212,6 +215,6 @@ module qn_dma_hazard (
     end
   end
 
-  assign hz_busy = a_valid || b_valid || c_valid || d_valid;
+  assign hazard_busy = intake_valid || extent_valid || span_valid || candidate_valid;
 
 endmodule

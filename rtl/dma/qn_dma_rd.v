@@ -13,9 +13,9 @@ module qn_dma_rd (
     output wire         ld_ready,
     input  wire [127:0] ld_cmd,
     input  wire [  2:0] ld_tag,
-    output reg          dma_cmd_rd_done,
-    output reg  [  2:0] dma_cmd_rd_tag,
-    output reg  [  1:0] dma_cmd_rd_err,
+    output wire         dma_cmd_rd_done,
+    output wire [  2:0] dma_cmd_rd_tag,
+    output wire [  1:0] dma_cmd_rd_err,
     // ring fetch
     input  wire         cmd_dma_fetch_valid,
     output reg          dma_cmd_fetch_ready,
@@ -78,55 +78,68 @@ module qn_dma_rd (
   localparam [LAND_CNT_W-1:0] LAND_OPEN = LAND_OPEN_U[LAND_CNT_W-1:0];
   localparam integer LAND_W = ENTRY_W + QN_SPAD_AW + 1 + NF_W + QN_WORD_W;
   localparam integer START_W = QN_CMD_W + ENTRY_W;
-  localparam [2:0] SIZE_32B = 3'd5;
-  localparam [1:0] BURST_INCR = 2'd1;
-  localparam [5:0] FETCH_ID = QN_FETCH_ID[5:0];
-  localparam [31:0] ENTRIES_U = ENTRIES;
-  localparam [COUNT_W-1:0] ENTRIES_FULL = ENTRIES_U[COUNT_W-1:0];
+  localparam integer START_DEPTH = 2;
+  localparam integer START_CNT_W = $clog2(START_DEPTH + 1);
+  localparam integer ID_W = QN_AXI_IDW;
+  localparam integer ADDR_W = QN_AXI_AW;
+  localparam integer LEN_W = 8;
+  localparam integer SIZE_W = 3;
+  localparam integer BURST_W = 2;
+  localparam integer RESP_W = 2;
+  localparam integer FMT_W = QN_F_DMA_FMT_W;
+  localparam integer OP_W = QN_F_OP_W;
+  localparam integer UNIT_W = ADDR_W - UNIT_LSB;
+  localparam integer FP32_W = 32;
+  localparam integer BF16_W = 16;
+  localparam integer EXP_W = 8;
+  localparam integer FP32_EXP_LSB = 23;
+  localparam integer BF16_EXP_LSB = 7;
+  localparam [SIZE_W-1:0] SIZE_32B = 3'd5;
+  localparam [BURST_W-1:0] BURST_INCR = 2'd1;
+  localparam [ID_W-1:0] FETCH_ID = QN_FETCH_ID[ID_W-1:0];
 
   // load entries
-  reg  [           2:0] entry_tag                              [    0:ENTRIES-1];
-  reg                   entry_cvt                              [    0:ENTRIES-1];
-  reg  [           1:0] entry_fmt                              [    0:ENTRIES-1];
-  reg  [           1:0] entry_err                              [    0:ENTRIES-1];
-  reg  [    PEND_W-1:0] entry_pending                          [    0:ENTRIES-1];
-  reg                   entry_issued                           [    0:ENTRIES-1];
-  reg  [   ENTRY_W-1:0] entry_head;
-  reg  [   ENTRY_W-1:0] entry_tail;
-  reg  [   COUNT_W-1:0] entry_count;
+  reg                    entry_cvt                              [    0:ENTRIES-1];
+  reg  [      FMT_W-1:0] entry_fmt                              [    0:ENTRIES-1];
+  reg  [     PEND_W-1:0] entry_pending                          [    0:ENTRIES-1];
+  wire [    ENTRY_W-1:0] entry_tail;
+  wire [    COUNT_W-1:0] entry_count;
+  wire                   entry_full;
+  wire [    ENTRIES-1:0] entry_failed;
+  reg  [    ENTRIES-1:0] entry_drained;
 
   // slots
-  reg  [QN_SPAD_AW-1:0] slot_spad                              [0:QN_RD_SLOTS-1];
-  reg  [   ENTRY_W-1:0] slot_entry                             [0:QN_RD_SLOTS-1];
-  reg                   slot_cvt                               [0:QN_RD_SLOTS-1];
-  reg                   slot_screen                            [0:QN_RD_SLOTS-1];
-  reg                   slot_fp32                              [0:QN_RD_SLOTS-1];
-  reg                   slot_odd                               [0:QN_RD_SLOTS-1];
-  reg                   slot_bad                               [0:QN_RD_SLOTS-1];
+  reg  [ QN_SPAD_AW-1:0] slot_spad                              [0:QN_RD_SLOTS-1];
+  reg  [    ENTRY_W-1:0] slot_entry                             [0:QN_RD_SLOTS-1];
+  reg                    slot_cvt                               [0:QN_RD_SLOTS-1];
+  reg                    slot_screen                            [0:QN_RD_SLOTS-1];
+  reg                    slot_fp32                              [0:QN_RD_SLOTS-1];
+  reg                    slot_odd                               [0:QN_RD_SLOTS-1];
+  reg                    slot_bad                               [0:QN_RD_SLOTS-1];
 
   // fetch
-  reg                   fetch_busy;
-  reg                   fetch_pend;
-  reg  [          39:0] fetch_addr;
-  reg  [    BEAT_W-1:0] fetch_beats;
+  reg                    fetch_busy;
+  reg                    fetch_pend;
+  reg  [     ADDR_W-1:0] fetch_addr;
+  reg  [     BEAT_W-1:0] fetch_beats;
 
   // command intake
-  wire                  start_push_ready;
-  wire                  start_valid;
-  wire [   START_W-1:0] start_data;
-  wire                  start_ready;
+  wire                   start_push_ready;
+  wire                   start_valid;
+  wire [    START_W-1:0] start_data;
+  wire                   start_ready;
   // The intake FIFO is only gated by push_ready, so its count is left open.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           1:0] start_count;
+  wire [START_CNT_W-1:0] start_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [           7:0] ld_op = ld_cmd[QN_F_OP_LSB+:QN_F_OP_W];
-  assign ld_ready = (entry_count != ENTRIES_FULL) && start_push_ready;
+  wire [       OP_W-1:0] ld_op = ld_cmd[QN_F_OP_LSB+:QN_F_OP_W];
+  assign ld_ready = !entry_full && start_push_ready;
   wire ld_fire = ld_valid && ld_ready;
 
   qn_fifo #(
       .WIDTH(START_W),
-      .DEPTH(2)
+      .DEPTH(START_DEPTH)
   ) u_start_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -144,13 +157,13 @@ module qn_dma_rd (
   wire [   ENTRY_W-1:0] agen_index;
   wire                  burst_valid;
   wire                  burst_ready;
-  wire [          34:0] burst_addr;
+  wire [    UNIT_W-1:0] burst_addr;
   wire [    BEAT_W-1:0] burst_beats;
   wire [    BEAT_W-1:0] burst_words;
   wire [QN_SPAD_AW-1:0] burst_spad;
   wire                  burst_last;
 
-  wire                  agen_abort = agen_active && (entry_err[agen_index] != 2'b00);
+  wire                  agen_abort = agen_active && entry_failed[agen_index];
 
   qn_dma_agen u_agen (
       .clk         (clk),
@@ -180,24 +193,24 @@ module qn_dma_rd (
       if (!rd_slot_busy[i]) free_slot = i[SLOT_W-1:0];
     end
   end
-  wire        free_any = !(&rd_slot_busy);
+  wire              free_any = !(&rd_slot_busy);
 
   // AR issue does not wait for ARREADY. An issued request goes to the AR register or, while
   // that one is stalled, to a skid register, so ARREADY only steers those two.
-  reg         ar_skid_valid;
-  reg  [ 5:0] ar_skid_id;
-  reg  [39:0] ar_skid_addr;
-  reg  [ 7:0] ar_skid_len;
+  reg               ar_skid_valid;
+  reg  [  ID_W-1:0] ar_skid_id;
+  reg  [ADDR_W-1:0] ar_skid_addr;
+  reg  [ LEN_W-1:0] ar_skid_len;
 
-  wire        ar_open = !axi_arvalid || axi_arready;
-  wire        fetch_issue = !ar_skid_valid && fetch_pend;
+  wire              ar_open = !axi_arvalid || axi_arready;
+  wire              fetch_issue = !ar_skid_valid && fetch_pend;
   assign burst_ready = !ar_skid_valid && !fetch_pend && free_any && !agen_abort;
   wire              burst_fire = burst_valid && burst_ready;
   wire              ar_issue = fetch_issue || burst_fire;
-  wire [       5:0] issue_id = fetch_issue ? FETCH_ID : {1'b0, free_slot};
-  wire [      39:0] issue_addr = fetch_issue ? fetch_addr : {burst_addr, {UNIT_LSB{1'b0}}};
+  wire [  ID_W-1:0] issue_id = fetch_issue ? FETCH_ID : {{(ID_W - SLOT_W) {1'b0}}, free_slot};
+  wire [ADDR_W-1:0] issue_addr = fetch_issue ? fetch_addr : {burst_addr, {UNIT_LSB{1'b0}}};
   wire [BEAT_W-1:0] issue_beats = fetch_issue ? fetch_beats : burst_beats;
-  wire [       7:0] issue_len = {4'd0, issue_beats - 1'b1};
+  wire [ LEN_W-1:0] issue_len = {{(LEN_W - BEAT_W) {1'b0}}, issue_beats - 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,9 +246,9 @@ module qn_dma_rd (
 
   // R intake (s0)
   reg                   r_valid_s0;
-  reg  [           5:0] r_id_s0;
+  reg  [      ID_W-1:0] r_id_s0;
   reg  [ QN_WORD_W-1:0] r_data_s0;
-  reg  [           1:0] r_resp_s0;
+  reg  [    RESP_W-1:0] r_resp_s0;
   reg                   r_last_s0;
   wire [LAND_CNT_W-1:0] land_count;
 
@@ -276,8 +289,8 @@ module qn_dma_rd (
   generate
     for (lane = 0; lane < FP32_LANES; lane = lane + 1) begin : g_round
       qn_f32_to_bf16 u_round (
-          .in_value (r_data_s0[32*lane+:32]),
-          .out_value(rounded_s1[16*lane+:16])
+          .in_value (r_data_s0[FP32_W*lane+:FP32_W]),
+          .out_value(rounded_s1[BF16_W*lane+:BF16_W])
       );
     end
   endgenerate
@@ -346,10 +359,10 @@ module qn_dma_rd (
     nonfinite_s2 = {NF_W{1'b0}};
     if (fp32_s2) begin
       for (k = 0; k < FP32_LANES; k = k + 1)
-      nonfinite_s2 = nonfinite_s2 + {{(NF_W - 1) {1'b0}}, &word_s2[32*k+23+:8]};
+      nonfinite_s2 = nonfinite_s2 + {{(NF_W - 1) {1'b0}}, &word_s2[FP32_W*k+FP32_EXP_LSB+:EXP_W]};
     end else begin
       for (k = 0; k < BF16_LANES; k = k + 1)
-      nonfinite_s2 = nonfinite_s2 + {{(NF_W - 1) {1'b0}}, &word_s2[16*k+7+:8]};
+      nonfinite_s2 = nonfinite_s2 + {{(NF_W - 1) {1'b0}}, &word_s2[BF16_W*k+BF16_EXP_LSB+:EXP_W]};
     end
   end
 
@@ -410,10 +423,8 @@ module qn_dma_rd (
   // slot and entry state
   wire fetch_take = cmd_dma_fetch_valid && dma_cmd_fetch_ready;
   wire fetch_end = fetch_beat_s1 && r_last_s0;
-  wire       done_now = (entry_count != 0) && entry_issued[entry_head] &&
-                        (entry_pending[entry_head] == {PEND_W{1'b0}});
 
-  wire [1:0] issue_fmt = entry_fmt[agen_index];
+  wire [FMT_W-1:0] issue_fmt = entry_fmt[agen_index];
   wire issue_cvt = entry_cvt[agen_index];
 
   always @(posedge clk or negedge rst_n) begin
@@ -448,21 +459,16 @@ module qn_dma_rd (
   // entry fields
   always @(posedge clk) begin
     if (ld_fire) begin
-      entry_tag[entry_tail] <= ld_tag;
       entry_cvt[entry_tail] <= (ld_op == QN_OP_LOAD_CVT);
       entry_fmt[entry_tail] <= ld_cmd[QN_F_DMA_FMT_LSB+:QN_F_DMA_FMT_W];
     end
   end
 
-  // entry counters and flags
+  // words still to be written per entry
   integer e;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        entry_err[e]     <= 2'b00;
-        entry_pending[e] <= {PEND_W{1'b0}};
-        entry_issued[e]  <= 1'b0;
-      end
+      for (e = 0; e < ENTRIES; e = e + 1) entry_pending[e] <= {PEND_W{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         entry_pending[e] <= entry_pending[e]
@@ -470,38 +476,38 @@ module qn_dma_rd (
             - {{(PEND_W - 1) {1'b0}}, drop_s1 && (entry_s1 == e[ENTRY_W-1:0])}
             - {{(PEND_W - 1) {1'b0}}, retire_s1 && (retire_entry_s1 == e[ENTRY_W-1:0])};
       end
-      if (load_beat_s1 && error_s1 && (entry_err[entry_s1] == 2'b00))
-        entry_err[entry_s1] <= r_resp_s0;
-      if ((burst_fire && burst_last) || agen_abort) entry_issued[agen_index] <= 1'b1;
-      if (ld_fire) begin
-        entry_err[entry_tail]     <= 2'b00;
-        entry_pending[entry_tail] <= {PEND_W{1'b0}};
-        entry_issued[entry_tail]  <= 1'b0;
-      end
+      if (ld_fire) entry_pending[entry_tail] <= {PEND_W{1'b0}};
     end
   end
 
-  // completion in order
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_head      <= {ENTRY_W{1'b0}};
-      entry_tail      <= {ENTRY_W{1'b0}};
-      entry_count     <= {COUNT_W{1'b0}};
-      dma_cmd_rd_done <= 1'b0;
-      dma_cmd_rd_tag  <= 3'd0;
-      dma_cmd_rd_err  <= 2'b00;
-    end else begin
-      dma_cmd_rd_done <= done_now;
-      if (done_now) begin
-        dma_cmd_rd_tag <= entry_tag[entry_head];
-        dma_cmd_rd_err <= entry_err[entry_head];
-        entry_head     <= entry_head + 1'b1;
-      end
-      if (ld_fire) entry_tail <= entry_tail + 1'b1;
-      entry_count <= entry_count + {{(COUNT_W - 1) {1'b0}}, ld_fire}
-                     - {{(COUNT_W - 1) {1'b0}}, done_now};
-    end
+  integer d;
+  always @(*) begin
+    for (d = 0; d < ENTRIES; d = d + 1) entry_drained[d] = (entry_pending[d] == {PEND_W{1'b0}});
   end
+
+  // completion in order
+  qn_dma_retire #(
+      .ENTRIES(ENTRIES),
+      .TAG_W  (QN_TAG_W)
+  ) u_retire (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (ld_fire),
+      .push_tag     (ld_tag),
+      .tail         (entry_tail),
+      .count        (entry_count),
+      .full         (entry_full),
+      .issued_valid ((burst_fire && burst_last) || agen_abort),
+      .issued_entry (agen_index),
+      .error_valid  (load_beat_s1 && error_s1),
+      .error_entry  (entry_s1),
+      .error_resp   (r_resp_s0),
+      .entry_failed (entry_failed),
+      .entry_drained(entry_drained),
+      .done         (dma_cmd_rd_done),
+      .done_tag     (dma_cmd_rd_tag),
+      .done_err     (dma_cmd_rd_err)
+  );
 
   // fetch request
   always @(posedge clk or negedge rst_n) begin

@@ -13,9 +13,9 @@ module qn_dma_wr (
     output wire         st_ready,
     input  wire [127:0] st_cmd,
     input  wire [  2:0] st_tag,
-    output reg          dma_cmd_wr_done,
-    output reg  [  2:0] dma_cmd_wr_tag,
-    output reg  [  1:0] dma_cmd_wr_err,
+    output wire         dma_cmd_wr_done,
+    output wire [  2:0] dma_cmd_wr_tag,
+    output wire [  1:0] dma_cmd_wr_err,
     // health record
     input  wire         upd_dma_rec_valid,
     output reg          dma_upd_rec_ready,
@@ -42,7 +42,7 @@ module qn_dma_wr (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [  1:0] axi_bresp,
     input  wire         axi_bvalid,
-    output wire         axi_bready,
+    output reg          axi_bready,
     // scratchpad read port
     output reg          dma_spad_rd_req,
     output reg  [ 12:0] dma_spad_rd_addr,
@@ -75,47 +75,61 @@ module qn_dma_wr (
   localparam integer READ_W = QN_SPAD_AW + BEAT_W;
   localparam integer BEATS_W = 1 + 1 + BEAT_W;
   localparam integer RESP_W = 1 + ENTRY_W;
-  localparam [2:0] SIZE_32B = 3'd5;
-  localparam [1:0] BURST_INCR = 2'd1;
-  localparam [5:0] WRITE_ID = QN_WR_ID[5:0];
-  localparam [31:0] ENTRIES_U = ENTRIES;
+  localparam integer START_DEPTH = 2;
+  localparam integer START_CNT_W = $clog2(START_DEPTH + 1);
+  localparam integer BURST_CNT_W = $clog2(BURST_DEPTH + 1);
+  localparam integer DATA_CNT_W = $clog2(DATA_DEPTH + 1);
+  localparam integer ID_W = QN_AXI_IDW;
+  localparam integer ADDR_W = QN_AXI_AW;
+  localparam integer LEN_W = 8;
+  localparam integer SIZE_W = 3;
+  localparam integer BURST_W = 2;
+  localparam integer BRESP_W = 2;
+  localparam integer UNIT_W = ADDR_W - UNIT_LSB;
+  localparam integer FP32_W = 32;
+  localparam integer BF16_W = 16;
+  localparam integer BF16_MANT_W = 7;
+  localparam integer EXP_W = 8;
+  localparam [SIZE_W-1:0] SIZE_32B = 3'd5;
+  localparam [BURST_W-1:0] BURST_INCR = 2'd1;
+  localparam [ID_W-1:0] WRITE_ID = QN_WR_ID[ID_W-1:0];
+  localparam [BEAT_W-1:0] RECORD_BEATS = 1;
+  localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
   localparam [31:0] OUT_LIMIT_U = QN_WR_OUTSTANDING;
   localparam [31:0] CREDIT_FULL_U = DATA_DEPTH;
-  localparam [COUNT_W-1:0] ENTRIES_FULL = ENTRIES_U[COUNT_W-1:0];
   localparam [OUT_W-1:0] OUT_LIMIT = OUT_LIMIT_U[OUT_W-1:0];
   localparam [CREDIT_W-1:0] CREDIT_FULL = CREDIT_FULL_U[CREDIT_W-1:0];
 
   // store entries
-  reg  [          2:0] entry_tag        [0:ENTRIES-1];
-  reg  [          1:0] entry_err        [0:ENTRIES-1];
-  reg  [    OUT_W-1:0] entry_bursts     [0:ENTRIES-1];
-  reg                  entry_issued     [0:ENTRIES-1];
-  reg  [  ENTRY_W-1:0] entry_head;
-  reg  [  ENTRY_W-1:0] entry_tail;
-  reg  [  COUNT_W-1:0] entry_count;
+  reg  [      OUT_W-1:0] entry_bursts     [0:ENTRIES-1];
+  wire [    ENTRY_W-1:0] entry_tail;
+  wire [    COUNT_W-1:0] entry_count;
+  wire                   entry_full;
+  wire [    ENTRIES-1:0] entry_failed;
+  reg  [    ENTRIES-1:0] entry_drained;
 
   // health record
-  reg                  rec_busy;
-  reg                  rec_pend;
-  reg  [         39:0] rec_addr;
-  reg  [QN_WORD_W-1:0] rec_data;
+  reg                    rec_busy;
+  reg                    rec_pend;
+  reg  [     ADDR_W-1:0] rec_addr;
+  reg  [  QN_WORD_W-1:0] rec_data;
 
   // command intake
-  wire                 start_push_ready;
-  wire                 start_valid;
-  wire [  START_W-1:0] start_data;
-  wire                 start_ready;
+  wire                   start_push_ready;
+  wire                   start_valid;
+  wire [    START_W-1:0] start_data;
+  wire                   start_ready;
   // The intake FIFO is only gated by push_ready, so its count is left open.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          1:0] start_count;
+  wire [START_CNT_W-1:0] start_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign st_ready = (entry_count != ENTRIES_FULL) && start_push_ready;
+  assign st_ready = !entry_full && start_push_ready;
   wire st_fire = st_valid && st_ready;
 
   qn_fifo #(
       .WIDTH(START_W),
-      .DEPTH(2)
+      .DEPTH(START_DEPTH)
   ) u_start_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -133,14 +147,14 @@ module qn_dma_wr (
   wire [   ENTRY_W-1:0] agen_index;
   wire                  burst_valid;
   wire                  burst_ready;
-  wire [          34:0] burst_addr;
+  wire [    UNIT_W-1:0] burst_addr;
   wire [    BEAT_W-1:0] burst_beats;
   wire [    BEAT_W-1:0] burst_words;
   wire [QN_SPAD_AW-1:0] burst_spad;
   wire                  burst_last;
   wire                  burst_cvt = (burst_words != burst_beats);
 
-  wire                  agen_abort = agen_active && (entry_err[agen_index] != 2'b00);
+  wire                  agen_abort = agen_active && entry_failed[agen_index];
 
   qn_dma_agen u_agen (
       .clk         (clk),
@@ -163,18 +177,19 @@ module qn_dma_wr (
 
   // AW issue does not wait for AWREADY. An issued request goes to the AW register or, while
   // that one is stalled, to a skid register, so AWREADY only steers those two.
-  reg         aw_skid_valid;
-  reg  [39:0] aw_skid_addr;
-  reg  [ 7:0] aw_skid_len;
+  reg               aw_skid_valid;
+  reg  [ADDR_W-1:0] aw_skid_addr;
+  reg  [ LEN_W-1:0] aw_skid_len;
 
-  wire        aw_open = !axi_awvalid || axi_awready;
-  wire        aw_room = !aw_skid_valid && (wr_outstanding != OUT_LIMIT);
-  wire        rec_issue = aw_room && rec_pend;
+  wire              aw_open = !axi_awvalid || axi_awready;
+  wire              aw_room = !aw_skid_valid && (wr_outstanding != OUT_LIMIT);
+  wire              rec_issue = aw_room && rec_pend;
   assign burst_ready = aw_room && !rec_pend && !agen_abort;
-  wire        store_issue = burst_valid && burst_ready;
-  wire        aw_issue = rec_issue || store_issue;
-  wire [39:0] issue_addr = rec_issue ? rec_addr : {burst_addr, {UNIT_LSB{1'b0}}};
-  wire [ 7:0] issue_len = rec_issue ? 8'd0 : {4'd0, burst_beats - 1'b1};
+  wire store_issue = burst_valid && burst_ready;
+  wire aw_issue = rec_issue || store_issue;
+  wire [ADDR_W-1:0] issue_addr = rec_issue ? rec_addr : {burst_addr, {UNIT_LSB{1'b0}}};
+  wire [ LEN_W-1:0] issue_len = rec_issue ? {LEN_W{1'b0}} :
+      {{(LEN_W - BEAT_W) {1'b0}}, burst_beats - 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,18 +222,25 @@ module qn_dma_wr (
     end
   end
 
-  // B responses are registered before use, which keeps BVALID off the entry counters. BREADY is
-  // high whenever this logic is out of reset, so BVALID alone is the handshake.
-  reg       b_fire;
-  reg [1:0] b_resp;
+  // BREADY has its own flop, so the port is not part of the reset tree. It rises at the first
+  // clock edge after release, long before the first B can return, and then stays high.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) axi_bready <= 1'b0;
+    else axi_bready <= 1'b1;
+  end
+
+  // B responses are registered before use, which keeps BVALID off the entry counters
+  reg                b_fire;
+  reg  [BRESP_W-1:0] b_resp;
+  wire               b_take = axi_bvalid && axi_bready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) b_fire <= 1'b0;
-    else b_fire <= axi_bvalid;
+    else b_fire <= b_take;
   end
 
   always @(posedge clk) begin
-    if (axi_bvalid) b_resp <= axi_bresp;
+    if (b_take) b_resp <= axi_bresp;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -229,24 +251,24 @@ module qn_dma_wr (
   end
 
   // burst queues
-  wire               read_valid;
-  wire               read_ready;
-  wire [ READ_W-1:0] read_data;
-  wire               beats_valid;
-  wire               beats_ready;
-  wire [BEATS_W-1:0] beats_data;
-  wire [ RESP_W-1:0] resp_data;
+  wire                   read_valid;
+  wire                   read_ready;
+  wire [     READ_W-1:0] read_data;
+  wire                   beats_valid;
+  wire                   beats_ready;
+  wire [    BEATS_W-1:0] beats_data;
+  wire [     RESP_W-1:0] resp_data;
 
   // Each queue holds one entry per outstanding burst and is as deep as the outstanding limit, so
   // none of them can overflow, and a B always finds its entry.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire               read_push_ready;
-  wire [        4:0] read_count;
-  wire               beats_push_ready;
-  wire [        4:0] beats_count;
-  wire               resp_valid;
-  wire               resp_push_ready;
-  wire [        4:0] resp_count;
+  wire                   read_push_ready;
+  wire [BURST_CNT_W-1:0] read_count;
+  wire                   beats_push_ready;
+  wire [BURST_CNT_W-1:0] beats_count;
+  wire                   resp_valid;
+  wire                   resp_push_ready;
+  wire [BURST_CNT_W-1:0] resp_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   qn_fifo #(
@@ -272,7 +294,7 @@ module qn_dma_wr (
       .rst_n     (rst_n),
       .push_valid(aw_issue),
       .push_ready(beats_push_ready),
-      .push_data ({rec_issue, burst_cvt && !rec_issue, rec_issue ? 4'd1 : burst_beats}),
+      .push_data ({rec_issue, burst_cvt && !rec_issue, rec_issue ? RECORD_BEATS : burst_beats}),
       .pop_valid (beats_valid),
       .pop_ready (beats_ready),
       .pop_data  (beats_data),
@@ -326,12 +348,12 @@ module qn_dma_wr (
   end
 
   // W data FIFO
-  wire                 data_valid;
-  wire [QN_WORD_W-1:0] data_word;
+  wire                  data_valid;
+  wire [ QN_WORD_W-1:0] data_word;
   // Credits reserve a FIFO entry for every read in flight.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 data_push_ready;
-  wire [          4:0] data_count;
+  wire                  data_push_ready;
+  wire [DATA_CNT_W-1:0] data_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   qn_fifo #(
@@ -351,7 +373,7 @@ module qn_dma_wr (
 
   // W beats
   reg [BEAT_W-1:0] w_beat;
-  reg [4:0] w_bursts_open;
+  reg [OUT_W-1:0] w_bursts_open;
   wire beats_rec = beats_data[BEATS_W-1];
   wire beats_cvt = beats_data[BEATS_W-2];
   wire [BEAT_W-1:0] beats_len = beats_data[BEAT_W-1:0];
@@ -361,7 +383,7 @@ module qn_dma_wr (
 
   // W waits for the handshake of its own AW. AXI allows W first, but many interconnects do not.
   wire w_go = (!axi_wvalid || axi_wready) && beats_valid && (beats_rec || data_valid) &&
-              (!w_first || (w_bursts_open != 5'd0));
+              (!w_first || (w_bursts_open != {OUT_W{1'b0}}));
   assign beats_ready = w_go && w_last;
   assign data_pop = w_go && !beats_rec && (!beats_cvt || w_beat[0]);
 
@@ -371,10 +393,11 @@ module qn_dma_wr (
   integer k;
   always @(*) begin
     for (k = 0; k < FP32_LANES; k = k + 1) begin
-      if (w_half[16*k+7+:8] == 8'hFF && w_half[16*k+:7] != 7'd0) begin
-        w_wide[32*k+:32] = QN_FP32_QNAN;
+      if (w_half[BF16_W*k+BF16_MANT_W+:EXP_W] == EXP_ONES &&
+          w_half[BF16_W*k+:BF16_MANT_W] != {BF16_MANT_W{1'b0}}) begin
+        w_wide[FP32_W*k+:FP32_W] = QN_FP32_QNAN;
       end else begin
-        w_wide[32*k+:32] = {w_half[16*k+:16], 16'h0000};
+        w_wide[FP32_W*k+:FP32_W] = {w_half[BF16_W*k+:BF16_W], {(FP32_W - BF16_W) {1'b0}}};
       end
     end
   end
@@ -384,12 +407,13 @@ module qn_dma_wr (
       axi_wvalid    <= 1'b0;
       axi_wstrb     <= {QN_AXI_STRBW{1'b1}};
       w_beat        <= {BEAT_W{1'b0}};
-      w_bursts_open <= 5'd0;
+      w_bursts_open <= {OUT_W{1'b0}};
     end else begin
       if (!axi_wvalid || axi_wready) axi_wvalid <= w_go;
       axi_wstrb <= {QN_AXI_STRBW{1'b1}};
       if (w_go) w_beat <= w_last ? {BEAT_W{1'b0}} : w_beat + 1'b1;
-      w_bursts_open <= w_bursts_open + {4'd0, aw_fire} - {4'd0, w_go && w_first};
+      w_bursts_open <= w_bursts_open + {{(OUT_W - 1) {1'b0}}, aw_fire}
+                       - {{(OUT_W - 1) {1'b0}}, w_go && w_first};
     end
   end
 
@@ -405,16 +429,9 @@ module qn_dma_wr (
   wire [ENTRY_W-1:0] b_entry = resp_data[ENTRY_W-1:0];
   wire               b_error = b_resp[1];
 
-  // BREADY follows the reset directly. A register would hold it low for the first cycle after
-  // release, and the port must be high at all times out of reset.
-  // BREADY follows the unit reset, so no B is taken while the engine is in reset
-  /* verilator lint_off SYNCASYNCNET */
-  assign axi_bready = rst_n;
-  /* verilator lint_on SYNCASYNCNET */
-
   // health record
-  wire rec_take = upd_dma_rec_valid && dma_upd_rec_ready;
-  wire rec_end = b_fire && b_rec;
+  wire               rec_take = upd_dma_rec_valid && dma_upd_rec_ready;
+  wire               rec_end = b_fire && b_rec;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,60 +458,51 @@ module qn_dma_wr (
     end
   end
 
-  // entry counters and flags
-  wire done_now = (entry_count != 0) && entry_issued[entry_head] &&
-                  (entry_bursts[entry_head] == {OUT_W{1'b0}});
+  // bursts still to be answered per entry
   wire b_store = b_fire && !b_rec;
-
-  always @(posedge clk) begin
-    if (st_fire) entry_tag[entry_tail] <= st_tag;
-  end
 
   integer e;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (e = 0; e < ENTRIES; e = e + 1) begin
-        entry_err[e]    <= 2'b00;
-        entry_bursts[e] <= {OUT_W{1'b0}};
-        entry_issued[e] <= 1'b0;
-      end
+      for (e = 0; e < ENTRIES; e = e + 1) entry_bursts[e] <= {OUT_W{1'b0}};
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         entry_bursts[e] <= entry_bursts[e]
             + {{(OUT_W - 1) {1'b0}}, store_issue && (agen_index == e[ENTRY_W-1:0])}
             - {{(OUT_W - 1) {1'b0}}, b_store && (b_entry == e[ENTRY_W-1:0])};
       end
-      if (b_store && b_error && (entry_err[b_entry] == 2'b00)) entry_err[b_entry] <= b_resp;
-      if ((store_issue && burst_last) || agen_abort) entry_issued[agen_index] <= 1'b1;
-      if (st_fire) begin
-        entry_err[entry_tail]    <= 2'b00;
-        entry_bursts[entry_tail] <= {OUT_W{1'b0}};
-        entry_issued[entry_tail] <= 1'b0;
-      end
+      if (st_fire) entry_bursts[entry_tail] <= {OUT_W{1'b0}};
     end
   end
 
-  // completion in order
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_head      <= {ENTRY_W{1'b0}};
-      entry_tail      <= {ENTRY_W{1'b0}};
-      entry_count     <= {COUNT_W{1'b0}};
-      dma_cmd_wr_done <= 1'b0;
-      dma_cmd_wr_tag  <= 3'd0;
-      dma_cmd_wr_err  <= 2'b00;
-    end else begin
-      dma_cmd_wr_done <= done_now;
-      if (done_now) begin
-        dma_cmd_wr_tag <= entry_tag[entry_head];
-        dma_cmd_wr_err <= entry_err[entry_head];
-        entry_head     <= entry_head + 1'b1;
-      end
-      if (st_fire) entry_tail <= entry_tail + 1'b1;
-      entry_count <= entry_count + {{(COUNT_W - 1) {1'b0}}, st_fire}
-                     - {{(COUNT_W - 1) {1'b0}}, done_now};
-    end
+  integer d;
+  always @(*) begin
+    for (d = 0; d < ENTRIES; d = d + 1) entry_drained[d] = (entry_bursts[d] == {OUT_W{1'b0}});
   end
+
+  // completion in order
+  qn_dma_retire #(
+      .ENTRIES(ENTRIES),
+      .TAG_W  (QN_TAG_W)
+  ) u_retire (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push_valid   (st_fire),
+      .push_tag     (st_tag),
+      .tail         (entry_tail),
+      .count        (entry_count),
+      .full         (entry_full),
+      .issued_valid ((store_issue && burst_last) || agen_abort),
+      .issued_entry (agen_index),
+      .error_valid  (b_store && b_error),
+      .error_entry  (b_entry),
+      .error_resp   (b_resp),
+      .entry_failed (entry_failed),
+      .entry_drained(entry_drained),
+      .done         (dma_cmd_wr_done),
+      .done_tag     (dma_cmd_wr_tag),
+      .done_err     (dma_cmd_wr_err)
+  );
 
   assign wr_busy = (entry_count != 0) || rec_busy || (wr_outstanding != {OUT_W{1'b0}});
 
