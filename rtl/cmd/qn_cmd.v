@@ -153,7 +153,9 @@ module qn_cmd (
 
   assign stop = !sr_state[SR_IDLE];
   assign flush = sr_state[SR_FLUSH];
-  assign drained = sb_empty && fetch_idle && dma_idle && upd_idle;
+  // A command offered to the update unit counts as work here, so upd_idle needs no path from
+  // cmd_upd_valid back out of the update unit.
+  assign drained = sb_empty && fetch_idle && dma_idle && upd_idle && !cmd_upd_valid;
 
   assign front_valid = cand_valid || dec_front_valid;
   assign front_index = cand_valid ? cand_index : dec_front_index;

@@ -178,7 +178,7 @@ module qn_upd (
   wire               fault_in_step = fault_q && in_step && !decided;
 
   assign upd_cmd_ready         = (state == ST_IDLE);
-  assign upd_idle              = (state == ST_IDLE) && !cmd_upd_valid;
+  assign upd_idle              = (state == ST_IDLE);
   assign upd_wb_ls_exp         = ls_exp;
   assign upd_vec_ls_exp        = ls_exp;
   assign upd_regs_exp          = ls_exp;

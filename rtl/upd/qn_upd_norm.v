@@ -26,6 +26,13 @@ module qn_upd_norm (
   localparam [31:0] FP_TWO_POW_64 = 32'h5F80_0000;
   localparam [31:0] FP_TWO_POW_32 = 32'h4F80_0000;
   localparam integer NEWTON_STEPS = 3;
+  localparam integer LAT_MAX = (QN_FADD_LAT > QN_FMUL_LAT) ? QN_FADD_LAT : QN_FMUL_LAT;
+  localparam integer WAIT_W = $clog2(LAT_MAX + 1);
+  localparam [31:0] ADD_LAT_U = QN_FADD_LAT;
+  localparam [31:0] MUL_LAT_U = QN_FMUL_LAT;
+  localparam [WAIT_W-1:0] ADD_WAIT = ADD_LAT_U[WAIT_W-1:0];
+  localparam [WAIT_W-1:0] MUL_WAIT = MUL_LAT_U[WAIT_W-1:0];
+  localparam [WAIT_W-1:0] WAIT_ONE = 1;
 
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_ADD_LOW = 5'd1;
@@ -45,7 +52,7 @@ module qn_upd_norm (
   localparam [4:0] ST_CLIP = 5'd15;
 
   reg  [ 4:0] state;
-  reg  [ 2:0] wait_count;
+  reg  [WAIT_W-1:0] wait_count;
   reg         issued;
   reg  [ 1:0] iteration;
   reg         subnormal;
@@ -67,10 +74,10 @@ module qn_upd_norm (
 
   wire        op_is_add = (state == ST_ADD_LOW) || (state == ST_ADD_HIGH) ||
                           (state == ST_ADD_TOTAL) || (state == ST_SUBTRACT);
-  wire [ 2:0] op_latency = op_is_add ? QN_FADD_LAT[2:0] : QN_FMUL_LAT[2:0];
+  wire [WAIT_W-1:0] op_latency = op_is_add ? ADD_WAIT : MUL_WAIT;
   wire        op_state = (state != ST_IDLE) && (state != ST_CHECK) && (state != ST_SEED) &&
                          (state != ST_CLIP);
-  wire        op_ready = issued && (wait_count == 3'd1);
+  wire        op_ready = issued && (wait_count == WAIT_ONE);
   wire [31:0] op_result = op_is_add ? add_sum : mul_product;
 
   // seed of the scaled sum
@@ -158,15 +165,15 @@ module qn_upd_norm (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued     <= 1'b0;
-      wait_count <= 3'd0;
+      wait_count <= {WAIT_W{1'b0}};
     end else if (op_state && !issued) begin
       issued     <= 1'b1;
       wait_count <= op_latency;
     end else if (op_ready) begin
       issued     <= 1'b0;
-      wait_count <= 3'd0;
+      wait_count <= {WAIT_W{1'b0}};
     end else if (issued) begin
-      wait_count <= wait_count - 3'd1;
+      wait_count <= wait_count - WAIT_ONE;
     end
   end
 

@@ -34,7 +34,7 @@ module qn_upd_pass (
     input  wire [255:0] spad_upd_rd_data,
 
     // writeback words
-    output wire         upd_wb_valid,
+    output reg          upd_wb_valid,
     input  wire         wb_upd_ready,
     output wire [ 12:0] upd_wb_addr,
     output wire [255:0] upd_wb_data,
@@ -50,6 +50,15 @@ module qn_upd_pass (
   localparam integer OUT_DEPTH = 8;
   localparam integer OUT_ROOM = 5;
   localparam integer DRAIN_CYCLES = 8;
+
+  // step factor multiplies
+  localparam integer SCALE_END = 2 * QN_FMUL_LAT + 1;
+  localparam integer SCALE_W = $clog2(SCALE_END + 1);
+  localparam [31:0] SCALE_FIRST_U = QN_FMUL_LAT;
+  localparam [31:0] SCALE_END_U = SCALE_END;
+  localparam [SCALE_W-1:0] SCALE_FIRST = SCALE_FIRST_U[SCALE_W-1:0];
+  localparam [SCALE_W-1:0] SCALE_LAST = SCALE_END_U[SCALE_W-1:0];
+  localparam [SCALE_W-1:0] SCALE_ONE = 1;
 
   localparam [1:0] MODE_CHECK = 2'd0;
   localparam [1:0] MODE_ONE = 2'd1;
@@ -82,7 +91,7 @@ module qn_upd_pass (
   reg          stream_second;
   reg  [  3:0] reserved;
   reg  [  1:0] read_kind;
-  reg  [  3:0] scale_wait;
+  reg  [SCALE_W-1:0] scale_wait;
   reg  [ 31:0] step_factor;
   wire [ 31:0] scale_product;
 
@@ -377,7 +386,10 @@ module qn_upd_pass (
   wire         out_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  3:0] out_count;
-  wire [270:0] out_data;
+  wire         out_head_valid;
+  wire         out_pop;
+  wire [270:0] out_head;
+  reg  [270:0] out_data;
 
   assign pipe_en = (out_count <= OUT_ROOM[3:0]);
 
@@ -410,11 +422,24 @@ module qn_upd_pass (
       .push_valid(out_push),
       .push_ready(out_ready),
       .push_data (out_push_data),
-      .pop_valid (upd_wb_valid),
-      .pop_ready (wb_upd_ready),
-      .pop_data  (out_data),
+      .pop_valid (out_head_valid),
+      .pop_ready (out_pop),
+      .pop_data  (out_head),
       .count     (out_count)
   );
+
+  // Words leave from a register rather than through the FIFO read mux, because the mux and the
+  // port buffers alone used up the half-cycle output budget in layout.
+  assign out_pop = out_head_valid && (!upd_wb_valid || wb_upd_ready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) upd_wb_valid <= 1'b0;
+    else if (!upd_wb_valid || wb_upd_ready) upd_wb_valid <= out_head_valid;
+  end
+
+  always @(posedge clk) begin
+    if (out_pop) out_data <= out_head;
+  end
 
   assign upd_wb_fmt  = out_data[270:269];
   assign upd_wb_addr = out_data[268:256];
@@ -435,7 +460,7 @@ module qn_upd_pass (
   wire stream_idle = !land_valid && !word_loaded && !have_grad && !e0_valid &&
                      (reserved == 4'd0);
   wire pipes_idle = (square_valid == {SQUARE_AT{1'b0}}) && (update_valid == 0) && !copy_push &&
-                    !upd_wb_valid && (writes_open == 5'd0);
+                    !out_head_valid && !upd_wb_valid && (writes_open == 5'd0);
   wire want_stream = (walk_state == WK_STREAM) && (reserved < LAND_DEPTH[3:0]);
   wire read_slot_free = !upd_spad_rd_req || spad_upd_rd_gnt;
   wire stream_issue = read_slot_free && want_stream;
@@ -465,7 +490,7 @@ module qn_upd_pass (
       upd_spad_rd_req  <= 1'b0;
       upd_spad_rd_addr <= 13'd0;
       read_kind        <= KIND_ENTRY;
-      scale_wait       <= 4'd0;
+      scale_wait       <= {SCALE_W{1'b0}};
       settle_count     <= 4'd0;
       factor           <= 32'd0;
       master_base      <= 13'd0;
@@ -546,7 +571,7 @@ module qn_upd_pass (
             end
             walk_state <= WK_FINISH;
           end else if (mode == MODE_TWO) begin
-            scale_wait <= 4'd0;
+            scale_wait <= {SCALE_W{1'b0}};
             walk_state <= WK_SCALE;
           end else begin
             walk_state <= WK_STREAM;
@@ -555,11 +580,11 @@ module qn_upd_pass (
 
         // k = -((eta * clip) * 2^-e)
         WK_SCALE: begin
-          scale_wait <= scale_wait + 4'd1;
-          if (scale_wait == QN_FMUL_LAT[3:0]) begin
+          scale_wait <= scale_wait + SCALE_ONE;
+          if (scale_wait == SCALE_FIRST) begin
             step_factor <= scale_product;
           end
-          if (scale_wait == 2 * QN_FMUL_LAT[3:0] + 4'd1) begin
+          if (scale_wait == SCALE_LAST) begin
             factor     <= {~scale_product[31], scale_product[30:0]};
             walk_state <= WK_STREAM;
           end
@@ -627,8 +652,8 @@ module qn_upd_pass (
   qn_fp_mul u_scale (
       .clk        (clk),
       .en         (1'b1),
-      .in_a       ((scale_wait <= QN_FMUL_LAT[3:0]) ? entry_eta : step_factor),
-      .in_b       ((scale_wait <= QN_FMUL_LAT[3:0]) ? pass_clip : descale),
+      .in_a       ((scale_wait <= SCALE_FIRST) ? entry_eta : step_factor),
+      .in_b       ((scale_wait <= SCALE_FIRST) ? pass_clip : descale),
       .out_product(scale_product)
   );
 
