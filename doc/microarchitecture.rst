@@ -50,7 +50,7 @@ These live in rtl/common. Arithmetic modules are plain pipelines with an enable 
      - Behaviour
    * - qn_fifo #(WIDTH, DEPTH)
      - clk, rst_n, push_valid, push_ready, push_data, pop_valid, pop_ready, pop_data, count
-     - Show-ahead FIFO. DEPTH is a power of two. count has $clog2(DEPTH)+1 bits.
+     - Show-ahead FIFO. DEPTH need not be a power of two. count has $clog2(DEPTH+1) bits.
    * - qn_rr_arb #(N)
      - clk, rst_n, req[N], advance, grant[N]
      - grant is one-hot and combinational from req. The highest priority moves to the requester after
@@ -70,7 +70,12 @@ These live in rtl/common. Arithmetic modules are plain pipelines with an enable 
      - FP32 add, QN_FADD_LAT cycles.
    * - qn_fp_mul
      - clk, en, in_a[31:0], in_b[31:0], out_product[31:0]
-     - FP32 multiply, QN_FMUL_LAT cycles.
+     - FP32 multiply, QN_FMUL_LAT cycles (five): unpack, two 24×12 partial products, their sum,
+       normalize, round.
+   * - qn_fp_unpack #(MANT_W)
+     - in_value, out_sign, out_nan, out_inf, out_zero, out_sig, out_exp[9:0]
+     - Combinational operand unpack of both multipliers. A subnormal significand is shifted up to
+       its leading one and out_exp goes below 1 by the same amount.
    * - qn_f32_to_bf16
      - in_value[31:0], out_value[15:0]
      - Combinational round to nearest even, overflow to infinity, canonical NaN.
@@ -377,7 +382,12 @@ DMA (qn_dma)
 qn_dma takes DMA commands in order and overlaps a load with a later store and a store with a later
 load, except where their memory ranges overlap. It owns read port DMA and write port DMA of the
 scratchpad. The read engine serves ring fetches (ARID QN_FETCH_ID) and loads (ARID = slot), and the
-write engine serves stores and health records (AWID QN_WR_ID).
+write engine serves stores and health records (AWID QN_WR_ID). Each engine retires its commands
+in order through its own qn_dma_retire, which holds the tag, the first error and the issued flag of
+up to eight commands. The engine tells it which entries still wait for scratchpad words (loads) or
+B responses (stores). axi_bready comes from a flop that is low in reset and rises one cycle after
+the unit reset is released, so the port is not part of the reset tree. No write can be outstanding
+in that cycle.
 
 .. list-table::
    :header-rows: 1

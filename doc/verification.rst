@@ -73,6 +73,42 @@ development machine, measured by the speed test (``make -C dv/tb run TEST=speed`
 full-map forward convolutions. A 200-step run of about 30,000 cycles a step is therefore about 30
 minutes and is sized as a long run outside the default CI list.
 
+Synthesis and layout
+--------------------
+
+The OpenROAD flow on ASAP7 runs one unit at a time from the top Makefile and is not part of CI.
+syn/constraint.sdc sets the 1.876 ns clock and gives every input and output half a cycle, so a unit
+run at its own ports cannot close a path that goes from an input port straight to an output port.
+We keep such paths out of the units for that reason. ``make synth`` stops after synthesis and times
+the netlist without wires, and ``make pnr`` runs through detailed routing and reports the slow (WC)
+and fast (BC) corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Figure
+     - Target
+   * - Update unit after clock tree synthesis, size
+     - 67,997 cells and 9,238 µm² after synthesis, 10,182 µm² after CTS
+     - ``make pnr UNIT=qn_upd``
+   * - Update unit after CTS, worst setup slack (WC / BC)
+     - −69 ps / −34 ps, on the cmd_upd_valid to upd_idle feedthrough, and +182 ps (WC) between
+       registers
+     - ``make pnr UNIT=qn_upd``
+   * - Update unit after CTS, worst hold slack (WC)
+     - −260 ps from the cmd_upd_fault input, and +65 ps between registers
+     - ``make pnr UNIT=qn_upd``
+
+These figures come from a run of the state before the upd_idle feedthrough was removed and the
+writeback words were registered, and they use placement parasitics. A hold figure on an input port
+is not meaningful at unit level, because the port has a minimum delay of zero while the clock
+reaches the flops about 420 ps late. The full-size synthesis (``make synth UNIT=qn_top``) has not
+finished yet.
+
+``make elab`` also fails when an output port shares a net with an asynchronous reset, which is how
+axi_bready used to be driven.
+
 Mutants and formal proofs
 -------------------------
 
