@@ -63,7 +63,6 @@ module qn_cmd_shape (
   localparam integer FC_IN8_W = QN_F_FC_IN_W - WORD8_LSB;
   localparam integer VEC_COLS8_W = QN_F_VEC_W_W - WORD8_LSB;
 
-  localparam [QN_F_CONV_K_W-1:0] BWD_K_LAST = 4'd3;
   localparam [QN_F_FC_OUT_W-1:0] BWD_OUT_LAST = 10'd15;
   localparam [QN_F_DMA_FMT_W-1:0] FMT_RESERVED = 2'd3;
   localparam [SB_W-1:0] ONE_B = 1;
