@@ -93,9 +93,10 @@ unit-regs:
 	@$(MAKE) -s -f dv/unit/regs/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/regs run
 
 # Each model is built once and its tests run as parallel processes.
-TOP_N4_TESTS := conv_layer conv_fwd_fp32 conv_wgrad outer conv_bwd_large_k fc_bwd mode_switch \
-  regs_irq regs_held regs_collide skip_latency pooling corner_commit_table corner_loss_scale_limits \
-  corner_slverr_weight_wb
+TOP_N4_TESTS := conv_layer conv_fwd_fp32 conv_wgrad outer conv_bwd_large_k fc_fwd fc_bwd mode_switch \
+  mode_switch_fc regs_irq regs_held regs_collide skip_latency skip_latency_wgrad pooling \
+  corner_commit_table corner_loss_scale_limits corner_slverr_weight_wb corner_nan_last_lane \
+  corner_kernel_map
 
 test-top:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)
