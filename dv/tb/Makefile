@@ -40,12 +40,14 @@ VFLAGS := --cc --exe --assert $(VLINT) $(EXTRA_VFLAGS) -O2 -j $(JOBS) \
   --top-module qn_top -GARRAY_DIM=$(ARRAY_DIM) --x-initial unique --x-assign unique \
   -Mdir $(OBJ) -o Vqn_top -CFLAGS "$(CXXFLAGS_TB)"
 
-DEFAULT_TESTS := regs checker_sanity conv_random conv_layer conv_fwd_fp32 conv_wgrad malformed axi_errors hard_reset soft_reset speed \
-  review_step_order review_soft_reset_queue review_skip_latency review_cvt_align review_fetch_room \
-  review_commit_late_fault review_stale_nan_gradient review_raw_not_screened review_loss_scale \
-  review_first_fault outer conv_bwd_large_k fc_fwd fc_bwd mode_switch mode_switch_fc regs_irq \
-  regs_held regs_perf regs_collide skip_latency pooling corner_commit_table \
-  corner_loss_scale_limits corner_slverr_weight_wb corner_reset_commit
+DEFAULT_TESTS := regs checker_sanity conv_random conv_random_bwd_wide conv_layer conv_fwd_fp32 conv_wgrad \
+  malformed axi_errors hard_reset soft_reset speed review_step_order review_soft_reset_queue \
+  review_skip_latency review_cvt_align review_fetch_room review_commit_late_fault \
+  review_stale_nan_gradient review_raw_not_screened review_loss_scale review_first_fault outer \
+  conv_bwd_large_k fc_fwd fc_bwd mode_switch mode_switch_fc regs_irq regs_held regs_perf \
+  regs_collide skip_latency skip_latency_wgrad pooling step_conv step_fc corner_commit_table \
+  corner_loss_scale_limits corner_slverr_weight_wb corner_reset_commit corner_mode_switch \
+  corner_nan_last_lane corner_kernel_map
 LONG_TESTS := conv_layer_long sigmoid_sweep util_step train200
 
 .PHONY: build run tests long selftest modelcheck clean

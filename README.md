@@ -35,18 +35,24 @@ The interface specification is [doc/interface.rst](doc/interface.rst). The unit 
   interlock on overlapping memory.
 - 16×16 PE array (4×4 for layout) with two-stage BF16 multipliers, four-stage FP32 adders, four
   rotating accumulators per PE, a shadow chain for drain and preload, and mode B column adder
-  trees.
-- Distributor running row convolutions forward (any K up to the map) and backward data (K up to
-  4), with row bands, per-edge padding and a kernel transposer for the backward pass, and the outer
-  product with its FP32 target preloaded.
-- Writeback with the phase combine, BF16 conversion, screening of every word in its format and
-  two array-side write ports.
+  trees with stationary registers.
+- Distributor with three sequencers: row convolutions forward and backward data (any K up to the
+  map) with row bands, per-edge padding and a kernel transposer, and the outer product with its
+  FP32 target preloaded; the Toeplitz weight gradient with skewed input windows, inactive lanes on
+  padding taps and gradient accumulation through preloads; and the fully connected passes, forward
+  in mode A and backward data in mode B, with the mode switch interlock.
+- Writeback with the phase combine, transposed tiles, word assembly over lane and row tiles at
+  N = 4, the mode B column buffer, BF16 conversion, screening of every word in its format and two
+  array-side write ports.
 - Vector unit with bias add and gradient, ReLU, sigmoid (piecewise fifth-order polynomial) and
   their derivatives, max and average pooling forward and backward, the MSE loss gradient with the
   loss scale, SCALE, ADD and format conversion.
 - Update unit with sticky health flags, gradient norm in four interleaved sums, reciprocal square
   root by seed table and Newton iterations, clipping, loss-scale control and the gated commit of the
   masters and their BF16 copies.
+- Register file with the complete map of the interface specification, interrupt causes with
+  enables, performance counters (cycles, array busy cycles, active MAC operations) and PSLVERR on
+  unmapped addresses.
 
 ## Build and test
 
@@ -58,11 +64,13 @@ make ci
 
 It runs `lint` (Verilator -Wall and slang on the N = 16 and N = 4 builds, and the bound checkers),
 `elab` (Yosys reads the whole design and checks for latches, loops, undriven and multiply driven
-nets) and `test` (the model self-check, the unit testbenches and the top-level tests with
-assertions on). Verilator 5.052, slang, Yosys with read_slang, g++ and Python 3 with numpy and
-ml_dtypes are needed. `make mutants` runs the mutation table (doc/mutants.rst). `make formal` runs
-the SymbiYosys proofs. `make synth UNIT=qn_top` and `make pnr UNIT=<unit> ARRAY_DIM=4` run the
-OpenROAD flow on ASAP7 from `$FLOW_HOME` and are not part of CI.
+nets, and for an output port on an asynchronous reset net), `test` (the model self-check, the unit
+testbenches and the top-level tests with assertions on, several at a time) and `mutants` (the
+mutation table of doc/mutants.rst, including one eqy proof). Verilator 5.052, slang, Yosys with
+read_slang, eqy, g++ and Python 3 with numpy and ml_dtypes are needed. `make formal` runs the
+SymbiYosys proofs. `make -C dv/tb long` runs the long top-level tests (sigmoid_sweep, util_step,
+train200). `make synth UNIT=qn_top` and `make pnr UNIT=<unit> ARRAY_DIM=4` run the OpenROAD flow on
+ASAP7 from `$FLOW_HOME` and are not part of CI.
 
 ## Results
 
