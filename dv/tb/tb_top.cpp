@@ -276,6 +276,7 @@ uint32_t Harness::random_bf16_pair(float scale) {
 
 void Harness::note(const std::string& text) {
   printf("  %s\n", text.c_str());
+  fflush(stdout);
   notes.push_back(text);
 }
 

@@ -21,6 +21,58 @@ uint64_t counter(Harness& tb, uint32_t lo_offset) {
   return (uint64_t(tb.apb->read(lo_offset + 4)) << 32) | lo;
 }
 
+struct Sample {
+  uint64_t cycle, mac;
+};
+
+// Where the cycles of util_step go. Every array pass of the step has the same number of active
+// MACs, so the sampled PERF_MAC tells which pass owns each sample interval. An interval without
+// MACs on a pass boundary is array idle time and is charged to the gap after that pass.
+void util_breakdown(Harness& tb, const std::vector<Sample>& samples) {
+  using namespace util;
+  static const char* const kinds[3] = {"CONV_FWD", "CONV_WGRAD", "CONV_BWD"};
+  constexpr uint64_t kValid = kSize * kK - 2;
+  constexpr uint64_t kPassMacs = uint64_t(kChannels) * kChannels * kValid * kValid;
+  constexpr uint64_t kPasses = 3 * kImages;
+  constexpr double kSlots = double(QN_ARRAY_DIM) * QN_ARRAY_DIM;
+  uint64_t pass_cycles[3] = {}, gap_cycles[3] = {}, head = 0, tail = 0, stalls = 0;
+
+  for (size_t i = 1; i < samples.size(); i++) {
+    uint64_t span = samples[i].cycle - samples[i - 1].cycle;
+    uint64_t done = samples[i - 1].mac / kPassMacs;
+    bool boundary = samples[i - 1].mac % kPassMacs == 0;
+    if (samples[i].mac > samples[i - 1].mac && done < kPasses)
+      pass_cycles[done % 3] += span;
+    else if (!boundary)
+      stalls += span;
+    else if (done == 0)
+      head += span;
+    else if (done >= kPasses)
+      tail += span;
+    else
+      gap_cycles[(done - 1) % 3] += span;
+  }
+
+  char text[200];
+  for (int kind = 0; kind < 3; kind++) {
+    snprintf(text, sizeof text,
+             "%s: %u passes, %" PRIu64 " cycles, utilization %.3f within the passes, then %" PRIu64
+             " cycles of array idle after them",
+             kinds[kind], kImages, pass_cycles[kind],
+             pass_cycles[kind] ? double(kImages * kPassMacs) / (kSlots * pass_cycles[kind]) : 0.0,
+             gap_cycles[kind]);
+    tb.note(text);
+  }
+  snprintf(text, sizeof text,
+           "array idle %" PRIu64 " cycles before the first pass, %" PRIu64
+           " after the last (COMMIT, stores), %" PRIu64 " inside passes",
+           head, tail, stalls);
+  tb.note(text);
+  snprintf(text, sizeof text, "PERF_MAC at the end %" PRIu64 ", %" PRIu64 " passes of %" PRIu64,
+           samples.back().mac, kPasses, kPassMacs);
+  tb.note(text);
+}
+
 }  // namespace
 
 // One training step of a 16-to-16 channel 3x3 layer over 16 images (see qn_train.h).
@@ -42,9 +94,22 @@ QN_TEST(util_step) {
   tb.write_reg(QN_REG_PERF_CTRL, 1);
   uint64_t start = tb.cycles;
   tb.push(cmds);
-  tb.wait_idle_or_fail(100000000, "the training step");
+
+  // same idle rule as wait_idle, with PERF_MAC sampled at every poll
+  std::vector<Sample> samples = {{0, 0}};
+  int quiet = 0;
+  while (quiet < 2) {
+    if (tb.cycles - start > 100000000)
+      tb.check(false, "engine still busy 100000000 cycles after the training step (STATUS " +
+                          std::to_string(tb.status()) + ")");
+    tb.run_cycles(32);
+    bool busy = tb.status() & QN_STAT_BUSY;
+    samples.push_back({tb.cycles - start, counter(tb, QN_REG_PERF_MAC_LO)});
+    quiet = (!busy && tb.mem->idle()) ? quiet + 1 : 0;
+  }
   uint64_t elapsed = tb.cycles - start;
   uint64_t cyc = counter(tb, QN_REG_PERF_CYC_LO), mac = counter(tb, QN_REG_PERF_MAC_LO);
+  uint64_t array_busy = counter(tb, QN_REG_PERF_BUSY_LO);
   tb.run_model();
   tb.check(!(tb.model->apb_read(QN_REG_H_FLAGS) & QN_HF_SKIPPED), "the model skipped the step");
   tb.check_all();
@@ -56,6 +121,10 @@ QN_TEST(util_step) {
            ", %" PRIu64 " cycles, utilization %.3f",
            cyc, mac, elapsed, utilization);
   tb.note(text);
+  snprintf(text, sizeof text, "PERF_BUSY %" PRIu64 ", array sequencer busy in %.3f of PERF_CYC",
+           array_busy, cyc ? double(array_busy) / double(cyc) : 0.0);
+  tb.note(text);
+  util_breakdown(tb, samples);
   tb.check(utilization >= 0.75, "utilization below the 75% target");
 }
 
