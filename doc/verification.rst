@@ -81,6 +81,85 @@ util_step and train200 are long runs and are left out of the default list.
      - train200
      - The loss tolerance above, plus bit-exactness against the model.
 
+Utilization over a training step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+util_step reached 79.2% at N = 16 with seed 1, so the step meets the 75% target with 4.2 points to
+spare (``make -C dv/tb run TEST=util_step ARRAY_DIM=16``, PASS, bit-exact against the model). The
+step took 535,257 busy cycles (PERF_CYC) for 108,576,768 active MACs (PERF_MAC). That MAC count is
+exactly 48 passes of 16 × 16 × 94² products, because a 3×3 window with padding 1 has 94 valid taps
+in each dimension of a 32-wide map. The simulation took about four minutes of wall clock on the
+loaded machine.
+
+The test samples PERF_MAC at every idle poll (about every 40 cycles), counting from the clear
+of the counters to the engine going idle. Every pass has the same MAC
+count, so the samples show which pass owns each interval and where the array waits. An interval
+straddling two passes is charged to one of them, so each figure is good to within about 50 cycles
+a pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interval
+     - Cycles
+     - Share of the step
+     - Per image
+   * - CONV_FWD passes (95.5% utilization inside them)
+     - 148,048
+     - 27.7%
+     - 9,253
+   * - CONV_WGRAD passes (86.1%)
+     - 164,274
+     - 30.7%
+     - 10,267
+   * - CONV_BWD passes (95.5%)
+     - 148,048
+     - 27.7%
+     - 9,253
+   * - Array idle after CONV_FWD (target load, MSE_GRAD)
+     - 38,456
+     - 7.2%
+     - 2,404
+   * - Array idle after CONV_WGRAD
+     - 2,280
+     - 0.4%
+     - 143
+   * - Array idle after CONV_BWD (output store, next image load), 15 gaps
+     - 24,016
+     - 4.5%
+     - 1,601
+   * - Array idle before the first pass and after the last (COMMIT, final stores)
+     - 10,208
+     - 1.9%
+     -
+   * - Total
+     - 535,334
+     - 100%
+     -
+
+Padding caps a pass at 94²/96² = 95.9%, and CONV_FWD and CONV_BWD come within 0.4 points of it.
+CONV_WGRAD needs about 1,000 cycles more a pass than the forward pass. PERF_BUSY (466,152 cycles,
+87.1% of PERF_CYC) agrees with the sum of the passes. If the array never waited between passes, the
+same passes would give 92.1%. The largest loss is therefore the array idle time after CONV_FWD,
+where the weight gradient waits for MSE_GRAD, followed by the wait after CONV_BWD. In the stream
+the load of the next image follows the store of the current output.
+
+Shortening util_step
+~~~~~~~~~~~~~~~~~~~~
+
+The test cannot be made much shorter without changing what it measures. Of its 536,478 simulated
+cycles, 535,334 lie inside the measured step, and the loads before it take about 1,100. The
+mini-batch of 16 is part of the target, and a smaller map or fewer images would change the
+padding loss and the share of the step spent between passes. The test stays in the long list.
+
+Training run against NumPy
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+train200 (``make -C dv/tb run TEST=train200 ARRAY_DIM=16``) runs at 42,066 cycles a step over its
+first 20 steps, about 8.4 million cycles for the run. That is about 40 minutes at the measured
+speed, and the run did not finish within the session, so the loss curve has not yet been compared
+with NumPy on the RTL.
+
 Unit testbenches
 ----------------
 
@@ -133,8 +212,8 @@ Simulation speed
 
 The N = 16 top level simulates at about 2,500 to 3,900 cycles per second on one core of the
 development machine, measured by the speed test (``make -C dv/tb run TEST=speed``) on eight
-full-map forward convolutions. A 200-step run of about 30,000 cycles a step is therefore about 30
-minutes and is sized as a long run outside the default CI list.
+full-map forward convolutions. train200 takes about 42,000 cycles a step, so its 200 steps take
+about 40 minutes, and it runs outside the default CI list.
 
 Mutants and formal proofs
 -------------------------
