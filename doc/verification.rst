@@ -183,8 +183,10 @@ Unit testbenches
        16 outstanding writes, errors mid-burst, the load/store interlock, health records
    * - Distributor
      - dv/unit/dist
-     - CONV_FWD, CONV_BWD, CONV_WGRAD and OUTER against the formulas, with a model of the array
-       protocol and of the transposed and combined writeback descriptors
+     - CONV_FWD, CONV_BWD, CONV_WGRAD, OUTER, FC_FWD and FC_BWD against the formulas, with models
+       of the array in both modes, of the combining and transposing writeback and of the mode B
+       column buffers and credits, and the mode switch rules in any command order, at N = 4 and
+       N = 16
    * - Scratchpad, vector path
      - dv/unit/spad, dv/unit/vec
      - Arbitration and latency, every vector operation
@@ -200,12 +202,6 @@ Unit testbenches
        completions, at N = 4 and N = 16. Expected words come from the descriptor rules in the
        testbench. The drain rate with every grant given must be at least 0.99 vectors a cycle, and
        0.95 for transposed groups.
-     - CONV_FWD, CONV_BWD, OUTER, FC_FWD and FC_BWD against the formulas, with models of the
-       array in both modes, of the combining and transposing writeback and of the mode B column
-       buffers and credits, and the mode switch rules in any command order, at N = 4 and N = 16
-   * - Scratchpad, writeback, vector path
-     - dv/unit/spad, dv/unit/wb, dv/unit/vec
-     - Arbitration and latency, descriptors and screening, every vector operation
 
 Simulation speed
 ----------------
