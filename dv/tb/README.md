@@ -74,8 +74,8 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | skip_latency_wgrad | The same for CONV_WGRAD (outside the default list) |
 | sigmoid_sweep | SIGMOID and SIGMOID_BWD on 131,073 points of [−16, 16] against double precision (263,000 cycles, about 100 s at N = 16, so outside the default list) |
 | pooling | MAXPOOL with ties, signed zeros, infinities and NaNs, its mask, MAXPOOL_BWD, AVGPOOL and AVGPOOL_BWD |
-| util_step | Array utilization over a 16-image training step of a 3x3 layer (outside the default list) |
-| train200 | 200 training steps of a two-convolution, two-FC network against NumPy (outside the default list) |
+| util_step | Array utilization over a 16-image training step of a 3x3 layer, with the cycles of each pass class and the array idle time between them (outside the default list, about 540,000 cycles) |
+| train200 | 200 training steps of a two-convolution, two-FC network against NumPy (outside the default list, about 42,000 cycles a step) |
 | checker_sanity | The memory comparison catches a flipped byte and a stray write |
 | conv_random | CONV_FWD with every K from 1 to 16 and CONV_BWD with K 1 to 4 on maps up to 64 columns, some with the kernel as large as the padded map, plus 8 random shapes, all checked by dv/numpy/qn_ref.py too |
 | conv_random_bwd_wide | CONV_BWD with every K from 5 to 16 (outside the default list) |
