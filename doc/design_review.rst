@@ -85,7 +85,7 @@ the case in the current tree, and the case is listed in the known issues of the 
      - serious
      - STEP_SKIPPED rises when a flag first sets in a step, because the decision is final from then
        on. The screen reports before the command completes.
-     - review_skip_latency
+     - review_skip_latency, skip_latency, skip_latency_wgrad, corner_nan_last_lane
    * - 10
      - The layout plan counted only PE cells. The N = 4 array and the N = 16 distributor did not fit
        the flow's memory.

@@ -79,29 +79,41 @@ measured yet (see Known issues).
 
 | Result | Figure | Target |
 | --- | --- | --- |
-| 16-to-16 channel 3×3 layer on 32×32 maps in bands of 8 rows, two images: loads, forward, bias, ReLU, MSE gradient, ReLU derivative, backward data, bias gradient, COMMIT, stores | bit-exact against the model at N = 16 and N = 4 | `make test` (conv_layer) |
-| Every forward dot product against the float64 NumPy reference | 16,384 of 16,384 within K·2^−24·Σ\|a·b\| | `make test` (conv_fwd_fp32) |
-| Active-MAC utilization, eight forward 3×3 convolutions 16→16 on 32×32 maps, 200-cycle memory latency | 91.9% | `make -C dv/tb run TEST=speed` |
-| STEP_SKIPPED after the last gradient write (the scratchpad write of the flagged word), for CONV_BWD, MSE_GRAD, a load inside a step and an overflow | 4 cycles in every case (target 64) | `make test` (skip_latency) |
-| Sigmoid and derivative against double precision, 131,073 points on [−16, 16] | 2.79e-7 and 2.75e-7 | `make test-unit` (dv/unit/vec) |
-| Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] | 2.78e-7 and 2.75e-7 (targets 1e-6 and 2e-6) at N = 16 and N = 4 | `make -C dv/tb long` (sigmoid_sweep) |
-| Simulation speed of the N = 16 top level | 3,100 to 4,200 cycles/s | `make -C dv/tb run TEST=speed` |
-| Update unit on ASAP7 at 533 MHz, slow corner, after global route | 8,900 µm², worst setup slack −189 ps | `make pnr UNIT=qn_upd` |
+| One training step of a 16-to-16 channel 3×3 layer on two 32×32 images in bands of 8 rows (forward, loss gradient, backward data, CONV_WGRAD accumulated over every band and image, COMMIT of kernel and bias) | masters and BF16 copies bit-exact against the model, every array result within the NumPy bound | `make test` (step_conv) |
+| One training step of a pair of fully connected layers (FC_FWD, FC_BWD, OUTER with ACC, COMMIT of both weight matrices) | bit-exact against the model, within the NumPy bound | `make test` (step_fc) |
+| CONV_WGRAD, 10 directed and 6 random shapes with and without ACC | bit-exact against the model, every dot product within K·2^−24·Σ\|a·b\|, at N = 16 and N = 4 | `make test` (conv_wgrad) |
+| FC_FWD and FC_BWD, 8 shapes each (1 to 16 images, ACC, BF16 and FP32, chained FC_BWD for 40 and 20 neurons) | bit-exact against the model, 16 of 16 within the NumPy bound, at N = 16 and N = 4 | `make test` (fc_fwd, fc_bwd) |
+| Convolutions, FC_FWD and FC_BWD back to back across mode switches | bit-exact against the model at N = 16 and N = 4 | `make test` (mode_switch, mode_switch_fc, corner_mode_switch) |
+| OUTER with and without ACC, IN and OUT not multiples of 16 (13 cases) | bit-exact against the model, 13 of 13 within the NumPy bound, at N = 16 and N = 4 | `make test` (outer) |
+| CONV_FWD K 1 to 16 and CONV_BWD K 1 to 16, maps up to 64 columns, kernels as large as their map | bit-exact against the model, every case within the NumPy bound | `make test` (conv_random, conv_random_bwd_wide, conv_bwd_large_k) |
+| 16-to-16 channel 3×3 layer on 32×32 maps in bands of 8 rows, two images, with the vector passes | bit-exact against the model at N = 16 and N = 4 | `make test` (conv_layer) |
+| Every forward dot product of a full-map layer against the float64 NumPy reference | 16,384 of 16,384 within K·2^−24·Σ\|a·b\| | `make test` (conv_fwd_fp32) |
+| Active-MAC utilization over one training step of a 16-to-16 channel 3×3 layer on 32×32 maps at mini-batch 16, 200-cycle memory latency (target 75%) | 79.2% (CONV_FWD and CONV_BWD passes 95.5%, CONV_WGRAD passes 86.1%) | `make -C dv/tb run TEST=util_step` |
+| Active-MAC utilization, eight forward 3×3 convolutions 16→16 on 32×32 maps | 91.9% | `make test` (speed) |
+| STEP_SKIPPED after the scratchpad write of the flagged gradient word, for CONV_BWD, CONV_WGRAD, MSE_GRAD, a load inside a step and an overflow (target 64) | 4 cycles in every case, at N = 16 and N = 4 | `make test` (skip_latency, skip_latency_wgrad) |
+| Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] (targets 1e-6 and 2e-6) | 2.78e-7 and 2.75e-7 | `make -C dv/tb run TEST=sigmoid_sweep` |
+| Customer corner cases: NaN in the last lane of the last tile, kernel equal to its map and one larger, SLVERR inside the master store burst, rst_n during COMMIT, every bad commit table entry, loss-scale limits | pass at N = 16 (rst_n during COMMIT at N = 16 only) and N = 4 | `make test` (corner_*) |
+| Registers: reset values, access types, PSLVERR, interrupt causes with enables, counters, same-cycle APB and hardware updates | pass | `make test` (regs, regs_*) and `make test-unit` (dv/unit/regs) |
+| Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
+| Update unit on ASAP7 at 533 MHz after clock tree synthesis (an earlier revision of qn_upd, see Known issues) | 67,997 cells, 10,182 µm², register-to-register setup slack +182 ps and hold slack +65 ps at the slow corner | `make pnr UNIT=qn_upd` |
+| Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Scoreboard ordering, DMA read slots | proved, unbounded (abc pdr) | `make formal` |
-| Mutation table, 30 deliberate one-line faults | 25 killed, 2 waived, 3 open | `make mutants` |
+| Mutation table, 30 deliberate one-line faults | 26 killed, 1 proved equivalent with eqy (m24), 2 waived, 1 open (m13) | `make mutants` |
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| CONV_WGRAD, FC_FWD and FC_BWD are not built in the distributor | Not built yet. The distributor takes them without producing results, so the command never completes and the engine hangs. Firmware must not issue them. |
-| The writeback has no transpose mode and no mode B result path, and the mode A/B switch is not built | Not built yet. They are needed by the fully connected passes and the weight gradient. |
-| OUTER gives wrong results at N = 4 | The distributor counts its column tiles in units of 16 features. N = 16 is bit-exact. |
-| The 75% utilization target over a full training step is not measured. util_step is written and waits for CONV_WGRAD | It needs the weight-gradient pass. The forward pass alone reaches 91.9%. |
-| The 200-step training run against NumPy has not been run on the RTL. train200 is written, and its stream tracks NumPy within 2.7% on the model (`make -C dv/tb modelcheck`) | It needs the fully connected passes and the weight gradient. |
-| conv_random_bwd_wide fails: every CONV_BWD with K from 5 to 16 is rejected with cause FIELD | The interface specification still limits CONV_BWD to K ≤ 4 (cause FIELD). The limit is being lifted to every K that CONV_FWD accepts, and the test expects results for all of them. |
-| skip_latency_wgrad fails: STEP_SKIPPED is never raised | CONV_WGRAD is not built, so the command never completes. |
-| The update unit misses 533 MHz by 189 ps after global route, in the rounding stage of qn_fp_mul; detailed routing was stopped at 60% | First layout attempt. The multiplier needs its normalize and round steps split over two stages. No other unit and no full-size synthesis (`make synth`) has been run. |
-| The formal proof of the commit gate (no master write outside pass 2 of a clean step) is undecided, and the COMMIT completion bound is not proved | Every lemma around the gate is proved. The gate needs an invariant on the pass 2 pipeline. The property runs as an assertion in every top-level test. |
-| Mutants m13, m14 and m24 survive (dv/mutants/mutants.tsv) | Each changes behaviour that no result can see (the grad flag of a discard descriptor, an extra preload into a phase that is not written, a qualifier that duplicates the read-valid signal of the update unit). Their equivalence is not proved yet. |
-| With some random initial states, a few AXI valid outputs read high between rst_n falling and the first clock edge in simulation | The unit reset synchronizer can start low, so no reset edge reaches the flops before the first clock. The default seeds pass, and `+lenient_reset` lets other seeds run. |
+| The 200-step training run has not finished on the RTL. Its stream tracks NumPy within 2.7% on the reference model | The run takes about 8.4 million cycles (42,000 a step) and had not finished when this revision was tested. |
+| CONV_BWD with K > 4 runs far below the array rate (14% at K = 5, 5% at K = 7, N = 16, distributor testbench) | The kernel transposer reloads its RAM for every block in units of fewer than 16 output channels. The 3×3 rate is unchanged. |
+| A last CONV_WGRAD pass of more than N slots that is not a multiple of N sweeps the map twice, and the split last pass stalls on its error stream | The combining writeback writes the same columns in every phase, so one block cannot describe such a pass, and the error stream keeps one word ahead. The 16-channel 3×3 layer has neither case at N = 16. |
+| FC_BWD with FP32 output runs at half rate, and FC_FWD blocks shorter than 64 slots wait for the shadow chain | The mode B column buffer writes one word a cycle and the chain needs 4N shifts per block. Not measured on a workload. |
+| The full-size synthesis (`make synth UNIT=qn_top ARRAY_DIM=16`) has no results | The run maps every PE instance separately (the slang front end uniquifies them), and it was stopped after two hours in ABC mapping. No per-unit cell counts or worst paths are known. |
+| The layout of the update unit has not been repeated since its idle feedthrough was removed and its writeback words were registered, and it has not been routed | The last run reached clock tree synthesis with −69 ps setup (slow corner) on that feedthrough. Hold at unit level shows −260 ps on input ports with zero input delay. No other unit has been laid out. |
+| The writeback tile store (32 kbit) and the weight-gradient feed streams (about 33 kbit) are flops and have not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. |
+| qn_dist.v (about 930 lines) and qn_dist_wgrad.v (747 lines) are past the 600-line split of the house style, and rtl/cmd, rtl/upd and qn_dist_fc.v still use short names (c_rw, nt, m) | Not split or renamed yet. rtl/dist (the convolution path), rtl/wb and rtl/dma are renamed. |
+| dv/unit/wb has no mode B cases | The mode B path is checked at the top level and by the distributor testbench's writeback model. |
+| The formal proof of the commit gate is undecided, the COMMIT completion bound is not proved, and `make formal` is not part of `make ci` | Every lemma around the gate is proved. The property runs as an assertion in every top-level test. The proofs take about 10 minutes of CPU. |
+| Mutant m13 survives | It clears the grad flag of a discard descriptor, which writes nothing. A proof must span the distributor issue stage and the writeback and has not been tried. |
+| `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
+| The reset synchronizer model starts released in Verilator | A random start at 0 leaves the flops behind it unreset until the first clock, which an asynchronous reset in silicon does not. The line is under `ifdef VERILATOR`. |
