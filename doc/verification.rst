@@ -85,7 +85,6 @@ util_step and train200 are long runs and are left out of the default list.
      - train200
      - The loss tolerance above, plus bit-exactness against the model.
 
-<<<<<<< HEAD
 Two tests run whole training steps. step_conv trains a 16-to-16-channel 3×3 layer on two 32×32
 images in bands of 8 rows, with CONV_WGRAD accumulating the kernel gradient over every band of
 both images, and commits the kernel and the bias in one COMMIT. step_fc trains a pair of fully
@@ -93,7 +92,7 @@ connected layers on two batches of 8 images and takes the weight gradients from 
 the stored FP32 masters against the model and every BF16 copy against the rounding of its master.
 The corner tests take the customer's requirements one at a time, for example a NaN in the last
 lane of the last gradient word of a step, or rst_n asserted while COMMIT runs.
-=======
+
 Utilization over a training step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -172,7 +171,6 @@ train200 (``make -C dv/tb run TEST=train200 ARRAY_DIM=16``) runs at 42,066 cycle
 first 20 steps, about 8.4 million cycles for the run. That is about 40 minutes at the measured
 speed, and the run did not finish within the session, so the loss curve has not yet been compared
 with NumPy on the RTL.
->>>>>>> measure
 
 Unit testbenches
 ----------------
