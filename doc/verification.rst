@@ -155,10 +155,14 @@ padding loss and the share of the step spent between passes. The test stays in t
 Training run against NumPy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-train200 (``make -C dv/tb run TEST=train200 ARRAY_DIM=16``) runs at 42,066 cycles a step over its
-first 20 steps, about 8.4 million cycles for the run. That is about 40 minutes at the measured
-speed, and the run did not finish within the session, so the loss curve has not yet been compared
-with NumPy on the RTL.
+train200 (``make -C dv/tb run TEST=train200 ARRAY_DIM=16``) runs at 41,971 cycles a step over its
+first 120 steps, about 8.4 million cycles for the run. On the loaded machine 20 steps took about
+4 min 30 s (about 3,100 cycles a second), so the whole run takes about 45 minutes. The run had
+reached step 119 when the session ended, and the registers compared with the model at every 20th
+step (error, ring, step, loss-scale and health) matched up to there. The outputs, the final weights
+and the loss curve are compared only at the end of the run, so the loss curve has not yet been
+compared with NumPy on the RTL. On the model alone (``make -C dv/tb modelcheck``) the same stream
+passed again, with a largest deviation of 2.66% at step 187 against the 10% tolerance.
 
 Unit testbenches
 ----------------
@@ -209,7 +213,7 @@ Simulation speed
 The N = 16 top level simulates at about 2,500 to 3,900 cycles per second on one core of the
 development machine, measured by the speed test (``make -C dv/tb run TEST=speed``) on eight
 full-map forward convolutions. train200 takes about 42,000 cycles a step, so its 200 steps take
-about 40 minutes, and it runs outside the default CI list.
+about 45 minutes, and it runs outside the default CI list.
 
 Mutants and formal proofs
 -------------------------
