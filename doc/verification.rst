@@ -170,7 +170,7 @@ Training run against NumPy
 train200 (``make -C dv/tb run TEST=train200 ARRAY_DIM=16``) runs at 41,968 cycles a step over its
 first 140 steps, about 8.4 million cycles for the run. On the loaded machine 20 steps took about
 4 min 30 s (about 3,100 cycles a second), so the whole run takes about 45 minutes. The run had
-reached step 139 when the session ended, and the registers compared with the model at every 20th
+reached step 139 when it was stopped, and the registers compared with the model at every 20th
 step (error, ring, step, loss-scale and health) matched up to there. The outputs, the final weights
 and the loss curve are compared only at the end of the run, so the loss curve has not yet been
 compared with NumPy on the RTL. On the model alone (``make -C dv/tb modelcheck``) the same stream

@@ -104,7 +104,7 @@ measured yet (see Known issues).
 
 | Issue | Reason |
 | --- | --- |
-| The 200-step training run has not finished on the RTL. Its stream tracks NumPy within 2.7% on the reference model | The run takes about 8.4 million cycles (42,000 a step) and had not finished when this revision was tested. |
+| The 200-step training run has not finished on the RTL, so its loss curve has not been compared with NumPy there. On the reference model the stream tracks NumPy within 2.7% (tolerance 10%) | The run takes about 8.4 million cycles (42,000 a step), about 45 minutes. It was stopped at step 139 with every register check against the model matching. The outputs and the loss curve are compared only at the end. |
 | CONV_BWD with K > 4 runs far below the array rate (14% at K = 5, 5% at K = 7, N = 16, distributor testbench) | The kernel transposer reloads its RAM for every block in units of fewer than 16 output channels. The 3×3 rate is unchanged. |
 | A last CONV_WGRAD pass of more than N slots that is not a multiple of N sweeps the map twice, and the split last pass stalls on its error stream | The combining writeback writes the same columns in every phase, so one block cannot describe such a pass, and the error stream keeps one word ahead. The 16-channel 3×3 layer has neither case at N = 16. |
 | FC_BWD with FP32 output runs at half rate, and FC_FWD blocks shorter than 64 slots wait for the shadow chain | The mode B column buffer writes one word a cycle and the chain needs 4N shifts per block. Not measured on a workload. |
