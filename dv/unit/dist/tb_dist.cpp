@@ -991,6 +991,9 @@ static long long term_count(const Conv& c) {
 }
 
 // place, fill, run and check a batch of commands issued back to back
+// +keep_going runs every case after a failure, otherwise the first failing case ends the run
+static bool keep_going = false;
+
 static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, double* util = nullptr) {
   int ptr = 0;
   for (size_t i = 0; i < cmds.size(); i++) {
@@ -1100,6 +1103,10 @@ static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, dou
   if (util) *util = u;
   printf("%-5s %-62s cycles %7llu busy %7llu util %5.1f%%\n", tb.errors == err0 ? "PASS" : "FAIL", label,
          (unsigned long long)(tb.cycle - start), (unsigned long long)tb.busy_cycles, 100.0 * u);
+  if (tb.errors != err0 && !keep_going) {
+    printf("FAIL errors=%d\n", tb.errors);
+    exit(1);
+  }
   return tb.errors == err0;
 }
 
@@ -1199,6 +1206,7 @@ static Conv random_conv(bool bwd) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
+  keep_going = std::string(Verilated::commandArgsPlusMatch("keep_going")) == "+keep_going";
   Vqn_dist* top = new Vqn_dist;
   Bench tb(top);
   tb.reset();
