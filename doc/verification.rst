@@ -352,10 +352,12 @@ past its core count. That changes the thread timing, so they do not show that th
 Step times
 ~~~~~~~~~~
 
-The table gives what we could measure on the 8-core development machine while seven other
-engineers and a synthesis run shared it (load average 20 to 30). We used at most JOBS=4. The
-wall-clock times are therefore far longer than CI will see, and the CPU time (user) is the better
-guide. Steps marked not measured did not finish in the session.
+``bash .ci/run`` on a clean clone of the merged design (8 cores, JOBS=8) gave the times below. A
+200-step training run and a niced synthesis shared the machine, so the figures are somewhat
+pessimistic. The run failed in its mutant step on the m24 proof (its eqy script did not read the
+shared operand unpacking module), and the distributor testbench ran every remaining case to its
+watchdog under mutant m11, which took most of the step. Both are fixed. m11 and m24 were then run
+again alone (``dv/mutants/run.sh m11 m24``), see below, and the rest of the table kept its result.
 
 .. list-table::
    :header-rows: 1
@@ -363,40 +365,32 @@ guide. Steps marked not measured did not finish in the session.
    * - Step
      - Target
      - Wall clock
-     - CPU (user)
+   * - tools
+     - ``make tools``
+     - 0 s
    * - lint
      - ``make lint``
-     - 15 min 39 s
-     - 1 min 28 s
+     - 90 s
    * - elab
      - ``make elab``
-     - 10 to 17 min
-     - 79 to 84 s
-   * - test, model
-     - ``make test-model``
-     - 5 min 48 s
-     - 30 s
-   * - test, units
-     - ``make test-unit JOBS=4``
-     - 26 min 22 s, nine testbenches passed
-     - 14 min 28 s
-   * - test, top level
-     - ``make test-top JOBS=4``
-     - not measured, the N = 16 build alone (``make -C dv/tb build JOBS=4``) took 107 min
-     - 21 min 10 s for that build, of which more than 10 min for its largest C++ group
-   * - test, top level, N = 16 runs only
-     - dv/tb/run_tests.sh on that binary, 20 default tests, four at a time
-     - 7 min 40 s, 20 passed (one after another they add up to 27 min 16 s, the longest
-       being conv_random with 273 s and conv_layer with 269 s)
-     - 5 min 4 s
-   * - mutants, proof of m24
-     - ``dv/mutants/prove.sh m24``
-     - 41 min 7 s
-     - 10 min 42 s
-   * - mutants, all rows
-     - ``make mutants JOBS=4``
-     - not measured
-     - not measured
+     - 104 s
+   * - test (model, 10 unit testbenches, 44 top-level tests at N = 16 and 20 at N = 4)
+     - ``make test``
+     - 838 s
+   * - mutants (27 rows killed or reported, m11 to its time limit, m24 unproved)
+     - ``make mutants``
+     - about 31 min
+   * - whole run
+     - ``bash .ci/run``
+     - 48 min 38 s
+
+The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, m24 proved
+equivalent by eqy in 108 s. With it the table stands at 26 killed, 1 proved, 2 waived and 1 open
+(m13). The next CI run is the first to take the mutant step in one piece with both fixes.
+
+lint, elab and test take 17 minutes together against the ten-minute aim. The N = 16 model build
+is the longest single job, and conv_random, conv_bwd_large_k and conv_random_bwd_wide are the
+longest tests.
 
 The N = 16 model is the longest single job of CI. Verilator puts its C++ into as many groups as
 build jobs (``-j``), and each group compiles on one core, so with JOBS=8 the groups are smaller
