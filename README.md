@@ -112,6 +112,7 @@ measured yet (see Known issues).
 | The layout of the update unit has not been repeated since its idle feedthrough was removed and its writeback words were registered, and it has not been routed | The last run reached clock tree synthesis with −69 ps setup (slow corner) on that feedthrough. Hold at unit level shows −260 ps on input ports with zero input delay. No other unit has been laid out. |
 | The writeback tile store (32 kbit) and the weight-gradient feed streams (about 33 kbit) are flops and have not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. |
 | qn_dist.v (about 930 lines) and qn_dist_wgrad.v (747 lines) are past the 600-line split of the house style, and rtl/cmd, rtl/upd and qn_dist_fc.v still use short names (c_rw, nt, m) | Not split or renamed yet. rtl/dist (the convolution path), rtl/wb and rtl/dma are renamed. |
+| lint, elab and test take about 17 minutes on 8 cores against the ten-minute aim, and conv_random and conv_random_bwd_wide run at N = 4 only by hand | The N = 16 model build and the longest convolution tests dominate. At N = 4 the random convolution cases take 16 times the array cycles. |
 | dv/unit/wb has no mode B cases | The mode B path is checked at the top level and by the distributor testbench's writeback model. |
 | The formal proof of the commit gate is undecided, the COMMIT completion bound is not proved, and `make formal` is not part of `make ci` | Every lemma around the gate is proved. The property runs as an assertion in every top-level test. The proofs take about 10 minutes of CPU. |
 | Mutant m13 survives | It clears the grad flag of a discard descriptor, which writes nothing. A proof must span the distributor issue stage and the writeback and has not been tried. |
