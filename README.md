@@ -108,7 +108,7 @@ measured yet (see Known issues).
 | CONV_BWD with K > 4 runs far below the array rate (14% at K = 5, 5% at K = 7, N = 16, distributor testbench) | The kernel transposer reloads its RAM for every block in units of fewer than 16 output channels. The 3×3 rate is unchanged. |
 | A last CONV_WGRAD pass of more than N slots that is not a multiple of N sweeps the map twice, and the split last pass stalls on its error stream | The combining writeback writes the same columns in every phase, so one block cannot describe such a pass, and the error stream keeps one word ahead. The 16-channel 3×3 layer has neither case at N = 16. |
 | FC_BWD with FP32 output runs at half rate, and FC_FWD blocks shorter than 64 slots wait for the shadow chain | The mode B column buffer writes one word a cycle and the chain needs 4N shifts per block. Not measured on a workload. |
-| The full-size synthesis (`make synth UNIT=qn_top ARRAY_DIM=16`) has no results | The run maps every PE instance separately (the slang front end uniquifies them), and it was stopped after two hours in ABC mapping. No per-unit cell counts or worst paths are known. |
+| The full-size synthesis (`make synth UNIT=qn_top ARRAY_DIM=16`) has no results | Two runs were made. With the slang front end every PE instance is mapped separately, and the run was stopped after two hours in ABC mapping. A second run with the Yosys Verilog front end (`SYNTH_HDL_FRONTEND=` on the make line) was stopped after 40 minutes, still in its generic optimization. No per-unit cell counts or worst paths are known. |
 | The layout of the update unit has not been repeated since its idle feedthrough was removed and its writeback words were registered, and it has not been routed | The last run reached clock tree synthesis with −69 ps setup (slow corner) on that feedthrough. Hold at unit level shows −260 ps on input ports with zero input delay. No other unit has been laid out. |
 | The writeback tile store (32 kbit) and the weight-gradient feed streams (about 33 kbit) are flops and have not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. |
 | qn_dist.v (about 930 lines) and qn_dist_wgrad.v (747 lines) are past the 600-line split of the house style, and rtl/cmd, rtl/upd and qn_dist_fc.v still use short names (c_rw, nt, m) | Not split or renamed yet. rtl/dist (the convolution path), rtl/wb and rtl/dma are renamed. |
