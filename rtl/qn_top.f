@@ -31,6 +31,7 @@ rtl/dist/qn_dist_conv.v
 rtl/dist/qn_dist_rows.v
 rtl/dist/qn_dist_ktrans.v
 rtl/dist/qn_dist_pre.v
+rtl/dist/qn_dist_preload.v
 rtl/dist/qn_dist_issue.v
 rtl/dist/qn_dist_wgrad_stream.v
 rtl/dist/qn_dist_wgrad_feed.v

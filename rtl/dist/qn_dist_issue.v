@@ -61,9 +61,9 @@ module qn_dist_issue #(
     output reg  [        N-1:0] dist_arr_col_act,
     output wire                 dist_arr_stat_load,
     output wire [$clog2(N)-1:0] dist_arr_stat_row,
-    output reg                  dist_arr_pre_valid,
-    output reg  [     N*32-1:0] dist_arr_pre_data,
-    output reg  [        N-1:0] dist_arr_pre_full,
+    output wire                 dist_arr_pre_valid,
+    output wire [     N*32-1:0] dist_arr_pre_data,
+    output wire [        N-1:0] dist_arr_pre_full,
     input  wire                 arr_dist_pre_ready,
 
     // preload stream
@@ -108,9 +108,6 @@ module qn_dist_issue #(
   localparam integer CNT_W = $clog2(N + 1);
   localparam integer MAC_W = $clog2(N * N + 1);
   localparam integer WINDOW_LANES = N + 16;
-  localparam integer OWED_W = $clog2(4 * N + 1);
-  localparam integer CHAIN_ENTRIES = QN_PHASES * N;
-  localparam [OWED_W-1:0] CHAIN_LEN = CHAIN_ENTRIES[OWED_W-1:0];
   localparam integer INFO_DEPTH = 4;
 
   // group info queue
@@ -290,36 +287,24 @@ module qn_dist_issue #(
     end
   end
 
-  // Each swap owes the chain 4N preloads. They are empty unless an accumulating command has armed
-  // its preload stream, which happens at its first swap, when the chain is known to be drained.
-  reg [OWED_W-1:0] owed;
-  reg armed;
-  wire pre_take = dist_arr_pre_valid && arr_dist_pre_ready;
-  wire             pre_load = (!dist_arr_pre_valid || pre_take) && (owed != {OWED_W{1'b0}}) &&
-      (!armed || pre_vec_valid);
-
-  assign pre_vec_pop = pre_load && armed;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owed <= {OWED_W{1'b0}};
-      armed <= 1'b0;
-      dist_arr_pre_valid <= 1'b0;
-    end else begin
-      owed <= owed + (spend ? CHAIN_LEN : {OWED_W{1'b0}}) - {{(OWED_W - 1) {1'b0}}, pre_load};
-      if (spend && info[I_PRE_ARM]) armed <= 1'b1;
-      else if (armed && !pre_stream_left) armed <= 1'b0;
-      if (pre_load) dist_arr_pre_valid <= 1'b1;
-      else if (pre_take) dist_arr_pre_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pre_load) begin
-      dist_arr_pre_data <= armed ? pre_vec_data : {(N * 32) {1'b0}};
-      dist_arr_pre_full <= armed ? pre_vec_full : {N{1'b0}};
-    end
-  end
+  // preload feed
+  qn_dist_preload #(
+      .N(N)
+  ) u_preload (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .swap              (spend),
+      .arm               (info[I_PRE_ARM]),
+      .pre_vec_valid     (pre_vec_valid),
+      .pre_vec_data      (pre_vec_data),
+      .pre_vec_full      (pre_vec_full),
+      .pre_vec_pop       (pre_vec_pop),
+      .pre_stream_left   (pre_stream_left),
+      .dist_arr_pre_valid(dist_arr_pre_valid),
+      .dist_arr_pre_data (dist_arr_pre_data),
+      .dist_arr_pre_full (dist_arr_pre_full),
+      .arr_dist_pre_ready(arr_dist_pre_ready)
+  );
 
   assign dist_arr_mode = 1'b0;
   assign dist_arr_stat_load = 1'b0;

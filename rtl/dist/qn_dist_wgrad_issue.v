@@ -51,9 +51,9 @@ module qn_dist_wgrad_issue #(
     output reg  [        N-1:0] dist_arr_row_act,
     output reg  [     N*16-1:0] dist_arr_col_data,
     output reg  [        N-1:0] dist_arr_col_act,
-    output reg                  dist_arr_pre_valid,
-    output reg  [     N*32-1:0] dist_arr_pre_data,
-    output reg  [        N-1:0] dist_arr_pre_full,
+    output wire                 dist_arr_pre_valid,
+    output wire [     N*32-1:0] dist_arr_pre_data,
+    output wire [        N-1:0] dist_arr_pre_full,
     input  wire                 arr_dist_pre_ready,
 
     // preload vectors
@@ -94,8 +94,6 @@ module qn_dist_wgrad_issue #(
   localparam integer CHAIN = SLOTS + 15;
   localparam integer CNT_W = $clog2(N + 1);
   localparam integer MAC_W = $clog2(N * N + 1);
-  localparam integer OWE_W = $clog2(4 * N + 1);
-  localparam [OWE_W-1:0] CHAIN_LEN = SLOTS[OWE_W-1:0];
 
   // record fields
   wire [SLOTS-1:0] r_fmask = rec[R_FMASK+:SLOTS];
@@ -320,36 +318,24 @@ module qn_dist_wgrad_issue #(
     dist_arr_col_data <= col_data_next;
   end
 
-  // Each swap owes the chain 4N preloads. They are empty unless the command accumulates, whose
-  // stream is armed at its first swap, a discard group issued on a drained chain.
-  reg [OWE_W-1:0] owed;
-  reg armed;
-  wire pre_take = dist_arr_pre_valid && arr_dist_pre_ready;
-  wire pre_load = (!dist_arr_pre_valid || pre_take) && (owed != {OWE_W{1'b0}}) &&
-      (!armed || pre_vec_valid);
-
-  assign pre_vec_pop = pre_load && armed;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owed <= {OWE_W{1'b0}};
-      armed <= 1'b0;
-      dist_arr_pre_valid <= 1'b0;
-    end else begin
-      owed <= owed + (swap_go ? CHAIN_LEN : {OWE_W{1'b0}}) - {{(OWE_W - 1) {1'b0}}, pre_load};
-      if (swap_go && r_arm) armed <= 1'b1;
-      else if (armed && !pre_stream_left) armed <= 1'b0;
-      if (pre_load) dist_arr_pre_valid <= 1'b1;
-      else if (pre_take) dist_arr_pre_valid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pre_load) begin
-      dist_arr_pre_data <= armed ? pre_vec_data : {(N * 32) {1'b0}};
-      dist_arr_pre_full <= armed ? pre_vec_full : {N{1'b0}};
-    end
-  end
+  // preload feed
+  qn_dist_preload #(
+      .N(N)
+  ) u_preload (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .swap              (swap_go),
+      .arm               (r_arm),
+      .pre_vec_valid     (pre_vec_valid),
+      .pre_vec_data      (pre_vec_data),
+      .pre_vec_full      (pre_vec_full),
+      .pre_vec_pop       (pre_vec_pop),
+      .pre_stream_left   (pre_stream_left),
+      .dist_arr_pre_valid(dist_arr_pre_valid),
+      .dist_arr_pre_data (dist_arr_pre_data),
+      .dist_arr_pre_full (dist_arr_pre_full),
+      .arr_dist_pre_ready(arr_dist_pre_ready)
+  );
 
   // descriptor of the swap group, phases past the slots of a last pass are not written
   wire [6:0] phases_used = (r_slots + N[6:0] - 7'd1) >> NW;
