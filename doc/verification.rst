@@ -217,7 +217,13 @@ Unit testbenches
        columns and phases, row and column tiles at N = 4, random and frozen grants, screening and
        completions, at N = 4 and N = 16. Expected words come from the descriptor rules in the
        testbench. The drain rate with every grant given must be at least 0.99 vectors a cycle, and
-       0.95 for transposed groups.
+       0.95 for transposed groups. Mode B (FC_BWD) word columns are mixed in among the mode A
+       commands: BF16 and FP32, ACC, partial columns of 1 to 16 features and images, one to four
+       neuron groups at N = 4, headers and words at C within their credits, and grants slowed to
+       5 and 10 percent so that the column queue fills. The testbench adds the group sums as
+       ((T0 + T1) + (T2 + T3)) and then the word at C. A younger mode A command may complete
+       before an older FC_BWD command, because the mode B fence waits for every mode A fence the
+       writeback has been promised, and that is the only reordering accepted.
 
 Simulation speed
 ----------------

@@ -1,5 +1,6 @@
-// Writeback unit test: descriptors, drained vectors, vector and update words in, scratchpad
-// writes, screening and completions checked against a model of the writeback rules
+// Writeback unit test: descriptors, drained vectors, mode B columns, vector and update words in,
+// scratchpad writes, screening and completions checked against a model of the writeback rules
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -38,6 +39,16 @@ constexpr uint32_t kFp32Qnan = 0x7FC00000u;
 constexpr uint16_t kBf16Qnan = 0x7FC0u;
 constexpr int kOvfExp = 56;
 constexpr uint64_t kWatchdog = 2000000;
+constexpr int kModeBRegion = 2560;
+constexpr int kModeBSpan = 1400;
+constexpr int kColumnCredits = 2;
+constexpr int kWordCredits = 16;
+
+constexpr int log2_of(int n) { return n <= 1 ? 0 : 1 + log2_of(n / 2); }
+
+// a mode B slot comes out of the column trees this many cycles after it was issued, and the
+// distributor issues it only after the column's header
+constexpr int kModeBLatency = 9 + 4 * log2_of(kN) + 1;
 
 enum Source { kSrcArr, kSrcVec, kSrcUpd };
 
@@ -109,6 +120,7 @@ Screen screen_word(const uint32_t* w, int fmt, bool grad, int ls_exp) {
 }
 
 struct Desc {
+  uint64_t after_mode_b = 0;
   int base, row_stride, phase_stride;
   bool fp32;
   int words, rows, phases, cols;
@@ -122,6 +134,20 @@ struct Desc {
 struct DrainVec {
   uint32_t data[kN];
   uint32_t full;
+  uint64_t after_mode_b = 0;
+};
+
+// One mode B word column of FC_BWD: up to 16 features of up to N images. Vectors come group by
+// group, each holding one feature's sums for the N images, and the words at C come image by image.
+struct BColumn {
+  int base, stride, feats, cols, groups;
+  bool fp32, acc, last;
+  int tag;
+  std::vector<std::vector<uint32_t>> vecs;
+  std::vector<std::vector<uint32_t>> old_words;
+  uint64_t after_descs = 0;
+  uint64_t after_drains = 0;
+  uint64_t head_cycle = 0;
 };
 
 struct ExpWrite {
@@ -137,6 +163,8 @@ struct Cmd {
   int tag;
   int outstanding = 0;
   bool closed = false;
+  bool mode_b = false;
+  bool done = false;
   uint64_t last_grant = 0;
 };
 
@@ -161,6 +189,14 @@ struct Knobs {
   int transpose_pct;
 };
 
+struct BKnobs {
+  int fp32_pct;
+  int acc_pct;
+  int partial_pct;
+  int vec_gap_pct;
+  int channel_pct;
+};
+
 class Bench {
  public:
   explicit Bench(uint32_t seed) : rng_(seed) {}
@@ -170,7 +206,6 @@ class Bench {
     top_->clk = 0;
     top_->rst_n = 0;
     top_->upd_wb_ls_exp = uint8_t(ls_exp_);
-    // no mode B traffic in this bench
     top_->arr_wb_b_valid = 0;
     top_->dist_wb_b_valid = 0;
     top_->eval();
@@ -181,10 +216,22 @@ class Bench {
 
   void set_ls_exp(int e) { ls_exp_ = e; }
 
-  // Generates traffic, runs it to completion and checks everything was written.
-  void run(int array_cmds, int vec_cmds, int upd_words, const Knobs& k) {
+  // Generates traffic, runs it to completion and checks everything was written. Mode B commands
+  // are placed at random among the mode A commands.
+  void run(int array_cmds, int vec_cmds, int upd_words, const Knobs& k, int b_cmds = 0,
+           const BKnobs& bk = BKnobs{}) {
     knobs_ = k;
-    for (int c = 0; c < array_cmds; c++) gen_array_cmd();
+    bknobs_ = bk;
+    int a_left = array_cmds, b_left = b_cmds;
+    while (a_left + b_left > 0) {
+      if (b_left > 0 && (a_left == 0 || rnd(a_left + b_left) < b_left)) {
+        gen_b_cmd();
+        b_left--;
+      } else {
+        gen_array_cmd();
+        a_left--;
+      }
+    }
     for (int c = 0; c < vec_cmds; c++) gen_vec_cmd();
     for (int i = 0; i < upd_words; i++) gen_upd_word();
     uint64_t start = cycle_;
@@ -215,6 +262,10 @@ class Bench {
     std::printf("array commands %d vector commands %d nonfinite %llu overflow cycles %llu\n",
                 arr_done_, vec_done_, (unsigned long long)nonfinite_seen_,
                 (unsigned long long)overflow_seen_);
+    std::printf("mode B commands %d columns %d (FP32 %d, ACC %d, partial %d), words %llu, "
+                "completions ahead of an older mode B command %d\n",
+                b_cmds_, int(b_cols_.size()), b_fp32_cols_, b_acc_cols_, b_partial_cols_,
+                (unsigned long long)b_words_, b_passed_);
   }
 
  private:
@@ -355,7 +406,9 @@ class Bench {
         v.full |= uint32_t(full) << l;
         v.data[l] = full ? random_value() : 0u;
       }
+      v.after_mode_b = b_vecs_generated_;
       drains_.push_back(v);
+      drains_generated_++;
     }
     return vecs;
   }
@@ -389,7 +442,9 @@ class Bench {
         if (d.transpose) d.rows = rnd(4) == 0 ? rnd(kN + 1) : kN;
         else d.cols = rnd(4) == 0 ? rnd(kN + 1) : kN;
         d.last = g == groups - 1 && d.complete;
+        d.after_mode_b = b_vecs_generated_;
         descs_.push_back({d, uint64_t(rnd(knobs_.desc_delay_max + 1))});
+        descs_generated_++;
         std::vector<DrainVec> vecs = gen_drains();
         if (!d.discard) group_words(d, group_results(d, vecs), words);
       }
@@ -425,7 +480,9 @@ class Bench {
       d.grad = rnd(2);
       d.last = g == groups - 1;
       d.tag = c.tag;
+      d.after_mode_b = b_vecs_generated_;
       descs_.push_back({d, uint64_t(rnd(knobs_.desc_delay_max + 1))});
+      descs_generated_++;
       std::vector<DrainVec> vecs = gen_drains();
       if (d.discard) continue;
       WordLanes words;
@@ -433,6 +490,101 @@ class Bench {
       emit_group(d, words, cmd);
     }
     arr_cmds_[cmd].closed = true;
+  }
+
+  // array sums carry only the canonical NaN
+  uint32_t array_value() {
+    uint32_t v = random_value();
+    return is_nan32(v) ? kFp32Qnan : v;
+  }
+
+  // FC_BWD: columns of N images by 16 features, image tiles outermost
+  void gen_b_cmd() {
+    int cmd = int(arr_cmds_.size());
+    Cmd c;
+    c.tag = arr_tag_;
+    c.mode_b = true;
+    arr_tag_ = (arr_tag_ + 1) % 8;
+    arr_cmds_.push_back(c);
+    b_cmds_++;
+
+    bool fp32 = rnd(100) < bknobs_.fp32_pct;
+    bool acc = fp32 && rnd(100) < bknobs_.acc_pct;
+    // partial shapes, half of them next to a word or tile edge
+    static const int kEdgeFeatures[] = {1, 7, 8, 9, 15, 17, 24, 25, 31, 33};
+    static const int kEdgeImages[] = {1, 2, kN - 1, kN == 16 ? 16 : kN + 1,
+                                      kN == 16 ? 9 : 2 * kN - 1};
+    bool partial = rnd(100) < bknobs_.partial_pct;
+    bool edge = rnd(2);
+    int images = !partial ? 16 : edge ? kEdgeImages[rnd(5)] : 1 + rnd(16);
+    int features = !partial ? 16 * (1 + rnd(2)) : edge ? kEdgeFeatures[rnd(10)] : 1 + rnd(40);
+    int neurons = partial ? 1 + rnd(16) : 16;
+    int groups = kN == 16 ? 0 : (neurons + kN - 1) / kN - 1;
+    int stride = (features + (fp32 ? 7 : 15)) / (fp32 ? 8 : 16);
+    int base = kModeBRegion + rnd(kModeBSpan - 16 * stride);
+    int tiles = (images + kN - 1) / kN;
+    int blocks = (features + 15) / 16;
+
+    for (int t = 0; t < tiles; t++) {
+      for (int b = 0; b < blocks; b++) {
+        BColumn col;
+        col.feats = std::min(16, features - 16 * b);
+        col.cols = std::min(kN, images - kN * t);
+        col.groups = groups;
+        col.fp32 = fp32;
+        col.acc = acc;
+        col.last = t == tiles - 1 && b == blocks - 1;
+        col.tag = c.tag;
+        col.stride = stride;
+        col.base = base + kN * t * stride + b * (fp32 ? 2 : 1);
+        col.after_descs = descs_generated_;
+        col.after_drains = drains_generated_;
+        for (int v = 0; v < (groups + 1) * col.feats; v++) {
+          std::vector<uint32_t> lanes(kN);
+          for (auto& x : lanes) x = array_value();
+          col.vecs.push_back(lanes);
+        }
+        expect_column(col, cmd);
+        b_vecs_generated_ += col.vecs.size();
+        b_fp32_cols_ += col.fp32;
+        b_acc_cols_ += col.acc;
+        b_partial_cols_ += col.feats < 16 || col.cols < kN;
+        b_cols_.push_back(col);
+      }
+    }
+    arr_cmds_[cmd].closed = true;
+  }
+
+  // Group sums add as ((T0 + T1) + (T2 + T3)) with missing groups empty, then the word at C is
+  // added. Features past the column's count are written as +0.
+  void expect_column(BColumn& col, int cmd) {
+    int words = col.fp32 && col.feats > 8 ? 2 : 1;
+    for (int n = 0; n < col.cols; n++) {
+      uint32_t sums[16] = {};
+      for (int f = 0; f < col.feats; f++) {
+        Value t[4] = {};
+        for (int g = 0; g <= col.groups; g++) t[g] = {true, col.vecs[g * col.feats + f][n]};
+        sums[f] = combine2(combine2(t[0], t[1]), combine2(t[2], t[3])).bits;
+      }
+      for (int h = 0; h < words; h++) {
+        std::vector<uint32_t> old(kWordU32, 0u);
+        if (col.acc) {
+          for (auto& x : old) x = random_value();
+          col.old_words.push_back(old);
+        }
+        uint32_t word[kWordU32] = {};
+        for (int j = 0; j < (col.fp32 ? 8 : 16); j++) {
+          int f = (col.fp32 ? 8 * h : 0) + j;
+          if (f >= col.feats) continue;
+          uint32_t v = col.acc ? fp32_add(old[j], sums[f]) : sums[f];
+          if (col.fp32) word[j] = v;
+          else word[j / 2] |= uint32_t(f32_to_bf16(v)) << (16 * (j % 2));
+        }
+        add_expected(col.base + n * col.stride + h, word, cmd, kSrcArr,
+                     col.fp32 ? kFmtFp32 : kFmtBf16, true);
+        b_words_++;
+      }
+    }
   }
 
   void gen_vec_cmd() {
@@ -478,6 +630,7 @@ class Bench {
     if (!descs_.empty() || !drains_.empty() || !vec_words_.empty() || !upd_words_.empty())
       return false;
     if (!exp_.empty()) return false;
+    if (b_vec_col_ < b_cols_.size() || b_head_next_ < b_cols_.size()) return false;
     for (size_t i = arr_next_done_; i < arr_cmds_.size(); i++) return false;
     for (size_t i = vec_next_done_; i < vec_cmds_.size(); i++) return false;
     return true;
@@ -493,8 +646,10 @@ class Bench {
   void drive() {
     top_->upd_wb_ls_exp = uint8_t(ls_exp_);
 
-    // descriptors, some held back to let vectors arrive first
-    bool desc_valid = !descs_.empty() && descs_.front().second == 0;
+    // Descriptors, some held back to let vectors arrive first. Descriptors and drained vectors
+    // wait for the mode B vectors of earlier commands.
+    bool desc_valid = !descs_.empty() && descs_.front().second == 0 &&
+                      descs_.front().first.after_mode_b <= b_vecs_sent_;
     top_->dist_wb_desc_valid = desc_valid;
     if (!descs_.empty()) {
       const Desc& d = descs_.front().first;
@@ -517,13 +672,17 @@ class Bench {
     }
 
     // drained vectors with random gaps, held until accepted
-    if (!arr_valid_ && !drains_.empty() && rnd(100) >= knobs_.arr_gap_pct) arr_valid_ = true;
+    if (!arr_valid_ && !drains_.empty() && drains_.front().after_mode_b <= b_vecs_sent_ &&
+        rnd(100) >= knobs_.arr_gap_pct)
+      arr_valid_ = true;
     top_->arr_wb_valid = arr_valid_;
     if (!drains_.empty()) {
       const DrainVec& v = drains_.front();
       for (int l = 0; l < kN; l++) top_->arr_wb_data[l] = v.data[l];
       top_->arr_wb_full = v.full;
     }
+
+    drive_mode_b();
 
     if (!vec_valid_ && !vec_words_.empty() && rnd(100) < knobs_.vec_pct) vec_valid_ = true;
     top_->vec_wb_valid = vec_valid_;
@@ -548,6 +707,94 @@ class Bench {
     top_->spad_wb_wr_gnt = 0;
   }
 
+  // One header or word at C a cycle on the distributor channel, each within its credits. A column's
+  // words and vectors follow its header, and its vectors come with random gaps after the tree
+  // latency. A mode B command waits for the mode A traffic of earlier commands.
+  void drive_mode_b() {
+    top_->dist_wb_b_valid = 0;
+    top_->dist_wb_b_head = 0;
+    top_->arr_wb_b_valid = 0;
+    while (b_word_col_ < b_cols_.size() && b_word_idx_ >= b_cols_[b_word_col_].old_words.size()) {
+      b_word_col_++;
+      b_word_idx_ = 0;
+    }
+    bool head_ok = b_head_next_ < b_cols_.size() && b_col_credits_ > 0 &&
+                   descs_taken_ >= b_cols_[b_head_next_].after_descs;
+    bool word_ok = b_word_col_ < b_head_next_ && b_word_credits_ > 0;
+    if ((head_ok || word_ok) && rnd(100) < bknobs_.channel_pct) {
+      if (head_ok && (!word_ok || rnd(2))) {
+        BColumn& col = b_cols_[b_head_next_];
+        top_->dist_wb_b_valid = 1;
+        top_->dist_wb_b_head = 1;
+        top_->dist_wb_b_base = col.base;
+        top_->dist_wb_b_stride = col.stride;
+        top_->dist_wb_b_feats = col.feats;
+        top_->dist_wb_b_cols = col.cols;
+        top_->dist_wb_b_groups = col.groups;
+        top_->dist_wb_b_fp32 = col.fp32;
+        top_->dist_wb_b_acc = col.acc;
+        top_->dist_wb_b_last = col.last;
+        top_->dist_wb_b_tag = col.tag;
+        col.head_cycle = cycle_;
+        b_head_next_++;
+        b_col_credits_--;
+      } else {
+        const std::vector<uint32_t>& old = b_cols_[b_word_col_].old_words[b_word_idx_];
+        top_->dist_wb_b_valid = 1;
+        for (int j = 0; j < kWordU32; j++) top_->dist_wb_b_data[j] = old[j];
+        b_word_idx_++;
+        b_word_credits_--;
+      }
+    }
+
+    if (b_vec_col_ < b_head_next_) {
+      const BColumn& col = b_cols_[b_vec_col_];
+      bool due = cycle_ >= col.head_cycle + kModeBLatency && drains_taken_ >= col.after_drains;
+      if (due && rnd(100) >= bknobs_.vec_gap_pct) {
+        top_->arr_wb_b_valid = 1;
+        for (int l = 0; l < kN; l++) top_->arr_wb_b_data[l] = col.vecs[b_vec_idx_][l];
+        b_vecs_sent_++;
+        if (++b_vec_idx_ == col.vecs.size()) {
+          b_vec_col_++;
+          b_vec_idx_ = 0;
+        }
+      }
+    }
+  }
+
+  // Commands complete in order, except that younger mode A commands may pass mode B commands,
+  // because a mode B fence waits for every mode A fence the writeback has been promised.
+  void complete_array(int tag) {
+    size_t i = arr_next_done_;
+    for (size_t j = arr_next_done_; j < arr_cmds_.size(); j++) {
+      const Cmd& open = arr_cmds_[j];
+      if (open.done) continue;
+      if (open.tag == tag) {
+        if (j == arr_next_done_ || !open.mode_b) i = j;
+        break;
+      }
+      if (!open.mode_b) break;
+    }
+    if (i >= arr_cmds_.size()) {
+      fail("array completion without a command");
+      return;
+    }
+    Cmd& c = arr_cmds_[i];
+    if (c.tag != tag || !c.closed || c.outstanding != 0) {
+      fail(c.tag != tag ? "array completion tag out of order"
+                        : "array completion before its last write");
+      std::printf("  tag %d, open commands (tag, mode, writes owed):", tag);
+      for (size_t j = arr_next_done_; j < arr_cmds_.size() && j < arr_next_done_ + 6; j++)
+        std::printf(" (%d %c %d%s)", arr_cmds_[j].tag, arr_cmds_[j].mode_b ? 'B' : 'A',
+                    arr_cmds_[j].outstanding, arr_cmds_[j].done ? " done" : "");
+      std::printf("\n");
+    }
+    if (i != arr_next_done_) b_passed_++;
+    c.done = true;
+    arr_done_++;
+    while (arr_next_done_ < arr_cmds_.size() && arr_cmds_[arr_next_done_].done) arr_next_done_++;
+  }
+
   void check_outputs() {
     // screening and update reports lag the grants by one cycle
     if (top_->wb_upd_scr_words != prev_scr_.words || top_->wb_upd_scr_nonfinite != prev_scr_.nf ||
@@ -561,16 +808,16 @@ class Bench {
     overflow_seen_ += top_->wb_upd_scr_overflow;
     if (bool(top_->wb_upd_written) != prev_upd_granted_) fail("wb_upd_written differs");
 
-    if (top_->wb_cmd_arr_done) {
-      if (arr_next_done_ >= arr_cmds_.size()) {
-        fail("array completion without a command");
-      } else {
-        const Cmd& c = arr_cmds_[arr_next_done_];
-        if (c.tag != top_->wb_cmd_arr_tag) fail("array completion tag out of order");
-        if (!c.closed || c.outstanding != 0) fail("array completion before its last write");
-        arr_next_done_++;
-        arr_done_++;
-      }
+    if (top_->wb_cmd_arr_done) complete_array(top_->wb_cmd_arr_tag);
+
+    // credits come back one cycle late to the distributor side of this bench
+    if (top_->wb_dist_b_credit) {
+      if (b_col_credits_ >= kColumnCredits) fail("column credit without a column");
+      else b_col_credits_++;
+    }
+    if (top_->wb_dist_b_word_credit) {
+      if (b_word_credits_ >= kWordCredits) fail("word credit without a word at C");
+      else b_word_credits_++;
     }
     if (top_->wb_cmd_vec_done) {
       if (vec_next_done_ >= vec_cmds_.size()) {
@@ -653,13 +900,17 @@ class Bench {
   }
 
   void handshakes() {
-    if (top_->dist_wb_desc_valid && top_->wb_dist_desc_ready) descs_.pop_front();
+    if (top_->dist_wb_desc_valid && top_->wb_dist_desc_ready) {
+      descs_.pop_front();
+      descs_taken_++;
+    }
     if (!descs_.empty() && descs_.front().second > 0) descs_.front().second--;
     if (arr_valid_ && top_->wb_arr_ready) {
       if (accepted_ == 0) first_accept_ = cycle_;
       accepted_++;
       last_accept_ = cycle_;
       drains_.pop_front();
+      drains_taken_++;
       arr_valid_ = false;
     }
     if (vec_valid_ && top_->wb_vec_ready) {
@@ -691,6 +942,7 @@ class Bench {
   Vqn_wb* top_ = new Vqn_wb;
   std::mt19937 rng_;
   Knobs knobs_{};
+  BKnobs bknobs_{};
   int ls_exp_ = 16;
   uint64_t cycle_ = 0;
   int errors_ = 0;
@@ -715,6 +967,17 @@ class Bench {
   uint64_t arr_writes_ = 0, vec_writes_ = 0, upd_writes_ = 0;
   uint64_t nonfinite_seen_ = 0, overflow_seen_ = 0;
   int arr_done_ = 0, vec_done_ = 0;
+  uint64_t descs_generated_ = 0, descs_taken_ = 0;
+  uint64_t drains_generated_ = 0, drains_taken_ = 0;
+  std::vector<BColumn> b_cols_;
+  size_t b_head_next_ = 0;
+  size_t b_word_col_ = 0, b_word_idx_ = 0;
+  size_t b_vec_col_ = 0, b_vec_idx_ = 0;
+  uint64_t b_vecs_generated_ = 0, b_vecs_sent_ = 0;
+  int b_col_credits_ = kColumnCredits;
+  int b_word_credits_ = kWordCredits;
+  int b_cmds_ = 0, b_fp32_cols_ = 0, b_acc_cols_ = 0, b_partial_cols_ = 0, b_passed_ = 0;
+  uint64_t b_words_ = 0;
 };
 
 }  // namespace
@@ -735,6 +998,8 @@ int main(int argc, char** argv) {
   Knobs transposed{3, 0, 10, 50, 50, {100, 100, 100}, -1, 2, false, 100};
   Knobs stalls{3, 30, 80, 40, 40, {50, 60, 40}, -1, 4, false, 40};
   Knobs frozen{2, 10, 20, 70, 70, {90, 90, 80}, 0, 2, false, 40};
+  Knobs frozen_odd{2, 10, 20, 70, 70, {100, 100, 100}, 1, 2, false, 40};
+  Knobs slow_ports{2, 0, 0, 50, 50, {5, 10, 100}, -1, 2, false, 20};
 
   // FP32 drain of 16 values a cycle, every grant given
   bench.run(8, 0, 0, drain);
@@ -758,6 +1023,21 @@ int main(int argc, char** argv) {
   bench.run(6, 20, 20, stalls);
   bench.set_ls_exp(16);
   bench.run(10, 20, 20, fast);
+
+  // Mode B: full columns back to back with every grant, then partial columns and ACC among
+  // mode A commands with stalled and frozen ports
+  BKnobs b_full{50, 0, 0, 0, 100};
+  BKnobs b_mixed{60, 50, 60, 20, 70};
+  BKnobs b_acc{100, 100, 50, 10, 50};
+  bench.run(0, 0, 0, drain, 6, b_full);
+  bench.run(4, 10, 10, stalls, 8, b_mixed);
+  bench.set_ls_exp(-40);
+  bench.run(3, 6, 6, frozen, 6, b_acc);
+  bench.set_ls_exp(16);
+  bench.run(4, 4, 4, fast, 6, b_mixed);
+  bench.run(2, 4, 4, frozen, 10, b_full);
+  bench.run(2, 0, 0, frozen_odd, 8, b_mixed);
+  bench.run(1, 0, 0, slow_ports, 8, b_full);
 
   bench.report();
   if (bench.errors() || rate < 0.99 || transposed_rate < 0.95) {
