@@ -221,7 +221,8 @@ Unit testbenches
        commands: BF16 and FP32, ACC, partial columns of 1 to 16 features and images, one to four
        neuron groups at N = 4, headers and words at C within their credits, and grants slowed to
        5 and 10 percent so that the column queue fills. The testbench adds the group sums as
-       ((T0 + T1) + (T2 + T3)) and then the word at C. A younger mode A command may complete
+       ((T0 + T1) + (T2 + T3)) and then the word at C. With every grant given, a column without
+       ACC must write at least 0.99 words a cycle from its first word to its last. A younger mode A command may complete
        before an older FC_BWD command, because the mode B fence waits for every mode A fence the
        writeback has been promised, and that is the only reordering accepted.
 

@@ -148,6 +148,8 @@ struct BColumn {
   uint64_t after_descs = 0;
   uint64_t after_drains = 0;
   uint64_t head_cycle = 0;
+  int written = 0;
+  uint64_t first_write = 0, last_write = 0;
 };
 
 struct ExpWrite {
@@ -157,6 +159,7 @@ struct ExpWrite {
   Source src;
   int fmt;
   bool grad;
+  int column = -1;
 };
 
 struct Cmd {
@@ -250,6 +253,18 @@ class Bench {
   int errors() const { return errors_; }
 
   // drained vectors accepted per cycle since the last call
+  // Lowest write rate of a mode B column since the last call, in words a cycle from its first
+  // write to its last
+  double column_rate() {
+    double rate = 1.0;
+    for (; b_rated_ < b_cols_.size(); b_rated_++) {
+      const BColumn& col = b_cols_[b_rated_];
+      if (col.written < 2) continue;
+      rate = std::min(rate, double(col.written - 1) / double(col.last_write - col.first_write));
+    }
+    return rate;
+  }
+
   double drain_rate() {
     double rate = accepted_ > 1 ? double(accepted_ - 1) / double(last_accept_ - first_accept_) : 0;
     accepted_ = 0;
@@ -582,6 +597,7 @@ class Bench {
         }
         add_expected(col.base + n * col.stride + h, word, cmd, kSrcArr,
                      col.fp32 ? kFmtFp32 : kFmtBf16, true);
+        exp_[(col.base + n * col.stride + h) & kAddrMask].back().column = int(b_cols_.size());
         b_words_++;
       }
     }
@@ -883,6 +899,11 @@ class Bench {
         scr.nf += s.nonfinite;
         scr.ovf = scr.ovf || s.overflow;
       }
+      if (e.column >= 0) {
+        BColumn& col = b_cols_[e.column];
+        if (col.written++ == 0) col.first_write = cycle_;
+        col.last_write = cycle_;
+      }
       if (e.src == kSrcArr) {
         arr_cmds_[e.cmd].outstanding--;
         arr_writes_++;
@@ -978,6 +999,7 @@ class Bench {
   int b_word_credits_ = kWordCredits;
   int b_cmds_ = 0, b_fp32_cols_ = 0, b_acc_cols_ = 0, b_partial_cols_ = 0, b_passed_ = 0;
   uint64_t b_words_ = 0;
+  size_t b_rated_ = 0;
 };
 
 }  // namespace
@@ -1024,12 +1046,15 @@ int main(int argc, char** argv) {
   bench.set_ls_exp(16);
   bench.run(10, 20, 20, fast);
 
-  // Mode B: full columns back to back with every grant, then partial columns and ACC among
-  // mode A commands with stalled and frozen ports
+  // Mode B: full columns back to back with every grant, one word a cycle, then partial columns
+  // and ACC among mode A commands with stalled, frozen and slow ports
   BKnobs b_full{50, 0, 0, 0, 100};
   BKnobs b_mixed{60, 50, 60, 20, 70};
   BKnobs b_acc{100, 100, 50, 10, 50};
   bench.run(0, 0, 0, drain, 6, b_full);
+  double column_rate = bench.column_rate();
+  std::printf("mode B column write rate %.3f words per cycle\n", column_rate);
+  if (column_rate < 0.99) std::printf("ERROR: mode B column rate not sustained\n");
   bench.run(4, 10, 10, stalls, 8, b_mixed);
   bench.set_ls_exp(-40);
   bench.run(3, 6, 6, frozen, 6, b_acc);
@@ -1040,7 +1065,7 @@ int main(int argc, char** argv) {
   bench.run(1, 0, 0, slow_ports, 8, b_full);
 
   bench.report();
-  if (bench.errors() || rate < 0.99 || transposed_rate < 0.95) {
+  if (bench.errors() || rate < 0.99 || transposed_rate < 0.95 || column_rate < 0.99) {
     std::printf("FAIL tb_wb: %d errors\n", bench.errors());
     return 1;
   }
