@@ -191,7 +191,23 @@ partitions pass, so kind_valid_pipe is redundant logic. run.sh proves every ``eq
 again in each run, so a later RTL change cannot leave a stale proof. The eqy run takes about
 eleven minutes of CPU time.
 
-m13 stays open. It clears the grad flag of the descriptor of a discard group, which writes
-nothing, so the flag cannot reach a screened word. A proof has to span qn_dist_issue and the
-writeback, which we have not tried. The proof of the much smaller qn_upd_pass already needs 2,288
-partitions, and merging partitions to save time crashed eqy's partitioner.
+m13 stays open. It clears the grad flag of the descriptor of a discard group. The flag is plain
+data on its way through the writeback. It travels with its descriptor through the info queue of
+qn_dist_issue, the descriptor queue of qn_wb_seq, the combine and transpose stages and the word
+stage of qn_wb_pack, and its only reader is the overflow screen at the end. The screen result goes
+into a port queue only with a word that writes or fences. A discard group does neither, because
+qn_wb_seq clears write for it and a discard group is never the last group of its command. No port,
+register or scratchpad word can therefore tell the two versions apart, and no test can kill the
+row.
+
+eqy cannot prove it either. It proves each partition by induction from any state, including queue
+and pipeline contents that no run reaches, and it can only assume that matched signals are equal.
+While the flag waits in a queue or in a stalled stage, the two versions hold different flags in an
+entry whose discard bit is set, and the induction cannot express that the flags may differ only
+there. We checked this on the smallest cut that holds the claim, qn_wb_pack at N = 4 with the
+flag cleared in the gate version on every word that neither writes nor fences. The pushed overflow
+bits are proved for every base case up to depth 8, but the induction step fails at every length
+up to 8. Its counterexample starts with a word in the word stage whose flag differs between the
+two versions and whose write bit is set, and a stalled stage can keep such a word for any number
+of cycles, so a longer induction does not help. A proof needs a model checker that starts from reset and spans qn_dist_issue and the writeback,
+which we have not run.
