@@ -50,6 +50,10 @@ constexpr int log2_of(int n) { return n <= 1 ? 0 : 1 + log2_of(n / 2); }
 // distributor issues it only after the column's header
 constexpr int kModeBLatency = 9 + 4 * log2_of(kN) + 1;
 
+// The distributor reports a FC_BWD command done 4 log2 N + 1 cycles after its last mode B slot,
+// and the next one loads the stationary registers of N rows before its first slot.
+constexpr int kModeBCommandGap = 4 * log2_of(kN) + 1 + kN;
+
 enum Source { kSrcArr, kSrcVec, kSrcUpd };
 
 // numerics
@@ -141,7 +145,7 @@ struct DrainVec {
 // group, each holding one feature's sums for the N images, and the words at C come image by image.
 struct BColumn {
   int base, stride, feats, cols, groups;
-  bool fp32, acc, last;
+  bool fp32, acc, first, last;
   int tag;
   std::vector<std::vector<uint32_t>> vecs;
   std::vector<std::vector<uint32_t>> old_words;
@@ -242,6 +246,7 @@ class Bench {
       step();
       if (cycle_ - start > kWatchdog) {
         fail("watchdog expired");
+        dump_state();
         break;
       }
       if (errors_ > 50) break;
@@ -251,6 +256,31 @@ class Bench {
   }
 
   int errors() const { return errors_; }
+
+  void dump_state() const {
+    std::printf("  descriptors %zu (taken %llu), drains %zu (taken %llu), expected addresses %zu\n",
+                descs_.size(), (unsigned long long)descs_taken_, drains_.size(),
+                (unsigned long long)drains_taken_, exp_.size());
+    std::printf("  mode B columns %zu, headers sent %zu, vectors of column %zu at %zu, words of "
+                "column %zu at %zu, credits %d and %d, vectors sent %llu\n",
+                b_cols_.size(), b_head_next_, b_vec_col_, b_vec_idx_, b_word_col_, b_word_idx_,
+                b_col_credits_, b_word_credits_, (unsigned long long)b_vecs_sent_);
+    if (b_vec_col_ < b_cols_.size()) {
+      const BColumn& col = b_cols_[b_vec_col_];
+      std::printf("  column: feats %d cols %d groups %d fp32 %d acc %d last %d, waits for %llu "
+                  "descriptors and %llu drains\n",
+                  col.feats, col.cols, col.groups, col.fp32, col.acc, col.last,
+                  (unsigned long long)col.after_descs, (unsigned long long)col.after_drains);
+    }
+    if (!descs_.empty())
+      std::printf("  next descriptor waits for %llu mode B vectors\n",
+                  (unsigned long long)descs_.front().first.after_mode_b);
+    std::printf("  open commands (tag, mode, writes owed):");
+    for (size_t j = arr_next_done_; j < arr_cmds_.size() && j < arr_next_done_ + 8; j++)
+      std::printf(" (%d %c %d%s)", arr_cmds_[j].tag, arr_cmds_[j].mode_b ? 'B' : 'A',
+                  arr_cmds_[j].outstanding, arr_cmds_[j].done ? " done" : "");
+    std::printf("\n  write requests 0x%x\n", unsigned(top_->wb_spad_wr_req));
+  }
 
   // drained vectors accepted per cycle since the last call
   // Lowest write rate of a mode B column since the last call, in words a cycle from its first
@@ -548,6 +578,7 @@ class Bench {
         col.groups = groups;
         col.fp32 = fp32;
         col.acc = acc;
+        col.first = t == 0 && b == 0;
         col.last = t == tiles - 1 && b == blocks - 1;
         col.tag = c.tag;
         col.stride = stride;
@@ -725,7 +756,8 @@ class Bench {
 
   // One header or word at C a cycle on the distributor channel, each within its credits. A column's
   // words and vectors follow its header, and its vectors come with random gaps after the tree
-  // latency. A mode B command waits for the mode A traffic of earlier commands.
+  // latency. A mode B command waits for the mode A traffic of earlier commands, and its vectors
+  // keep the command gap of the distributor after those of the previous mode B command.
   void drive_mode_b() {
     top_->dist_wb_b_valid = 0;
     top_->dist_wb_b_head = 0;
@@ -766,8 +798,11 @@ class Bench {
     if (b_vec_col_ < b_head_next_) {
       const BColumn& col = b_cols_[b_vec_col_];
       bool due = cycle_ >= col.head_cycle + kModeBLatency && drains_taken_ >= col.after_drains;
+      if (col.first && b_vec_idx_ == 0 && b_vecs_sent_ > 0)
+        due = due && cycle_ >= b_last_vector_ + kModeBCommandGap;
       if (due && rnd(100) >= bknobs_.vec_gap_pct) {
         top_->arr_wb_b_valid = 1;
+        b_last_vector_ = cycle_;
         for (int l = 0; l < kN; l++) top_->arr_wb_b_data[l] = col.vecs[b_vec_idx_][l];
         b_vecs_sent_++;
         if (++b_vec_idx_ == col.vecs.size()) {
@@ -994,7 +1029,7 @@ class Bench {
   size_t b_head_next_ = 0;
   size_t b_word_col_ = 0, b_word_idx_ = 0;
   size_t b_vec_col_ = 0, b_vec_idx_ = 0;
-  uint64_t b_vecs_generated_ = 0, b_vecs_sent_ = 0;
+  uint64_t b_vecs_generated_ = 0, b_vecs_sent_ = 0, b_last_vector_ = 0;
   int b_col_credits_ = kColumnCredits;
   int b_word_credits_ = kWordCredits;
   int b_cmds_ = 0, b_fp32_cols_ = 0, b_acc_cols_ = 0, b_partial_cols_ = 0, b_passed_ = 0;
