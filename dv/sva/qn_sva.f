@@ -18,5 +18,6 @@ dv/sva/qn_upd_formal_chk.sv
 dv/sva/qn_vec_chk.sv
 dv/sva/qn_vseq_chk.sv
 dv/sva/qn_vseq_port_chk.sv
+dv/sva/qn_wb_b_chk.sv
 dv/sva/qn_wb_chk.sv
 dv/sva/qn_wb_transpose_chk.sv

@@ -7,7 +7,7 @@ VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-as
              -GN=$(N) -CFLAGS -DTB_N=$(N)
 TB_DIR    := $(ROOT)/dv/unit/wb
 WB_SRC    := $(shell grep -v '^+' $(ROOT)/rtl/wb.f | sed 's|^|$(ROOT)/|')
-CHECKERS  := $(ROOT)/dv/sva/qn_wb_chk.sv $(ROOT)/dv/sva/qn_wb_transpose_chk.sv $(ROOT)/dv/sva/qn_fifo_chk.sv $(ROOT)/dv/sva/qn_rr_arb_chk.sv
+CHECKERS  := $(ROOT)/dv/sva/qn_wb_chk.sv $(ROOT)/dv/sva/qn_wb_b_chk.sv $(ROOT)/dv/sva/qn_wb_transpose_chk.sv $(ROOT)/dv/sva/qn_fifo_chk.sv $(ROOT)/dv/sva/qn_rr_arb_chk.sv
 RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 
 .PHONY: all run clean
