@@ -511,8 +511,10 @@ cycle, image by image, adding the words at C with 8 FP32 adders when the header 
 therefore keeps full rate for BF16 output, and an FP32 column (two words per image) takes twice as
 many cycles as it has features. The words enter the array port queues of their address bit 0 in
 cycles where the mode A path does not push. The fence of a FC_BWD command goes to both queues only
-after every earlier mode A command has pushed its own fence, so both ports complete commands in the
-same order.
+after every mode A fence that the distributor has promised so far has been pushed. That includes
+the fences of younger mode A commands already in flight, so a younger mode A command can complete
+before an older FC_BWD command. The scoreboard releases its entries by tag, so this order does not
+matter to it.
 
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent
