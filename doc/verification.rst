@@ -29,8 +29,9 @@ order, so it is the same at N = 16 and N = 4. A test whose checker script cannot
 dv/numpy/qn_train.py trains the train200 network (two 3×3 convolutions and two fully connected
 layers, see dv/tb/qn_train.h) in float64 from the same BF16 weights and data. The engine's loss at
 every step must be within 10% of the NumPy loss at that step, and the NumPy loss must at least halve
-over the 200 steps, so that the comparison shows learning. On the reference model alone
-(``make -C dv/tb modelcheck``) the largest deviation is 2.7% at N = 16 and N = 4.
+over the 200 steps, so that the comparison shows learning. On the RTL at N = 16 the largest
+deviation is 2.66%, and on the reference model alone (``make -C dv/tb modelcheck``) it is 2.7% at
+N = 16 and N = 4.
 
 The step tests, corner_mode_switch and corner_kernel_map also check every array result against
 qn_ref.py. A weight gradient accumulated with ACC over several images is checked against the sum
@@ -167,14 +168,37 @@ padding loss and the share of the step spent between passes. The test stays in t
 Training run against NumPy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-train200 (``make -C dv/tb run TEST=train200 ARRAY_DIM=16``) runs at 41,968 cycles a step over its
-first 140 steps, about 8.4 million cycles for the run. On the loaded machine 20 steps took about
-4 min 30 s (about 3,100 cycles a second), so the whole run takes about 45 minutes. The run had
-reached step 139 when it was stopped, and the registers compared with the model at every 20th
-step (error, ring, step, loss-scale and health) matched up to there. The outputs, the final weights
-and the loss curve are compared only at the end of the run, so the loss curve has not yet been
-compared with NumPy on the RTL. On the model alone (``make -C dv/tb modelcheck``) the same stream
-passed again, with a largest deviation of 2.66% at step 187 against the 10% tolerance.
+train200 (``make -C dv/tb run TEST=train200 ARRAY_DIM=16``) passed on the RTL with seed 1. The
+200 steps took 8,413,342 cycles (about 42,050 a step) and 92 minutes of wall clock on a machine
+shared with other builds. The registers checked against the model at every 20th step and the
+86,400 bytes of memory compared with it at the end all matched. The engine's loss
+tracks the NumPy loss within 2.66% at every step (largest at step 187, tolerance 10%), and the
+NumPy loss falls from 0.0354 to 0.0095 over the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Engine loss
+     - NumPy loss
+   * - 0
+     - 0.0354349
+     - 0.0354314
+   * - 40
+     - 0.0247559
+     - 0.0247520
+   * - 80
+     - 0.0205916
+     - 0.0205698
+   * - 120
+     - 0.0166462
+     - 0.0165838
+   * - 160
+     - 0.0117182
+     - 0.0117824
+   * - 199
+     - 0.00976945
+     - 0.00953325
 
 Unit testbenches
 ----------------

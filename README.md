@@ -88,6 +88,7 @@ measured yet (see Known issues).
 | CONV_FWD K 1 to 16 and CONV_BWD K 1 to 16, maps up to 64 columns, kernels as large as their map | bit-exact against the model, every case within the NumPy bound | `make test` (conv_random, conv_random_bwd_wide, conv_bwd_large_k) |
 | 16-to-16 channel 3×3 layer on 32×32 maps in bands of 8 rows, two images, with the vector passes | bit-exact against the model at N = 16 and N = 4 | `make test` (conv_layer) |
 | Every forward dot product of a full-map layer against the float64 NumPy reference | 16,384 of 16,384 within K·2^−24·Σ\|a·b\| | `make test` (conv_fwd_fp32) |
+| 200 training steps of a network of two 3×3 convolutions and two fully connected layers (train200, 8,413,342 cycles) | loss within 2.66% of NumPy at every step (tolerance 10%), every register and memory check against the model matching | `make -C dv/tb run TEST=train200` |
 | Active-MAC utilization over one training step of a 16-to-16 channel 3×3 layer on 32×32 maps at mini-batch 16, 200-cycle memory latency (target 75%) | 79.2% (CONV_FWD and CONV_BWD passes 95.5%, CONV_WGRAD passes 86.1%) | `make -C dv/tb run TEST=util_step` |
 | Active-MAC utilization, eight forward 3×3 convolutions 16→16 on 32×32 maps | 91.9% | `make test` (speed) |
 | STEP_SKIPPED after the scratchpad write of the flagged gradient word, for CONV_BWD, CONV_WGRAD, MSE_GRAD, a load inside a step and an overflow (target 64) | 4 cycles in every case, at N = 16 and N = 4 | `make test` (skip_latency, skip_latency_wgrad) |
@@ -104,7 +105,6 @@ measured yet (see Known issues).
 
 | Issue | Reason |
 | --- | --- |
-| The 200-step training run has not finished on the RTL, so its loss curve has not been compared with NumPy there. On the reference model the stream tracks NumPy within 2.7% (tolerance 10%) | The run takes about 8.4 million cycles (42,000 a step), about 45 minutes. It was stopped at step 139 with every register check against the model matching. The outputs and the loss curve are compared only at the end. |
 | CONV_BWD with K > 4 runs far below the array rate (14% at K = 5, 5% at K = 7, N = 16, distributor testbench) | The kernel transposer reloads its RAM for every block in units of fewer than 16 output channels. The 3×3 rate is unchanged. |
 | A last CONV_WGRAD pass of more than N slots that is not a multiple of N sweeps the map twice, and the split last pass stalls on its error stream | The combining writeback writes the same columns in every phase, so one block cannot describe such a pass, and the error stream keeps one word ahead. The 16-channel 3×3 layer has neither case at N = 16. |
 | FC_BWD with FP32 output runs at half rate, and FC_FWD blocks shorter than 64 slots wait for the shadow chain | The mode B column buffer writes one word a cycle and the chain needs 4N shifts per block. Not measured on a workload. |
