@@ -52,7 +52,10 @@ module qn_dist_chk #(
     input logic [              1:0] spad_dist_rd_valid,
     input logic [              1:0] cv_rd_req,
     input logic [              1:0] wg_rd_req,
-    input logic [              1:0] wg_rd_mine,
+    input logic [              1:0] cv_ret_valid,
+    input logic [              1:0] wg_ret_valid,
+    input logic [              1:0] wg_ret_expect,
+    input logic [              1:0] fc_ret_valid,
     input logic                     cv_arr_valid,
     input logic                     cv_arr_last,
     input logic [            N-1:0] cv_arr_row_act,
@@ -332,10 +335,15 @@ module qn_dist_chk #(
       (cv_rd_req & wg_rd_req) == 2'b00 && (wg_rd_req == 2'b00 || rows_idle))
   else $error("qn_dist: read port shared between sequencers");
 
-  a_wgrad_returns :
+  // every return has an owner in the grant record
+  a_return_owner :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      (wg_rd_mine & ~spad_dist_rd_valid) == 2'b00)
-  else $error("qn_dist: weight-gradient read returned without data");
+      (cv_ret_valid | wg_ret_valid | fc_ret_valid) == spad_dist_rd_valid)
+  else $error("qn_dist: read return without a grant record");
+
+  a_wgrad_returns :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) wg_ret_expect == wg_ret_valid)
+  else $error("qn_dist: weight-gradient return tags differ from the grant record");
 
   a_wgrad_done :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) wg_done |-> dist_regs_busy)

@@ -1,10 +1,8 @@
 // Array sequencer of the distributor.
-// We take one array command at a time, walk it in qn_dist_conv and turn its group records into
-// scratchpad reads (qn_dist_rows) and slots (qn_dist_issue). Kernel words of CONV_FWD and error
-// words of OUTER come straight from the scratchpad, those of CONV_BWD from the transposer
-// (qn_dist_ktrans), and all of them pass through one kernel queue in reduction order. CONV_WGRAD
-// has its own sequencer (qn_dist_wgrad), and so have FC_FWD and FC_BWD (qn_dist_fc,
-// qn_dist_fc_slot).
+// We take one array command at a time and start one of three sequencers on it: the convolution
+// path (CONV_FWD, CONV_BWD, OUTER), the weight-gradient sequencer (CONV_WGRAD) or the fully
+// connected sequencer (FC_FWD, FC_BWD). They share the read ports through qn_dist_read, and their
+// slots, preloads and descriptors are merged here.
 module qn_dist #(
     parameter integer N = 16,
     parameter integer AW = 13,
@@ -88,28 +86,23 @@ module qn_dist #(
   `include "qn_params.vh"
   `include "qn_isa.vh"
 
-  localparam integer CNT_W = $clog2(N + 1);
-  localparam integer KQ_DEPTH = 8;
-  localparam integer KQ_CNT_W = $clog2(KQ_DEPTH + 1);
-  localparam [KQ_CNT_W-1:0] KQ_FULL = KQ_DEPTH[KQ_CNT_W-1:0];
-  localparam integer STAGES = 3;
-  localparam integer TILE_W = $clog2((1 << QN_F_FC_OUT_W) / N + 1);
-
   // verilator lint_off UNUSEDSIGNAL
   // observed by the bound checker only
   wire conv_busy;
-  wire [KQ_CNT_W-1:0] kq_count;
   wire kq_push_ready;
-  wire rows_idle;
+  wire rows_kern_push;
+  wire tr_kern_push;
   wire ktrans_idle;
   wire issue_idle;
+  wire wg_idle;
+  wire [1:0] wg_ret_expect;
   wire fc_idle;
   // verilator lint_on UNUSEDSIGNAL
 
   // command accept
   wire [QN_F_OP_W-1:0] opcode = cmd_dist_cmd[QN_F_OP_LSB+:QN_F_OP_W];
   wire cmd_take = cmd_dist_valid && !dist_regs_busy;
-  wire                 cmd_known = (opcode == QN_OP_CONV_FWD) || (opcode == QN_OP_CONV_BWD) ||
+  wire cmd_known = (opcode == QN_OP_CONV_FWD) || (opcode == QN_OP_CONV_BWD) ||
       (opcode == QN_OP_OUTER);
   wire cmd_wgrad = (opcode == QN_OP_CONV_WGRAD);
   wire cmd_fc = (opcode == QN_OP_FC_FWD) || (opcode == QN_OP_FC_BWD);
@@ -145,7 +138,7 @@ module qn_dist #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_phase <= 2'd0;
+      slot_phase   <= 2'd0;
       chain_credit <= 1'b1;
     end else begin
       slot_phase <= slot_phase + 2'd1;
@@ -154,373 +147,149 @@ module qn_dist #(
     end
   end
 
-  // outputs of the convolution path, merged with the weight-gradient sequencer below
-  wire [          1:0] cv_rd_req;
-  wire [     2*AW-1:0] cv_rd_addr;
-  wire [          1:0] cv_rd_gnt;
-  wire [          1:0] cv_rd_valid;
-  wire                 cv_arr_valid;
-  wire                 cv_arr_mode;
-  wire                 cv_arr_last;
-  wire [     N*16-1:0] cv_arr_row_data;
-  wire [        N-1:0] cv_arr_row_act;
-  wire [     N*16-1:0] cv_arr_col_data;
-  wire [        N-1:0] cv_arr_col_act;
-  wire                 cv_arr_stat_load;
-  wire [$clog2(N)-1:0] cv_arr_stat_row;
-  wire                 cv_arr_pre_valid;
-  wire [     N*32-1:0] cv_arr_pre_data;
-  wire [        N-1:0] cv_arr_pre_full;
-  wire                 cv_desc_valid;
-  wire [       AW-1:0] cv_desc_base;
-  wire [       AW-1:0] cv_desc_row_stride;
-  wire [       AW-1:0] cv_desc_phase_stride;
-  wire                 cv_desc_fp32;
-  wire [          1:0] cv_desc_words;
-  wire [          4:0] cv_desc_rows;
-  wire [          2:0] cv_desc_phases;
-  wire [          4:0] cv_desc_cols;
-  wire [          1:0] cv_desc_lane_tile;
-  wire                 cv_desc_complete;
-  wire                 cv_desc_combine;
-  wire                 cv_desc_transpose;
-  wire                 cv_desc_discard;
-  wire                 cv_desc_grad;
-  wire                 cv_desc_last;
-  wire [    TAG_W-1:0] cv_desc_tag;
+  // sequencer outputs
+  wire [              1:0] cv_rd_req;
+  wire [         2*AW-1:0] cv_rd_addr;
+  wire [              1:0] cv_rd_gnt;
+  wire [              1:0] cv_ret_valid;
+  wire                     cv_arr_valid;
+  wire                     cv_arr_mode;
+  wire                     cv_arr_last;
+  wire [         N*16-1:0] cv_arr_row_data;
+  wire [            N-1:0] cv_arr_row_act;
+  wire [         N*16-1:0] cv_arr_col_data;
+  wire [            N-1:0] cv_arr_col_act;
+  wire                     cv_arr_stat_load;
+  wire [    $clog2(N)-1:0] cv_arr_stat_row;
+  wire                     cv_arr_pre_valid;
+  wire [         N*32-1:0] cv_arr_pre_data;
+  wire [            N-1:0] cv_arr_pre_full;
+  wire                     cv_desc_valid;
+  wire [           AW-1:0] cv_desc_base;
+  wire [           AW-1:0] cv_desc_row_stride;
+  wire [           AW-1:0] cv_desc_phase_stride;
+  wire                     cv_desc_fp32;
+  wire [              1:0] cv_desc_words;
+  wire [              4:0] cv_desc_rows;
+  wire [              2:0] cv_desc_phases;
+  wire [              4:0] cv_desc_cols;
+  wire [              1:0] cv_desc_lane_tile;
+  wire                     cv_desc_complete;
+  wire                     cv_desc_combine;
+  wire                     cv_desc_transpose;
+  wire                     cv_desc_discard;
+  wire                     cv_desc_grad;
+  wire                     cv_desc_last;
+  wire [        TAG_W-1:0] cv_desc_tag;
   wire [$clog2(N*N+1)-1:0] cv_macs;
-  wire                 cv_credit_spend;
-  wire [          1:0] fc_ret_due;
-  wire                 fc_ret_busy;
-  wire                 fc_reader_idle;
+  wire                     cv_credit_spend;
+  wire                     rows_idle;
 
-  // loop generator
-  wire [   AW-1:0] cst_kernel;
-  wire [      4:0] cst_k;
-  wire [      8:0] cst_taps;
-  wire [   AW-1:0] cst_kernel_tile_words;
-  wire [      6:0] cst_cin;
-  wire [      6:0] cst_cout;
-  wire [TILE_W-1:0] cst_channel_tiles;
-  wire [      8:0] cst_blocks;
-  wire [      2:0] cst_row_words;
-  wire [     15:0] cst_last_mask;
-  wire             ktrans_start;
-  wire             pre_start;
-  wire [      7:0] cst_target_words;
-  wire [     10:0] cst_neurons;
-  wire [      6:0] cst_full_tiles;
-  wire [      3:0] cst_partial_features;
-  wire [   AW-1:0] cst_target;
+  wire [              1:0] wg_rd_req;
+  wire [         2*AW-1:0] wg_rd_addr;
+  wire [              1:0] wg_rd_gnt;
+  wire [              1:0] wg_ret_valid;
+  wire                     wg_arr_valid;
+  wire                     wg_arr_last;
+  wire [         N*16-1:0] wg_arr_row_data;
+  wire [            N-1:0] wg_arr_row_act;
+  wire [         N*16-1:0] wg_arr_col_data;
+  wire [            N-1:0] wg_arr_col_act;
+  wire                     wg_arr_pre_valid;
+  wire [         N*32-1:0] wg_arr_pre_data;
+  wire [            N-1:0] wg_arr_pre_full;
+  wire                     wg_desc_valid;
+  wire [           AW-1:0] wg_desc_base;
+  wire [              4:0] wg_desc_rows;
+  wire [              2:0] wg_desc_phases;
+  wire [              4:0] wg_desc_cols;
+  wire [              1:0] wg_desc_lane_tile;
+  wire                     wg_desc_complete;
+  wire                     wg_desc_combine;
+  wire                     wg_desc_discard;
+  wire                     wg_desc_last;
+  wire [        TAG_W-1:0] wg_desc_tag;
+  wire [$clog2(N*N+1)-1:0] wg_macs;
+  wire                     wg_spend;
 
-  wire             grp_valid;
-  wire             grp_ready;
-  wire [   AW-1:0] grp_row_addr;
-  wire [   AW-1:0] grp_kern_addr;
-  wire [     15:0] grp_need;
-  wire [      2:0] grp_last_word;
-  wire [      3:0] grp_shift;
-  wire [      4:0] grp_kern_words;
-  wire [    N-1:0] grp_row_act;
-  wire [CNT_W-1:0] grp_row_cnt;
-  wire [    N-1:0] grp_out_mask;
-  wire [      3:0] grp_kmax;
-  wire [      3:0] grp_klane;
-  wire             grp_blk_last;
-  wire             grp_cmd_last;
-  wire [   AW-1:0] grp_desc_base;
-  wire [   AW-1:0] grp_desc_row_stride;
-  wire [   AW-1:0] grp_desc_phase_stride;
-  wire             grp_desc_fp32;
-  wire [      1:0] grp_desc_words;
-  wire [      4:0] grp_desc_rows;
-  wire [      2:0] grp_desc_phases;
-  wire [      4:0] grp_desc_cols;
-  wire [      1:0] grp_desc_lane_tile;
-  wire             grp_desc_complete;
-  wire             grp_desc_grad;
-  wire [TAG_W-1:0] grp_desc_tag;
-  wire             grp_desc_discard;
-  wire             grp_no_kern;
-  wire             grp_pre_arm;
+  wire [              1:0] fc_rd_req;
+  wire [         2*AW-1:0] fc_rd_addr;
+  wire [              1:0] fc_rd_gnt;
+  wire [              1:0] fc_ret_valid;
+  wire                     fc_reader_idle;
+  wire                     fc_arr_valid;
+  wire                     fc_arr_mode;
+  wire                     fc_arr_last;
+  wire [         N*16-1:0] fc_arr_row_data;
+  wire [            N-1:0] fc_arr_row_act;
+  wire [         N*16-1:0] fc_arr_col_data;
+  wire [            N-1:0] fc_arr_col_act;
+  wire                     fc_arr_stat_load;
+  wire [    $clog2(N)-1:0] fc_arr_stat_row;
+  wire                     fc_arr_pre_valid;
+  wire [         N*32-1:0] fc_arr_pre_data;
+  wire [            N-1:0] fc_arr_pre_full;
+  wire                     fc_desc_valid;
+  wire [           AW-1:0] fc_desc_base;
+  wire [           AW-1:0] fc_desc_row_stride;
+  wire                     fc_desc_fp32;
+  wire [              1:0] fc_desc_words;
+  wire [              4:0] fc_desc_rows;
+  wire [              4:0] fc_desc_cols;
+  wire [              1:0] fc_desc_lane_tile;
+  wire                     fc_desc_complete;
+  wire                     fc_desc_discard;
+  wire                     fc_desc_last;
+  wire [        TAG_W-1:0] fc_desc_tag;
+  wire [$clog2(N*N+1)-1:0] fc_macs;
 
-  qn_dist_conv #(
-      .N     (N),
-      .AW    (AW),
-      .CMD_W (CMD_W),
-      .TAG_W (TAG_W),
-      .TILE_W(TILE_W)
-  ) u_conv (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .start                (cmd_take && cmd_known),
-      .start_cmd            (cmd_dist_cmd),
-      .start_tag            (cmd_dist_tag),
-      .cst_kernel           (cst_kernel),
-      .cst_k                (cst_k),
-      .cst_taps             (cst_taps),
-      .cst_kernel_tile_words(cst_kernel_tile_words),
-      .cst_cin              (cst_cin),
-      .cst_cout             (cst_cout),
-      .cst_channel_tiles    (cst_channel_tiles),
-      .cst_blocks           (cst_blocks),
-      .cst_row_words        (cst_row_words),
-      .cst_last_mask        (cst_last_mask),
-      .ktrans_start         (ktrans_start),
-      .pre_start            (pre_start),
-      .cst_target_words     (cst_target_words),
-      .cst_neurons          (cst_neurons),
-      .cst_full_tiles       (cst_full_tiles),
-      .cst_partial_features (cst_partial_features),
-      .cst_target           (cst_target),
-      .grp_valid            (grp_valid),
-      .grp_ready            (grp_ready),
-      .grp_row_addr         (grp_row_addr),
-      .grp_kern_addr        (grp_kern_addr),
-      .grp_need             (grp_need),
-      .grp_last_word        (grp_last_word),
-      .grp_shift            (grp_shift),
-      .grp_kern_words       (grp_kern_words),
-      .grp_row_act          (grp_row_act),
-      .grp_row_cnt          (grp_row_cnt),
-      .grp_out_mask         (grp_out_mask),
-      .grp_kmax             (grp_kmax),
-      .grp_klane            (grp_klane),
-      .grp_blk_last         (grp_blk_last),
-      .grp_cmd_last         (grp_cmd_last),
-      .grp_desc_base        (grp_desc_base),
-      .grp_desc_row_stride  (grp_desc_row_stride),
-      .grp_desc_phase_stride(grp_desc_phase_stride),
-      .grp_desc_fp32        (grp_desc_fp32),
-      .grp_desc_words       (grp_desc_words),
-      .grp_desc_rows        (grp_desc_rows),
-      .grp_desc_phases      (grp_desc_phases),
-      .grp_desc_cols        (grp_desc_cols),
-      .grp_desc_lane_tile   (grp_desc_lane_tile),
-      .grp_desc_complete    (grp_desc_complete),
-      .grp_desc_grad        (grp_desc_grad),
-      .grp_desc_tag         (grp_desc_tag),
-      .grp_desc_discard     (grp_desc_discard),
-      .grp_no_kern          (grp_no_kern),
-      .grp_pre_arm          (grp_pre_arm),
-      .busy                 (conv_busy)
-  );
+  // read ports
+  wire                     conv_in_flight;
+  wire                     fc_in_flight;
 
-  // a record goes to the fetcher and the issue queue together
-  wire rows_ready;
-  wire info_ready;
-  assign grp_ready = rows_ready && info_ready;
-
-  // kernel queue with read-time reservation
-  reg  [KQ_CNT_W-1:0] kq_credit;
-  wire                kq_avail = (kq_credit != {KQ_CNT_W{1'b0}});
-  wire                rows_kern_take;
-  wire                tr_kern_take;
-  wire                rows_kern_push;
-  wire [  WORD_W-1:0] rows_kern_data;
-  wire                tr_kern_push;
-  wire [    N*16-1:0] tr_kern_data;
-  wire                kq_valid;
-  wire                kq_pop;
-  wire [  WORD_W-1:0] kq_data;
-  wire                kq_take = rows_kern_take || tr_kern_take;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) kq_credit <= KQ_FULL;
-    else
-      kq_credit <= kq_credit - {{(KQ_CNT_W - 1) {1'b0}}, kq_take} +
-        {{(KQ_CNT_W - 1) {1'b0}}, kq_pop};
-  end
-
-  qn_fifo #(
-      .WIDTH(WORD_W),
-      .DEPTH(KQ_DEPTH)
-  ) u_kern_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(rows_kern_push || tr_kern_push),
-      .push_ready(kq_push_ready),
-      .push_data (tr_kern_push ? {{(WORD_W - N * 16) {1'b0}}, tr_kern_data} : rows_kern_data),
-      .pop_valid (kq_valid),
-      .pop_ready (kq_pop),
-      .pop_data  (kq_data),
-      .count     (kq_count)
-  );
-
-  // preload stream
-  wire                 pre_req;
-  wire [       AW-1:0] pre_addr;
-  wire                 pre_take;
-  wire                 pre_ret_valid;
-  wire                 pre_vec_valid;
-  wire [     N*32-1:0] pre_vec_data;
-  wire [        N-1:0] pre_vec_full;
-  wire                 pre_vec_pop;
-  wire                 pre_stream_left;
-
-  // row fetch and staging
-  wire [          1:0] tr_req;
-  wire [     2*AW-1:0] tr_addr;
-  wire [          7:0] tr_row;
-  wire [          1:0] tr_take;
-  wire [          1:0] tr_ret_valid;
-  wire [          7:0] tr_ret_row;
-  wire [ 2*WORD_W-1:0] ret_data;
-  wire                 stg_release;
-  wire [          1:0] stg_phase;
-  wire                 stg_complete;
-  wire [(N+16)*16-1:0] stg_win_data;
-  wire [     N+16-1:0] stg_win_valid;
-
-  qn_dist_rows #(
-      .N     (N),
-      .AW    (AW),
-      .WORD_W(WORD_W),
-      .STAGES(STAGES)
-  ) u_rows (
+  qn_dist_read #(
+      .AW(AW)
+  ) u_read (
       .clk               (clk),
       .rst_n             (rst_n),
-      .grp_valid         (grp_valid && info_ready),
-      .grp_ready         (rows_ready),
-      .grp_row_addr      (grp_row_addr),
-      .grp_kern_addr     (grp_kern_addr),
-      .grp_need          (grp_need),
-      .grp_last_word     (grp_last_word),
-      .grp_shift         (grp_shift),
-      .grp_kern_words    (grp_kern_words),
-      .cst_row_words     (cst_row_words),
-      .cst_last_mask     (cst_last_mask),
-      .kern_avail        (kq_avail),
-      .kern_take         (rows_kern_take),
-      .kern_push         (rows_kern_push),
-      .kern_data         (rows_kern_data),
-      .pre_req           (pre_req),
-      .pre_addr          (pre_addr),
-      .pre_take          (pre_take),
-      .pre_ret_valid     (pre_ret_valid),
-      .tr_req            (tr_req),
-      .tr_addr           (tr_addr),
-      .tr_row            (tr_row),
-      .tr_take           (tr_take),
-      .tr_ret_valid      (tr_ret_valid),
-      .tr_ret_row        (tr_ret_row),
-      .ret_data          (ret_data),
-      .dist_spad_rd_req  (cv_rd_req),
-      .dist_spad_rd_addr (cv_rd_addr),
-      .spad_dist_rd_gnt  (cv_rd_gnt),
-      .spad_dist_rd_valid(cv_rd_valid),
-      .spad_dist_rd_data (spad_dist_rd_data),
-      .stg_release       (stg_release),
-      .stg_phase         (stg_phase),
-      .stg_complete      (stg_complete),
-      .stg_win_data      (stg_win_data),
-      .stg_win_valid     (stg_win_valid),
-      .idle              (rows_idle)
+      .conv_rd_req       (cv_rd_req),
+      .conv_rd_addr      (cv_rd_addr),
+      .wgrad_rd_req      (wg_rd_req),
+      .wgrad_rd_addr     (wg_rd_addr),
+      .fc_rd_req         (fc_rd_req),
+      .fc_rd_addr        (fc_rd_addr),
+      .dist_spad_rd_req  (dist_spad_rd_req),
+      .dist_spad_rd_addr (dist_spad_rd_addr),
+      .spad_dist_rd_gnt  (spad_dist_rd_gnt),
+      .spad_dist_rd_valid(spad_dist_rd_valid),
+      .conv_rd_gnt       (cv_rd_gnt),
+      .wgrad_rd_gnt      (wg_rd_gnt),
+      .fc_rd_gnt         (fc_rd_gnt),
+      .conv_ret_valid    (cv_ret_valid),
+      .wgrad_ret_valid   (wg_ret_valid),
+      .fc_ret_valid      (fc_ret_valid),
+      .conv_in_flight    (conv_in_flight),
+      .fc_in_flight      (fc_in_flight)
   );
 
-  // backward kernel transposer
-  qn_dist_ktrans #(
+  // convolution path
+  qn_dist_conv_path #(
       .N     (N),
       .AW    (AW),
       .WORD_W(WORD_W),
-      .TILE_W(TILE_W)
-  ) u_ktrans (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .start                (ktrans_start),
-      .cst_kernel           (cst_kernel),
-      .cst_k                (cst_k),
-      .cst_taps             (cst_taps),
-      .cst_kernel_tile_words(cst_kernel_tile_words),
-      .cst_cin              (cst_cin),
-      .cst_cout             (cst_cout),
-      .cst_channel_tiles    (cst_channel_tiles),
-      .cst_blocks           (cst_blocks),
-      .tr_req               (tr_req),
-      .tr_addr              (tr_addr),
-      .tr_row               (tr_row),
-      .tr_take              (tr_take),
-      .tr_ret_valid         (tr_ret_valid),
-      .tr_ret_row           (tr_ret_row),
-      .ret_data             (ret_data),
-      .kern_avail           (kq_avail),
-      .kern_take            (tr_kern_take),
-      .kern_push            (tr_kern_push),
-      .kern_data            (tr_kern_data),
-      .idle                 (ktrans_idle)
-  );
-
-  // preload stream of accumulating commands
-
-  qn_dist_pre #(
-      .N     (N),
-      .AW    (AW),
-      .WORD_W(WORD_W),
-      .TILE_W(TILE_W)
-  ) u_pre (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .start               (pre_start),
-      .cst_target          (cst_target),
-      .cst_target_words    (cst_target_words),
-      .cst_neurons         (cst_neurons),
-      .cst_neuron_tiles    (cst_channel_tiles),
-      .cst_full_tiles      (cst_full_tiles),
-      .cst_partial_features(cst_partial_features),
-      .pre_req             (pre_req),
-      .pre_addr            (pre_addr),
-      .pre_take            (pre_take),
-      .pre_ret_valid       (pre_ret_valid),
-      .pre_ret_data        (ret_data[0+:WORD_W]),
-      .vec_valid           (pre_vec_valid),
-      .vec_data            (pre_vec_data),
-      .vec_full            (pre_vec_full),
-      .vec_pop             (pre_vec_pop),
-      .stream_left         (pre_stream_left)
-  );
-
-  // slot issue
-
-  qn_dist_issue #(
-      .N     (N),
-      .AW    (AW),
-      .WORD_W(WORD_W),
+      .CMD_W (CMD_W),
       .TAG_W (TAG_W)
-  ) u_issue (
+  ) u_conv_path (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .info_push                (grp_valid && grp_ready),
-      .info_ready               (info_ready),
-      .grp_row_act              (grp_row_act),
-      .grp_row_cnt              (grp_row_cnt),
-      .grp_out_mask             (grp_out_mask),
-      .grp_kmax                 (grp_kmax),
-      .grp_klane                (grp_klane),
-      .grp_blk_last             (grp_blk_last),
-      .grp_cmd_last             (grp_cmd_last),
-      .grp_desc_base            (grp_desc_base),
-      .grp_desc_row_stride      (grp_desc_row_stride),
-      .grp_desc_phase_stride    (grp_desc_phase_stride),
-      .grp_desc_fp32            (grp_desc_fp32),
-      .grp_desc_words           (grp_desc_words),
-      .grp_desc_rows            (grp_desc_rows),
-      .grp_desc_phases          (grp_desc_phases),
-      .grp_desc_cols            (grp_desc_cols),
-      .grp_desc_lane_tile       (grp_desc_lane_tile),
-      .grp_desc_complete        (grp_desc_complete),
-      .grp_desc_grad            (grp_desc_grad),
-      .grp_desc_tag             (grp_desc_tag),
-      .grp_desc_discard         (grp_desc_discard),
-      .grp_no_kern              (grp_no_kern),
-      .grp_pre_arm              (grp_pre_arm),
-      .stg_complete             (stg_complete),
-      .stg_phase                (stg_phase),
-      .stg_win_data             (stg_win_data),
-      .stg_win_valid            (stg_win_valid),
-      .stg_release              (stg_release),
-      .kern_valid               (kq_valid),
-      .kern_word                (kq_data),
-      .kern_pop                 (kq_pop),
+      .start                    (cmd_take && cmd_known),
+      .start_cmd                (cmd_dist_cmd),
+      .start_tag                (cmd_dist_tag),
+      .dist_spad_rd_req         (cv_rd_req),
+      .dist_spad_rd_addr        (cv_rd_addr),
+      .spad_dist_rd_gnt         (cv_rd_gnt),
+      .spad_dist_rd_valid       (cv_ret_valid),
+      .spad_dist_rd_data        (spad_dist_rd_data),
       .dist_arr_valid           (cv_arr_valid),
       .dist_arr_mode            (cv_arr_mode),
       .dist_arr_last            (cv_arr_last),
@@ -534,11 +303,6 @@ module qn_dist #(
       .dist_arr_pre_data        (cv_arr_pre_data),
       .dist_arr_pre_full        (cv_arr_pre_full),
       .arr_dist_pre_ready       (arr_dist_pre_ready),
-      .pre_vec_valid            (pre_vec_valid),
-      .pre_vec_data             (pre_vec_data),
-      .pre_vec_full             (pre_vec_full),
-      .pre_vec_pop              (pre_vec_pop),
-      .pre_stream_left          (pre_stream_left),
       .dist_wb_desc_valid       (cv_desc_valid),
       .wb_dist_desc_ready       (wb_dist_desc_ready),
       .dist_wb_desc_base        (cv_desc_base),
@@ -562,40 +326,16 @@ module qn_dist #(
       .chain_credit             (chain_credit),
       .credit_spend             (cv_credit_spend),
       .cmd_done                 (cmd_done),
-      .idle                     (issue_idle)
+      .conv_busy                (conv_busy),
+      .rows_idle                (rows_idle),
+      .ktrans_idle              (ktrans_idle),
+      .issue_idle               (issue_idle),
+      .kq_push_ready            (kq_push_ready),
+      .rows_kern_push           (rows_kern_push),
+      .tr_kern_push             (tr_kern_push)
   );
 
   // weight-gradient sequencer
-  wire [          1:0] wg_rd_req;
-  wire [     2*AW-1:0] wg_rd_addr;
-  wire [          1:0] wg_rd_mine;
-  wire                 wg_arr_valid;
-  wire                 wg_arr_last;
-  wire [     N*16-1:0] wg_arr_row_data;
-  wire [        N-1:0] wg_arr_row_act;
-  wire [     N*16-1:0] wg_arr_col_data;
-  wire [        N-1:0] wg_arr_col_act;
-  wire                 wg_arr_pre_valid;
-  wire [     N*32-1:0] wg_arr_pre_data;
-  wire [        N-1:0] wg_arr_pre_full;
-  wire                 wg_desc_valid;
-  wire [       AW-1:0] wg_desc_base;
-  wire [          4:0] wg_desc_rows;
-  wire [          2:0] wg_desc_phases;
-  wire [          4:0] wg_desc_cols;
-  wire [          1:0] wg_desc_lane_tile;
-  wire                 wg_desc_complete;
-  wire                 wg_desc_combine;
-  wire                 wg_desc_discard;
-  wire                 wg_desc_last;
-  wire [    TAG_W-1:0] wg_desc_tag;
-  wire [$clog2(N*N+1)-1:0] wg_macs;
-  wire                 wg_spend;
-  // verilator lint_off UNUSEDSIGNAL
-  // observed by the bound checker only
-  wire                 wg_idle;
-  // verilator lint_on UNUSEDSIGNAL
-
   qn_dist_wgrad #(
       .N     (N),
       .AW    (AW),
@@ -608,13 +348,13 @@ module qn_dist #(
       .start                 (cmd_take && cmd_wgrad),
       .start_cmd             (cmd_dist_cmd),
       .start_tag             (cmd_dist_tag),
-      .port_idle             (rows_idle && fc_reader_idle && !fc_ret_busy),
+      .port_idle             (rows_idle && fc_reader_idle && !fc_in_flight),
       .dist_spad_rd_req      (wg_rd_req),
       .dist_spad_rd_addr     (wg_rd_addr),
-      .spad_dist_rd_gnt      (spad_dist_rd_gnt & wg_rd_req),
-      .spad_dist_rd_valid    (spad_dist_rd_valid & wg_rd_mine),
+      .spad_dist_rd_gnt      (wg_rd_gnt),
+      .spad_dist_rd_valid    (wg_ret_valid),
       .spad_dist_rd_data     (spad_dist_rd_data),
-      .rd_mine               (wg_rd_mine),
+      .ret_expect            (wg_ret_expect),
       .dist_arr_valid        (wg_arr_valid),
       .dist_arr_last         (wg_arr_last),
       .dist_arr_row_data     (wg_arr_row_data),
@@ -646,149 +386,29 @@ module qn_dist #(
   );
 
   // fully connected sequencer
-  localparam integer FC_REC_W = 42 + 2 * N + AW;
-  localparam integer FC_IDX_W = $clog2(2 * N);
+  // It reads only once every convolution and weight-gradient read has returned.
+  wire fc_may_read = (cv_rd_req == 2'b00) && !conv_in_flight && (wg_rd_req == 2'b00) && wg_idle;
 
-  wire                        fc_fwd;
-  wire                        fc_acc;
-  wire                        fc_fp32;
-  wire [           TAG_W-1:0] fc_tag;
-  wire                        fc_rec_push;
-  wire                        fc_rec_ready;
-  wire [        FC_REC_W-1:0] fc_rec_data;
-  wire [                 1:0] fc_bank_ready;
-  wire                        fc_ret_row_valid;
-  wire [        FC_IDX_W-1:0] fc_ret_row_index;
-  wire                        fc_ret_col_valid;
-  wire [                 1:0] fc_ret_col_dest;
-  wire [        FC_IDX_W-1:0] fc_ret_col_index;
-  wire [        2*WORD_W-1:0] fc_ret_data;
-  wire                        fc_pre_loaded;
-  wire                        fc_pre_more;
-  wire [           CNT_W-1:0] fc_pre_rows;
-  wire [           CNT_W-1:0] fc_pre_cols;
-  wire                        fc_pre_upper;
-  wire                        fc_pre_release;
-  wire [                 1:0] fc_rd_req;
-  wire [            2*AW-1:0] fc_rd_addr;
-
-  // The sequencer reads only once every convolution read has returned, and the returns are
-  // steered by who was granted, at the fixed read latency.
-  reg  [QN_SPAD_RD_LAT*2-1:0] conv_ret_pipe;
-  reg  [QN_SPAD_RD_LAT*2-1:0] fc_ret_pipe;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      conv_ret_pipe <= {(QN_SPAD_RD_LAT * 2) {1'b0}};
-      fc_ret_pipe   <= {(QN_SPAD_RD_LAT * 2) {1'b0}};
-    end else begin
-      conv_ret_pipe <= {conv_ret_pipe[QN_SPAD_RD_LAT*2-3:0], cv_rd_req & spad_dist_rd_gnt};
-      fc_ret_pipe   <= {fc_ret_pipe[QN_SPAD_RD_LAT*2-3:0], fc_rd_req & spad_dist_rd_gnt};
-    end
-  end
-
-  assign fc_ret_due = fc_ret_pipe[QN_SPAD_RD_LAT*2-1-:2];
-  assign fc_ret_busy = (fc_ret_pipe != {(QN_SPAD_RD_LAT * 2) {1'b0}});
-  wire fc_may_read = (cv_rd_req == 2'b00) && (conv_ret_pipe == {(QN_SPAD_RD_LAT * 2) {1'b0}}) &&
-      (wg_rd_req == 2'b00) && wg_idle;
-
-
-  qn_dist_fc #(
+  qn_dist_fc_path #(
       .N     (N),
       .AW    (AW),
       .WORD_W(WORD_W),
       .CMD_W (CMD_W),
       .TAG_W (TAG_W)
-  ) u_fc (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (cmd_take && cmd_fc),
-      .start_cmd     (cmd_dist_cmd),
-      .start_tag     (cmd_dist_tag),
-      .cst_fwd       (fc_fwd),
-      .cst_acc       (fc_acc),
-      .cst_fp32      (fc_fp32),
-      .cst_tag       (fc_tag),
-      .rec_push      (fc_rec_push),
-      .rec_ready     (fc_rec_ready),
-      .rec_data      (fc_rec_data),
-      .bank_ready    (fc_bank_ready),
-      .ret_row_valid (fc_ret_row_valid),
-      .ret_row_index (fc_ret_row_index),
-      .ret_col_valid (fc_ret_col_valid),
-      .ret_col_dest  (fc_ret_col_dest),
-      .ret_col_index (fc_ret_col_index),
-      .ret_data      (fc_ret_data),
-      .pre_loaded    (fc_pre_loaded),
-      .pre_more      (fc_pre_more),
-      .pre_rows      (fc_pre_rows),
-      .pre_cols      (fc_pre_cols),
-      .pre_upper     (fc_pre_upper),
-      .pre_release   (fc_pre_release),
-      .wb_word_credit(wb_dist_b_word_credit),
-      .may_read      (fc_may_read),
-      .rd_req        (fc_rd_req),
-      .rd_addr       (fc_rd_addr),
-      .rd_gnt        (spad_dist_rd_gnt & fc_rd_req),
-      .rd_data       (spad_dist_rd_data),
-      .idle          (fc_reader_idle)
-  );
-
-  wire                        fc_arr_valid;
-  wire                        fc_arr_mode;
-  wire                        fc_arr_last;
-  wire [            N*16-1:0] fc_arr_row_data;
-  wire [               N-1:0] fc_arr_row_act;
-  wire [            N*16-1:0] fc_arr_col_data;
-  wire [               N-1:0] fc_arr_col_act;
-  wire                        fc_arr_stat_load;
-  wire [       $clog2(N)-1:0] fc_arr_stat_row;
-  wire                        fc_arr_pre_valid;
-  wire [            N*32-1:0] fc_arr_pre_data;
-  wire [               N-1:0] fc_arr_pre_full;
-  wire                        fc_desc_valid;
-  wire [              AW-1:0] fc_desc_base;
-  wire [              AW-1:0] fc_desc_row_stride;
-  wire                        fc_desc_fp32;
-  wire [                 1:0] fc_desc_words;
-  wire [                 4:0] fc_desc_rows;
-  wire [                 4:0] fc_desc_cols;
-  wire [                 1:0] fc_desc_lane_tile;
-  wire                        fc_desc_complete;
-  wire                        fc_desc_discard;
-  wire                        fc_desc_last;
-  wire [           TAG_W-1:0] fc_desc_tag;
-  wire [$clog2(N*N+1)-1:0]    fc_macs;
-
-  qn_dist_fc_slot #(
-      .N     (N),
-      .AW    (AW),
-      .WORD_W(WORD_W),
-      .TAG_W (TAG_W)
-  ) u_fc_slot (
+  ) u_fc_path (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .start                  (cmd_take && cmd_fc),
+      .start_cmd              (cmd_dist_cmd),
+      .start_tag              (cmd_dist_tag),
       .owner                  (fc_owner),
-      .cst_fwd                (fc_fwd),
-      .cst_acc                (fc_acc),
-      .cst_fp32               (fc_fp32),
-      .cst_tag                (fc_tag),
-      .rec_push               (fc_rec_push),
-      .rec_ready              (fc_rec_ready),
-      .rec_data               (fc_rec_data),
-      .bank_ready             (fc_bank_ready),
-      .ret_row_valid          (fc_ret_row_valid),
-      .ret_row_index          (fc_ret_row_index),
-      .ret_col_valid          (fc_ret_col_valid),
-      .ret_col_dest           (fc_ret_col_dest),
-      .ret_col_index          (fc_ret_col_index),
-      .ret_data               (fc_ret_data),
-      .pre_loaded             (fc_pre_loaded),
-      .pre_more               (fc_pre_more),
-      .pre_rows               (fc_pre_rows),
-      .pre_cols               (fc_pre_cols),
-      .pre_upper              (fc_pre_upper),
-      .pre_release            (fc_pre_release),
+      .may_read               (fc_may_read),
+      .rd_req                 (fc_rd_req),
+      .rd_addr                (fc_rd_addr),
+      .rd_gnt                 (fc_rd_gnt),
+      .rd_ret_valid           (fc_ret_valid),
+      .rd_in_flight           (fc_in_flight),
+      .rd_data                (spad_dist_rd_data),
       .reader_idle            (fc_reader_idle),
       .slot_phase             (slot_phase),
       .chain_credit           (chain_credit),
@@ -832,6 +452,7 @@ module qn_dist #(
       .dist_wb_b_tag          (dist_wb_b_tag),
       .dist_wb_b_data         (dist_wb_b_data),
       .wb_dist_b_credit       (wb_dist_b_credit),
+      .wb_dist_b_word_credit  (wb_dist_b_word_credit),
       .dist_regs_macs         (fc_macs),
       .cmd_done               (fc_done),
       .idle                   (fc_idle)
@@ -840,20 +461,11 @@ module qn_dist #(
   // Output merge. Each sequencer drives its outputs from registers. The convolution and
   // weight-gradient sides hold theirs at zero while idle, so they are merged by their valid bits,
   // and the fully connected side takes the slots while it owns them. Preloads and descriptors a
-  // sequencer still owes go out by their own valid bits, in a fixed priority. Read ports change
-  // hands only between commands, after the previous side has no read in flight.
+  // sequencer still owes go out by their own valid bits, in a fixed priority.
   localparam [AW-1:0] WG_COL_STRIDE = 2;
   localparam [AW-1:0] WG_PHASE_STRIDE = N[AW-2:0] << 1;
 
   assign credit_spend = cv_credit_spend || wg_spend || fc_spend;
-
-  assign dist_spad_rd_req = cv_rd_req | wg_rd_req | fc_rd_req;
-  assign dist_spad_rd_addr[0+:AW] = wg_rd_req[0] ? wg_rd_addr[0+:AW] :
-      fc_rd_req[0] ? fc_rd_addr[0+:AW] : cv_rd_addr[0+:AW];
-  assign dist_spad_rd_addr[AW+:AW] = wg_rd_req[1] ? wg_rd_addr[AW+:AW] :
-      fc_rd_req[1] ? fc_rd_addr[AW+:AW] : cv_rd_addr[AW+:AW];
-  assign cv_rd_gnt = spad_dist_rd_gnt & cv_rd_req;
-  assign cv_rd_valid = spad_dist_rd_valid & ~wg_rd_mine & ~fc_ret_due;
 
   wire [N*16-1:0] mode_a_row_data = wg_arr_valid ? wg_arr_row_data : cv_arr_row_data;
   wire [N*16-1:0] mode_a_col_data = wg_arr_valid ? wg_arr_col_data : cv_arr_col_data;
@@ -912,3 +524,4 @@ module qn_dist #(
   assign dist_wb_desc_tag = cv_desc_valid ? cv_desc_tag : side_tag;
 
 endmodule
+

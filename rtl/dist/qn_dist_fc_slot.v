@@ -30,7 +30,7 @@ module qn_dist_fc_slot #(
     input  wire                   ret_col_valid,
     input  wire [            1:0] ret_col_dest,
     input  wire [$clog2(2*N)-1:0] ret_col_index,
-    input  wire [ 2*WORD_W-1:0]   ret_data,
+    input  wire [   2*WORD_W-1:0] ret_data,
 
     input  wire                   pre_loaded,
     input  wire                   pre_more,
@@ -55,9 +55,9 @@ module qn_dist_fc_slot #(
     output reg  [        N-1:0] dist_arr_col_act,
     output reg                  dist_arr_stat_load,
     output reg  [$clog2(N)-1:0] dist_arr_stat_row,
-    output reg                  dist_arr_pre_valid,
-    output reg  [     N*32-1:0] dist_arr_pre_data,
-    output reg  [        N-1:0] dist_arr_pre_full,
+    output wire                 dist_arr_pre_valid,
+    output wire [     N*32-1:0] dist_arr_pre_data,
+    output wire [        N-1:0] dist_arr_pre_full,
     input  wire                 arr_dist_pre_ready,
 
     // mode A descriptors
@@ -90,43 +90,37 @@ module qn_dist_fc_slot #(
     output reg  [WORD_W-1:0] dist_wb_b_data,
     input  wire              wb_dist_b_credit,
 
-    output reg [$clog2(N*N+1)-1:0] dist_regs_macs,
-    output reg                     cmd_done,
-    output wire                    idle
+    output reg  [$clog2(N*N+1)-1:0] dist_regs_macs,
+    output reg                      cmd_done,
+    output wire                     idle
 );
 
   `include "qn_params.vh"
+  `include "qn_dist_fc_rec.vh"
 
   localparam integer LOGN = $clog2(N);
   localparam integer CNT_W = $clog2(N + 1);
   localparam integer IDX_W = $clog2(2 * N);
   localparam integer MAC_W = $clog2(N * N + 1);
-  localparam integer CHAIN_LEN = 4 * N;
-  localparam integer OWE_W = $clog2(2 * CHAIN_LEN + 1);
-  localparam [OWE_W-1:0] OWE_CHAIN = CHAIN_LEN[OWE_W-1:0];
-  localparam integer PK_W = $clog2(CHAIN_LEN);
-  localparam [31:0] PK_LAST_U = CHAIN_LEN - 1;
-  localparam [PK_W-1:0] PK_LAST = PK_LAST_U[PK_W-1:0];
-  localparam integer B_TILES = 2;
-  localparam [1:0] B_TILES_INIT = B_TILES[1:0];
+  localparam integer POSITION_W = FC_FEATURES_W;
+  localparam integer CHAIN_LEN = QN_PHASES * N;
+  localparam integer PRELOAD_INDEX_W = $clog2(CHAIN_LEN);
+  localparam [31:0] CHAIN_LAST = CHAIN_LEN - 1;
+  localparam [PRELOAD_INDEX_W-1:0] PRELOAD_LAST = CHAIN_LAST[PRELOAD_INDEX_W-1:0];
+  localparam integer COLUMN_CREDITS = 2;
+  localparam [1:0] COLUMN_CREDITS_INIT = COLUMN_CREDITS[1:0];
+  localparam [POSITION_W-1:0] QUAD_MASK = 5'b11100;
+  localparam [POSITION_W-1:0] WORD_LAST = 5'd15;
   // Mode A slots may follow the last mode B slot only after the column trees have emptied.
-  localparam integer B_SETTLE = 4 * LOGN + 1;
-  localparam integer SETTLE_W = $clog2(B_SETTLE + 1);
-  localparam [SETTLE_W-1:0] SETTLE_INIT = B_SETTLE[SETTLE_W-1:0];
-
-  localparam [1:0] K_FWD = 2'd0;
-  localparam [1:0] K_BWD = 2'd1;
-  localparam [1:0] K_STAT = 2'd2;
-  localparam [1:0] K_DISC = 2'd3;
-  localparam [1:0] D_COL = 2'd0;
-  localparam [1:0] D_PRE = 2'd1;
-  localparam [1:0] D_WORD = 2'd2;
+  localparam integer MODE_B_SETTLE = 4 * LOGN + 1;
+  localparam integer SETTLE_W = $clog2(MODE_B_SETTLE + 1);
+  localparam [SETTLE_W-1:0] SETTLE_INIT = MODE_B_SETTLE[SETTLE_W-1:0];
 
   // record queue, one entry per buffer bank
-  wire                  head_valid;
-  wire [     REC_W-1:0] head;
-  wire                  rec_pop;
-  reg                   head_bank;
+  wire head_valid;
+  wire [REC_W-1:0] head;
+  wire rec_pop;
+  reg head_bank;
 
   /* verilator lint_off PINCONNECTEMPTY */
   qn_fifo #(
@@ -145,106 +139,114 @@ module qn_dist_fc_slot #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [         1:0] h_kind = head[1:0];
-  wire                h_arm = head[2];
-  wire                h_step_last = head[3];
-  wire                h_final = head[4];
-  wire [         4:0] h_feats = head[9:5];
-  wire [       N-1:0] h_rows = head[10+:N];
-  wire [       N-1:0] h_cols = head[10+N+:N];
-  wire [         3:0] h_stat_lane = head[10+2*N+:4];
-  wire [         4:0] h_row_count = head[14+2*N+:5];
-  wire [         4:0] h_col_count = head[19+2*N+:5];
-  wire [      AW-1:0] h_base = head[24+2*N+:AW];
-  wire [         1:0] h_words = head[24+2*N+AW+:2];
-  wire [         1:0] h_lane_tile = head[26+2*N+AW+:2];
-  wire                h_complete = head[28+2*N+AW];
-  wire                h_first = head[29+2*N+AW];
-  wire [         1:0] h_groups = head[30+2*N+AW+:2];
-  wire [         7:0] h_stride = head[33+2*N+AW+:8];
-  wire                h_column_last = head[41+2*N+AW];
-  wire                loaded = head_valid && bank_ready[head_bank];
+  wire [FC_KIND_W-1:0] head_kind = head[FC_KIND+:FC_KIND_W];
+  wire head_arm = head[FC_ARM];
+  wire head_step_last = head[FC_STEP_LAST];
+  wire head_final_word = head[FC_FINAL_WORD];
+  wire [FC_FEATURES_W-1:0] head_features = head[FC_FEATURES+:FC_FEATURES_W];
+  wire [N-1:0] head_row_mask = head[FC_ROW_MASK+:N];
+  wire [N-1:0] head_col_mask = head[FC_COL_MASK+:N];
+  wire [FC_STAT_LANE_W-1:0] head_stat_lane = head[FC_STAT_LANE+:FC_STAT_LANE_W];
+  wire [FC_COUNT_W-1:0] head_row_count = head[FC_ROW_COUNT+:FC_COUNT_W];
+  wire [FC_COUNT_W-1:0] head_col_count = head[FC_COL_COUNT+:FC_COUNT_W];
+  wire [AW-1:0] head_base = head[FC_BASE+:AW];
+  wire [FC_WORDS_W-1:0] head_words = head[FC_WORDS+:FC_WORDS_W];
+  wire [FC_LANE_TILE_W-1:0] head_lane_tile = head[FC_LANE_TILE+:FC_LANE_TILE_W];
+  wire head_complete = head[FC_COMPLETE];
+  wire head_first = head[FC_FIRST];
+  wire [1:0] head_groups = head[FC_GROUPS+:2];
+  wire [FC_STRIDE_W-1:0] head_stride = head[FC_STRIDE+:FC_STRIDE_W];
+  wire head_column_last = head[FC_COLUMN_LAST];
+  wire loaded = head_valid && bank_ready[head_bank];
 
   // buffers
-  reg  [  WORD_W-1:0] row_buf                               [0:2*N-1];
-  reg  [  WORD_W-1:0] col_buf                               [0:2*N-1];
-  reg  [  WORD_W-1:0] pre_buf                               [0:2*N-1];
+  reg [WORD_W-1:0] row_buf[0:2*N-1];
+  reg [WORD_W-1:0] col_buf[0:2*N-1];
+  reg [WORD_W-1:0] pre_buf[0:2*N-1];
 
   always @(posedge clk) begin
     if (ret_row_valid) row_buf[ret_row_index] <= ret_data[0+:WORD_W];
-    if (ret_col_valid && ret_col_dest == D_COL) col_buf[ret_col_index] <= ret_data[WORD_W+:WORD_W];
-    if (ret_col_valid && ret_col_dest == D_PRE) pre_buf[ret_col_index] <= ret_data[WORD_W+:WORD_W];
+    if (ret_col_valid && ret_col_dest == FC_DEST_COL)
+      col_buf[ret_col_index] <= ret_data[WORD_W+:WORD_W];
+    if (ret_col_valid && ret_col_dest == FC_DEST_PRE)
+      pre_buf[ret_col_index] <= ret_data[WORD_W+:WORD_W];
   end
 
   // position inside the record
-  reg  [         4:0] pos;
-  reg                 in_quad;
-  reg                 quad_last;
-  reg  [SETTLE_W-1:0] settle;
-  reg                 hdr_sent;
-  reg  [         1:0] tile_credit;
-  reg  [ OWE_W-1:0]   owed;
-  reg                 end_pending;
+  reg [POSITION_W-1:0] position;
+  reg in_quad;
+  reg quad_last;
+  reg [SETTLE_W-1:0] settle;
+  reg header_sent;
+  reg [1:0] column_credit;
+  reg end_pending;
+  wire chain_fed;
 
-  wire [         1:0] next_phase = slot_phase + 2'd1;
-  wire                quad_start = (next_phase == 2'd0);
-  wire                word_back = ret_col_valid && (ret_col_dest == D_WORD);
-  wire [         4:0] final_quad = {h_feats - 5'd1} & 5'b11100;
-  wire                is_final_quad = h_final && (pos == final_quad);
-  wire                desc_free = !dist_wb_desc_valid;
-  wire                block_room = chain_credit && desc_free;
-  wire                b_switch_ok = dist_arr_mode || (chain_credit && owed == {OWE_W{1'b0}});
+  wire [1:0] next_phase = slot_phase + 2'd1;
+  wire quad_start = (next_phase == 2'd0);
+  wire word_return = ret_col_valid && (ret_col_dest == FC_DEST_WORD);
+  wire [POSITION_W-1:0] final_quad = (head_features - 1'b1) & QUAD_MASK;
+  wire in_final_quad = head_final_word && (position == final_quad);
+  wire desc_free = !dist_wb_desc_valid;
+  wire block_room = chain_credit && desc_free;
+  wire mode_b_ok = dist_arr_mode || (chain_credit && chain_fed);
+  wire is_fwd = head_valid && (head_kind == FC_KIND_FWD);
+  wire is_bwd = head_valid && (head_kind == FC_KIND_BWD);
 
-  wire                a_ok = owner && !in_quad && quad_start && (settle == {SETTLE_W{1'b0}});
-  wire                fwd_start = a_ok && head_valid && h_kind == K_FWD && loaded && (!is_final_quad || block_room);
-  wire                disc_start = a_ok && head_valid && h_kind == K_DISC && block_room;
-  wire                stat_go = owner && head_valid && h_kind == K_STAT && loaded;
-  wire                hdr_go = owner && head_valid && h_kind == K_BWD && h_first && !hdr_sent &&
-      (tile_credit != 2'd0) && !word_back;
-  wire                bwd_go = owner && head_valid && h_kind == K_BWD && loaded && (hdr_sent || !h_first) &&
-      b_switch_ok;
-  wire                quad_go = in_quad || fwd_start || disc_start;
-  wire                spend = (fwd_start && is_final_quad) || disc_start;
+  wire mode_a_ok = owner && !in_quad && quad_start && (settle == {SETTLE_W{1'b0}});
+  wire fwd_start = mode_a_ok && is_fwd && loaded && (!in_final_quad || block_room);
+  wire discard_start = mode_a_ok && head_valid && (head_kind == FC_KIND_DISCARD) && block_room;
+  wire stat_go = owner && head_valid && (head_kind == FC_KIND_STAT) && loaded;
+  wire header_go = owner && is_bwd && head_first && !header_sent &&
+      (column_credit != 2'd0) && !word_return;
+  wire bwd_go = owner && is_bwd && loaded && (header_sent || !head_first) && mode_b_ok;
+  wire quad_go = in_quad || fwd_start || discard_start;
+  wire spend = (fwd_start && in_final_quad) || discard_start;
 
   assign credit_spend = spend;
 
   wire quad_done = in_quad && (next_phase == 2'd3);
-  wire fwd_done = quad_done && (h_kind == K_DISC || quad_last || (pos == 5'd15));
-  wire stat_done = stat_go && (pos == h_row_count - 5'd1);
-  wire bwd_done = bwd_go && (pos == h_feats - 5'd1);
+  wire fwd_done = quad_done && (head_kind == FC_KIND_DISCARD || quad_last ||
+      (position == WORD_LAST));
+  wire stat_done = stat_go && (position == head_row_count - 1'b1);
+  wire bwd_done = bwd_go && (position == head_features - 1'b1);
 
   assign rec_pop = fwd_done || stat_done || bwd_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos <= 5'd0;
+      position <= {POSITION_W{1'b0}};
       in_quad <= 1'b0;
       quad_last <= 1'b0;
       head_bank <= 1'b0;
-      hdr_sent <= 1'b0;
+      header_sent <= 1'b0;
       settle <= {SETTLE_W{1'b0}};
-      tile_credit <= B_TILES_INIT;
+      column_credit <= COLUMN_CREDITS_INIT;
       end_pending <= 1'b0;
       cmd_done <= 1'b0;
     end else begin
       if (rec_pop) begin
-        pos <= 5'd0;
+        position <= {POSITION_W{1'b0}};
         head_bank <= !head_bank;
-        hdr_sent <= 1'b0;
+        header_sent <= 1'b0;
       end else if (quad_go || stat_go || bwd_go) begin
-        pos <= pos + 5'd1;
+        position <= position + 1'b1;
       end
-      if (fwd_start || disc_start) begin
+
+      if (fwd_start || discard_start) begin
         in_quad   <= 1'b1;
-        quad_last <= disc_start || is_final_quad;
+        quad_last <= discard_start || in_final_quad;
       end else if (quad_done) begin
         in_quad <= 1'b0;
       end
-      if (hdr_go) hdr_sent <= 1'b1;
-      tile_credit <= tile_credit - {1'b0, hdr_go} + {1'b0, wb_dist_b_credit};
+
+      if (header_go) header_sent <= 1'b1;
+      column_credit <= column_credit - {1'b0, header_go} + {1'b0, wb_dist_b_credit};
+
       if (bwd_go) settle <= SETTLE_INIT;
       else if (settle != {SETTLE_W{1'b0}}) settle <= settle - 1'b1;
-      if (rec_pop && h_step_last) end_pending <= 1'b1;
+
+      if (rec_pop && head_step_last) end_pending <= 1'b1;
       else if (cmd_done) end_pending <= 1'b0;
       cmd_done <= end_pending && !cmd_done && reader_idle && settle == {SETTLE_W{1'b0}} &&
           !head_valid && !in_quad;
@@ -253,25 +255,28 @@ module qn_dist_fc_slot #(
 
   // slot contents
   wire [IDX_W-1:0] bank_base = {head_bank, {LOGN{1'b0}}};
-  wire [      3:0] lane_index = (h_kind == K_STAT) ? h_stat_lane + pos[3:0] : pos[3:0];
-  wire             feat_on = (pos < h_feats) && (h_kind == K_FWD || h_kind == K_BWD);
-  reg  [ N*16-1:0] row_next;
-  reg  [ N*16-1:0] col_next;
-  reg  [IDX_W-1:0] buf_index;
+  wire [3:0] lane_index = (head_kind == FC_KIND_STAT) ? head_stat_lane + position[3:0] :
+      position[3:0];
+  wire feature_on = (position < head_features) &&
+      (head_kind == FC_KIND_FWD || head_kind == FC_KIND_BWD);
+  reg [N*16-1:0] next_row_data;
+  reg [N*16-1:0] next_col_data;
+  reg [IDX_W-1:0] buffer_index;
 
   integer lane;
 
   always @(*) begin
     for (lane = 0; lane < N; lane = lane + 1) begin
-      buf_index = bank_base | lane[IDX_W-1:0];
-      row_next[lane*16+:16] = row_buf[buf_index][lane_index*16+:16];
-      col_next[lane*16+:16] = col_buf[buf_index][lane_index*16+:16];
+      buffer_index = bank_base | lane[IDX_W-1:0];
+      next_row_data[lane*16+:16] = row_buf[buffer_index][lane_index*16+:16];
+      next_col_data[lane*16+:16] = col_buf[buffer_index][lane_index*16+:16];
     end
   end
 
-  wire             slot_on = quad_go || bwd_go;
-  wire [  N-1:0]   row_act_next = (slot_on && feat_on && h_kind != K_DISC) ? h_rows : {N{1'b0}};
-  wire [  N-1:0]   col_act_next = (slot_on && feat_on && h_kind != K_DISC) ? h_cols : {N{1'b0}};
+  wire slot_on = quad_go || bwd_go;
+  wire lanes_on = slot_on && feature_on && (head_kind != FC_KIND_DISCARD);
+  wire [N-1:0] next_row_act = lanes_on ? head_row_mask : {N{1'b0}};
+  wire [N-1:0] next_col_act = lanes_on ? head_col_mask : {N{1'b0}};
 
   function [CNT_W-1:0] count_ones;
     input [N-1:0] bits;
@@ -282,7 +287,7 @@ module qn_dist_fc_slot #(
     end
   endfunction
 
-  wire [MAC_W-1:0] macs_next = count_ones(row_act_next) * count_ones(col_act_next);
+  wire [MAC_W-1:0] next_macs = count_ones(next_row_act) * count_ones(next_col_act);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,74 +299,74 @@ module qn_dist_fc_slot #(
       dist_arr_stat_load <= 1'b0;
       dist_regs_macs     <= {MAC_W{1'b0}};
     end else begin
-      dist_arr_valid     <= slot_on;
-      dist_arr_last      <= (quad_go && (in_quad ? quad_last : (disc_start || is_final_quad))) || bwd_go;
-      dist_arr_row_act   <= row_act_next;
-      dist_arr_col_act   <= col_act_next;
+      dist_arr_valid <= slot_on;
+      dist_arr_last <= (quad_go && (in_quad ? quad_last : (discard_start || in_final_quad))) ||
+          bwd_go;
+      dist_arr_row_act <= next_row_act;
+      dist_arr_col_act <= next_col_act;
       dist_arr_stat_load <= stat_go;
-      dist_regs_macs     <= slot_on ? macs_next : {MAC_W{1'b0}};
-      if (!owner || fwd_start || disc_start) dist_arr_mode <= 1'b0;
+      dist_regs_macs <= slot_on ? next_macs : {MAC_W{1'b0}};
+      if (!owner || fwd_start || discard_start) dist_arr_mode <= 1'b0;
       else if (bwd_go) dist_arr_mode <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    dist_arr_row_data <= row_next;
-    dist_arr_col_data <= col_next;
-    dist_arr_stat_row <= pos[LOGN-1:0];
+    dist_arr_row_data <= next_row_data;
+    dist_arr_col_data <= next_col_data;
+    dist_arr_stat_row <= position[LOGN-1:0];
   end
 
-  // Each block end owes the chain 4N preloads. They carry the values at C only once an accumulating
-  // FC_FWD has armed them with its first discard group.
-  reg              armed;
-  reg  [ PK_W-1:0] pre_index;
-  wire             pre_take = dist_arr_pre_valid && arr_dist_pre_ready;
-  wire             pre_load = (!dist_arr_pre_valid || pre_take) && (owed != {OWE_W{1'b0}}) &&
-      (!armed || pre_loaded);
-  wire             pre_unit_end = pre_load && armed && (pre_index == PK_LAST);
+  // Preloads. The first discard group of an accumulating FC_FWD arms the feed, and from then on
+  // every block takes its vectors from the words at C once the read side has loaded them.
+  reg [PRELOAD_INDEX_W-1:0] preload_index;
+  wire preload_pop;
+  wire unit_end = preload_pop && (preload_index == PRELOAD_LAST);
 
-  assign pre_release = pre_unit_end;
+  assign pre_release = unit_end;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owed <= {OWE_W{1'b0}};
-      armed <= 1'b0;
-      pre_index <= {PK_W{1'b0}};
-      dist_arr_pre_valid <= 1'b0;
-    end else begin
-      owed <= owed + (spend ? OWE_CHAIN : {OWE_W{1'b0}}) - {{(OWE_W - 1) {1'b0}}, pre_load};
-      if (disc_start && h_arm) armed <= 1'b1;
-      else if (pre_unit_end && !pre_more) armed <= 1'b0;
-      if (pre_load && armed) pre_index <= pre_index + 1'b1;
-      if (pre_load) dist_arr_pre_valid <= 1'b1;
-      else if (pre_take) dist_arr_pre_valid <= 1'b0;
-    end
+    if (!rst_n) preload_index <= {PRELOAD_INDEX_W{1'b0}};
+    else if (preload_pop) preload_index <= preload_index + 1'b1;
   end
 
   // vector k of a block is (row N-1-k/4, phase 3-k%4), and only phase 0 carries the value at C
-  wire [LOGN-1:0] pre_row = ~pre_index[PK_W-1:2];
-  wire            pre_real = armed && (pre_index[1:0] == 2'b11) && ({1'b0, pre_row} < pre_rows);
-  wire [     3:0] pre_row_wide = {{(4 - LOGN) {1'b0}}, pre_row};
-  wire [     2:0] pre_lane = (N >= 16) ? pre_row_wide[2:0] : ({pre_upper, 2'b00} | {1'b0, pre_row_wide[1:0]});
-  wire            pre_half = (N >= 16) && pre_row_wide[3];
-  reg [IDX_W-1:0] pre_slot;
-  reg [ N*32-1:0] pre_vec_data;
-  reg [    N-1:0] pre_vec_full;
+  wire [LOGN-1:0] preload_row = ~preload_index[PRELOAD_INDEX_W-1:2];
+  wire preload_real = (preload_index[1:0] == 2'b11) && ({1'b0, preload_row} < pre_rows);
+  wire [3:0] preload_row_wide = {{(4 - LOGN) {1'b0}}, preload_row};
+  wire [2:0] preload_lane = (N >= 16) ? preload_row_wide[2:0] :
+      ({pre_upper, 2'b00} | {1'b0, preload_row_wide[1:0]});
+  wire preload_half = (N >= 16) && preload_row_wide[3];
+  reg [IDX_W-1:0] preload_slot;
+  reg [N*32-1:0] preload_data;
+  reg [N-1:0] preload_full;
 
   always @(*) begin
     for (lane = 0; lane < N; lane = lane + 1) begin
-      pre_slot = {lane[LOGN-1:0], pre_half};
-      pre_vec_data[lane*32+:32] = pre_real ? pre_buf[pre_slot][pre_lane*32+:32] : 32'd0;
-      pre_vec_full[lane] = pre_real && (lane < pre_cols);
+      preload_slot = {lane[LOGN-1:0], preload_half};
+      preload_data[lane*32+:32] = preload_real ? pre_buf[preload_slot][preload_lane*32+:32] : 32'd0;
+      preload_full[lane] = preload_real && (lane < pre_cols);
     end
   end
 
-  always @(posedge clk) begin
-    if (pre_load) begin
-      dist_arr_pre_data <= pre_vec_data;
-      dist_arr_pre_full <= pre_vec_full;
-    end
-  end
+  qn_dist_preload #(
+      .N(N)
+  ) u_preload (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .swap              (spend),
+      .arm               (discard_start && head_arm),
+      .pre_vec_valid     (pre_loaded),
+      .pre_vec_data      (preload_data),
+      .pre_vec_full      (preload_full),
+      .pre_vec_pop       (preload_pop),
+      .pre_stream_left   (pre_more || !unit_end),
+      .dist_arr_pre_valid(dist_arr_pre_valid),
+      .dist_arr_pre_data (dist_arr_pre_data),
+      .dist_arr_pre_full (dist_arr_pre_full),
+      .arr_dist_pre_ready(arr_dist_pre_ready),
+      .chain_fed         (chain_fed)
+  );
 
   // descriptor register
   always @(posedge clk or negedge rst_n) begin
@@ -372,16 +377,16 @@ module qn_dist_fc_slot #(
 
   always @(posedge clk) begin
     if (spend) begin
-      dist_wb_desc_base       <= h_base;
-      dist_wb_desc_row_stride <= {{(AW - 8) {1'b0}}, h_stride};
+      dist_wb_desc_base       <= head_base;
+      dist_wb_desc_row_stride <= {{(AW - 8) {1'b0}}, head_stride};
       dist_wb_desc_fp32       <= cst_fp32;
-      dist_wb_desc_words      <= h_words;
-      dist_wb_desc_rows       <= h_row_count;
-      dist_wb_desc_cols       <= h_col_count;
-      dist_wb_desc_lane_tile  <= disc_start ? 2'd0 : h_lane_tile;
-      dist_wb_desc_complete   <= disc_start || h_complete;
-      dist_wb_desc_discard    <= disc_start;
-      dist_wb_desc_last       <= !disc_start && h_step_last;
+      dist_wb_desc_words      <= head_words;
+      dist_wb_desc_rows       <= head_row_count;
+      dist_wb_desc_cols       <= head_col_count;
+      dist_wb_desc_lane_tile  <= discard_start ? 2'd0 : head_lane_tile;
+      dist_wb_desc_complete   <= discard_start || head_complete;
+      dist_wb_desc_discard    <= discard_start;
+      dist_wb_desc_last       <= !discard_start && head_step_last;
       dist_wb_desc_tag        <= cst_tag;
     end
   end
@@ -392,22 +397,22 @@ module qn_dist_fc_slot #(
       dist_wb_b_valid <= 1'b0;
       dist_wb_b_head  <= 1'b0;
     end else begin
-      dist_wb_b_valid <= word_back || hdr_go;
-      dist_wb_b_head  <= !word_back;
+      dist_wb_b_valid <= word_return || header_go;
+      dist_wb_b_head  <= !word_return;
     end
   end
 
   always @(posedge clk) begin
-    if (word_back) dist_wb_b_data <= ret_data[WORD_W+:WORD_W];
-    if (hdr_go) begin
-      dist_wb_b_base   <= h_base;
-      dist_wb_b_stride <= h_stride;
-      dist_wb_b_feats  <= h_feats;
-      dist_wb_b_cols   <= h_col_count;
-      dist_wb_b_groups <= h_groups;
+    if (word_return) dist_wb_b_data <= ret_data[WORD_W+:WORD_W];
+    if (header_go) begin
+      dist_wb_b_base   <= head_base;
+      dist_wb_b_stride <= head_stride;
+      dist_wb_b_feats  <= head_features;
+      dist_wb_b_cols   <= head_col_count;
+      dist_wb_b_groups <= head_groups;
       dist_wb_b_fp32   <= cst_fp32;
       dist_wb_b_acc    <= cst_acc;
-      dist_wb_b_last   <= h_column_last;
+      dist_wb_b_last   <= head_column_last;
       dist_wb_b_tag    <= cst_tag;
     end
   end

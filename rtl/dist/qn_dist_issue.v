@@ -288,6 +288,7 @@ module qn_dist_issue #(
   end
 
   // preload feed
+  /* verilator lint_off PINCONNECTEMPTY */
   qn_dist_preload #(
       .N(N)
   ) u_preload (
@@ -303,8 +304,10 @@ module qn_dist_issue #(
       .dist_arr_pre_valid(dist_arr_pre_valid),
       .dist_arr_pre_data (dist_arr_pre_data),
       .dist_arr_pre_full (dist_arr_pre_full),
-      .arr_dist_pre_ready(arr_dist_pre_ready)
+      .arr_dist_pre_ready(arr_dist_pre_ready),
+      .chain_fed         ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign dist_arr_mode = 1'b0;
   assign dist_arr_stat_load = 1'b0;

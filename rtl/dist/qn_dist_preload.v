@@ -23,7 +23,10 @@ module qn_dist_preload #(
     output reg             dist_arr_pre_valid,
     output reg  [N*32-1:0] dist_arr_pre_data,
     output reg  [   N-1:0] dist_arr_pre_full,
-    input  wire            arr_dist_pre_ready
+    input  wire            arr_dist_pre_ready,
+
+    // every preload owed so far has been sent
+    output wire chain_fed
 );
 
   `include "qn_params.vh"
@@ -39,6 +42,7 @@ module qn_dist_preload #(
       (!armed || pre_vec_valid);
 
   assign pre_vec_pop = pre_load && armed;
+  assign chain_fed = (owed == {OWED_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -319,6 +319,7 @@ module qn_dist_wgrad_issue #(
   end
 
   // preload feed
+  /* verilator lint_off PINCONNECTEMPTY */
   qn_dist_preload #(
       .N(N)
   ) u_preload (
@@ -334,8 +335,10 @@ module qn_dist_wgrad_issue #(
       .dist_arr_pre_valid(dist_arr_pre_valid),
       .dist_arr_pre_data (dist_arr_pre_data),
       .dist_arr_pre_full (dist_arr_pre_full),
-      .arr_dist_pre_ready(arr_dist_pre_ready)
+      .arr_dist_pre_ready(arr_dist_pre_ready),
+      .chain_fed         ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // descriptor of the swap group, phases past the slots of a last pass are not written
   wire [6:0] phases_used = (r_slots + N[6:0] - 7'd1) >> NW;
