@@ -210,6 +210,37 @@ qn_dist takes array commands (convolution, fully connected, outer product) in or
 processor and generates the slots above, reading the scratchpad through read ports DIST_A0 and
 DIST_A1. For every swap group it pushes one descriptor to the writeback, in swap order.
 
+Each command goes to one of three sequencers. qn_dist accepts the command, keeps the slot phase and
+the chain credit that all three share, and merges their outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - qn_dist
+     - Command accept, slot phase, chain credit, output merge.
+   * - qn_dist_read
+     - Request merge of DIST_A0 and DIST_A1 and the grant record that steers the returns.
+   * - qn_dist_conv_path
+     - CONV_FWD, CONV_BWD and OUTER: loop generator (qn_dist_conv), row fetch (qn_dist_rows),
+       kernel transposer (qn_dist_ktrans), preload stream (qn_dist_pre), kernel queue and slot issue
+       (qn_dist_issue).
+   * - qn_dist_wgrad
+     - CONV_WGRAD: block walker (qn_dist_wgrad_walk), fetchers, feed streams, preload transposer and
+       slot issue.
+   * - qn_dist_fc_path
+     - FC_FWD and FC_BWD: read side (qn_dist_fc) and slot side (qn_dist_fc_slot).
+   * - qn_dist_preload
+     - Preload feed of the shadow chains, used by the slot stage of every sequencer.
+
+A read port serves one sequencer at a time, so qn_dist_read merges the requests by OR. At every
+grant it records which sequencer owns the read, and the record moves along a shift register as
+long as the scratchpad read latency (4 cycles). The valid that returns on a port is passed only to
+the sequencer named in the last stage, and each sequencer places the data by its own tags. The
+record also tells qn_dist which sequencer still has reads in flight, which is what holds back the
+first read of the next command.
+
 CONV_BWD needs the kernel rotated and channel-transposed, so its row lanes come from a transposer
 with a RAM of 256 words of N lanes. We load the kernel into the RAM in units of 16 output channels
 (16·K² words) while K ≤ 4, and in units of 8, 4, 2 or 1 output channel for larger K, which keeps
@@ -278,9 +309,9 @@ N = 4 a row tile of four of them). The 4N slots s = (ci·K + ky)·K + kx of a pa
 and phases, slot pass_base + p·N + c in column c of phase p. In a full pass, or a last pass of more
 than N slots, one output position q goes through the array per quad, all four phases taking the
 error of the same position. A last pass of at most N slots uses only the columns, and position q
-goes in the slot of phase q mod 4, so each slot then advances one position per cycle. Blocks come in
-the order output-channel tile, pass, row tile, so the row tiles that share a gradient word are
-consecutive. Every block ends with a quad of last slots that has no active lane. For a 16-channel
+goes in the slot of phase q mod 4, so each slot then advances one position per cycle. The block
+walker (qn_dist_wgrad_walk) takes the blocks in the order output-channel tile, pass, row tile, so
+the row tiles that share a gradient word are consecutive. Every block ends with a quad of last slots that has no active lane. For a 16-channel
 3×3 layer at N = 16 that gives blocks of 64, 64 and 16 slots, the last one split.
 
 The column lanes come from a chain of slot registers (the skewed window). Every position shifts
@@ -308,40 +339,6 @@ channels 0 to 7, and sends the vectors in chain order. At N = 4 the row tile lie
 the two halves, so one fill serves the block. Only phase 0 of a split block gets preloads. Every
 gradient word belongs to exactly one (output-channel tile, slot), and within a command no block
 reads a word that an earlier block writes, so a preload never overtakes a write of the same command.
-Fully connected sequencer
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-FC_FWD and FC_BWD run in their own sequencer, qn_dist_fc (reads) and qn_dist_fc_slot (slots). Both
-passes put output neuron o on PE row o mod N and image n on PE column n mod N, and they read the
-weights in the same way. For each word of 16 input features we read one weight word per active
-row on port DIST_A0 into one of two buffer banks, and the row lanes then serialize it, one feature
-a slot. A bank is refilled while the other one is being sent.
-
-In FC_FWD the column lanes serialize the activation words of the 16 images in the same way (port
-DIST_A1). Features go out in quads that start at a phase-0 slot, so feature i always lands in phase
-i mod 4, and the quad that holds the last feature of a block carries the four last slots. A block
-covers one tile of N neurons and N images over every input feature. Its descriptor sets combine and
-transpose, so the writeback adds the four phases as ((a0 + a1) + (a2 + a3)) and writes image-major
-words at base + column × row_stride, where row_stride is the output row length of an image. With
-ACC, two discard groups first move the FP32 values at C into the accumulators as phase 0 preloads,
-so a0 starts from them. Preloads run two blocks ahead, as for OUTER, and come from a second read
-stream on DIST_A1 that reads one word per image and 8 neurons and hands them to the chain
-transposed. For N = 4 the neuron tiles that share an output word are consecutive blocks with
-lane_tile 0 to 3 (BF16) or 0 to 1 (FP32).
-
-FC_BWD first loads the stationary registers. One idle slot per PE row carries dist_arr_stat_load and
-the errors E[n][o] of that row's neuron on the column lanes. Then every feature takes one mode B
-slot with valid and last, so every slot emits one vector of N image sums on arr_wb_b_data 9 +
-4·log2 N cycles later. For N = 4 each feature takes one slot per group of four neurons, and the
-stationary registers are reloaded for each group and each word of features. The writeback adds the
-four group sums of a feature as ((T0 + T1) + (T2 + T3)), which is the 16-term tree of the
-interface specification, so the result does not depend on N.
-
-The sequencer sends the writeback a header for each output word column (up to 16 features of up to N
-images) before the first slot of that column. A header needs one of two column credits, and the
-writeback returns the credit once the column's words have left its buffer, so every mode B vector
-in flight has room. With ACC the second read stream sends the FP32 words at C to the writeback on
-the same channel, image by image, against 16 word credits.
 
 .. list-table::
    :header-rows: 1
@@ -375,6 +372,47 @@ that are not a multiple of N goes as two blocks, its whole phases and then the r
 sequential order of a full pass. For example 27 slots at N = 16 take a block of 16 slots in one
 phase and a block of 11. The second block sweeps the map again with one phase in use, which costs
 time only for such shapes (the 16-channel 3×3 layer has none at N = 16 or N = 4).
+
+Fully connected sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+FC_FWD and FC_BWD run in their own sequencer, qn_dist_fc_path, which holds a read side
+(qn_dist_fc) and a slot side (qn_dist_fc_slot) joined by a two-entry queue of step records. Both
+passes put output neuron o on PE row o mod N and image n on PE column n mod N, and they read the
+weights in the same way. For each word of 16 input features we read one weight word per active
+row on port DIST_A0 into one of two buffer banks, and the row lanes then serialize it, one feature
+a slot. A bank is refilled while the other one is being sent.
+
+In FC_FWD the column lanes serialize the activation words of the 16 images in the same way (port
+DIST_A1). Features go out in quads that start at a phase-0 slot, so feature i always lands in phase
+i mod 4, and the quad that holds the last feature of a block carries the four last slots. A block
+covers one tile of N neurons and N images over every input feature. Its descriptor sets combine and
+transpose, so the writeback adds the four phases as ((a0 + a1) + (a2 + a3)) and writes image-major
+words at base + column × row_stride, where row_stride is the output row length of an image. With
+ACC, two discard groups first move the FP32 values at C into the accumulators as phase 0 preloads,
+so a0 starts from them. Preloads run two blocks ahead, as for OUTER, and come from a second read
+stream on DIST_A1 that reads one word per image and 8 neurons and hands them to the chain
+transposed. The slot side feeds them to the chains through qn_dist_preload, as the other two
+sequencers do, one block of 4N vectors at a time. For N = 4 the neuron tiles that share an output
+word are consecutive blocks with lane_tile 0 to 3 (BF16) or 0 to 1 (FP32).
+
+FC_BWD first loads the stationary registers. One idle slot per PE row carries dist_arr_stat_load and
+the errors E[n][o] of that row's neuron on the column lanes. Then every feature takes one mode B
+slot with valid and last, so every slot emits one vector of N image sums on arr_wb_b_data 9 +
+4·log2 N cycles later. For N = 4 each feature takes one slot per group of four neurons, and the
+stationary registers are reloaded for each group and each word of features. The writeback adds the
+four group sums of a feature as ((T0 + T1) + (T2 + T3)), which is the 16-term tree of the
+interface specification, so the result does not depend on N.
+
+The sequencer sends the writeback a header for each output word column (up to 16 features of up to N
+images) before the first slot of that column. A header needs one of two column credits, and the
+writeback returns the credit once the column's words have left its buffer, so every mode B vector
+in flight has room. With ACC the second read stream sends the FP32 words at C to the writeback on
+the same channel, image by image, against 16 word credits.
+
+.. list-table::
+   :header-rows: 1
+
    * - Signal
      - Width
      - Meaning
@@ -400,7 +438,7 @@ time only for such shapes (the 16-channel 3×3 layer has none at N = 16 or N = 4
 The distributor serves one command at a time, and the sequencer of the latest command owns the slot
 outputs, so idle slots keep its mode. Preloads and descriptors still owed by the previous command go
 out by their own valid bits. The fully connected sequencer issues its first read only after every
-read of the convolution side has returned. It switches to mode B at its first mode B slot, and only
+read of the other two sequencers has returned. It switches to mode B at its first mode B slot, and only
 while it holds the chain credit with no preload owed. After its last mode B slot it waits 4·log2 N +
 1 cycles before it reports the command done, so the next command cannot start a mode A slot while
 mode B sums are still in the column trees.
