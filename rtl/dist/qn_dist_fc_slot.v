@@ -349,6 +349,7 @@ module qn_dist_fc_slot #(
     end
   end
 
+  // The feed stays armed until the last vector of the last unit at C has gone out.
   qn_dist_preload #(
       .N(N)
   ) u_preload (
