@@ -117,7 +117,7 @@ module qn_dist_fc #(
   reg [IMAGE_TILE_W-1:0] final_image_tile;
 
   // verilator lint_off UNUSEDSIGNAL
-  wire [IMG_W-1:0] image_tiles = f_img >> LOGN;
+  wire [IMAGE_COUNT_W-1:0] image_tiles = {2'b00, f_img} >> LOGN;
   wire [OUT_W-1:0] out_features = cst_fwd ? f_out : f_in;
   // verilator lint_on UNUSEDSIGNAL
 
