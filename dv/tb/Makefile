@@ -40,14 +40,16 @@ VFLAGS := --cc --exe --assert $(VLINT) $(EXTRA_VFLAGS) -O2 -j $(JOBS) \
   --top-module qn_top -GARRAY_DIM=$(ARRAY_DIM) --x-initial unique --x-assign unique \
   -Mdir $(OBJ) -o Vqn_top -CFLAGS "$(CXXFLAGS_TB)"
 
-DEFAULT_TESTS := regs checker_sanity conv_random conv_random_bwd_wide conv_layer conv_fwd_fp32 conv_wgrad \
-  malformed axi_errors hard_reset soft_reset speed review_step_order review_soft_reset_queue \
-  review_skip_latency review_cvt_align review_fetch_room review_commit_late_fault \
-  review_stale_nan_gradient review_raw_not_screened review_loss_scale review_first_fault outer \
-  conv_bwd_large_k fc_fwd fc_bwd mode_switch mode_switch_fc regs_irq regs_held regs_perf \
-  regs_collide skip_latency skip_latency_wgrad pooling step_conv step_fc corner_commit_table \
-  corner_loss_scale_limits corner_slverr_weight_wb corner_reset_commit corner_mode_switch \
-  corner_nan_last_lane corner_kernel_map
+# Longest first, so the short tests fill the cores behind them. NAME/N runs a test as N
+# processes, each taking every Nth case of its list (+shard=K/N).
+DEFAULT_TESTS := conv_layer review_commit_late_fault step_conv conv_random/3 conv_random_bwd_wide/3 \
+  conv_bwd_large_k/3 speed corner_reset_commit soft_reset hard_reset conv_wgrad outer \
+  corner_kernel_map review_soft_reset_queue review_loss_scale review_fetch_room fc_bwd \
+  corner_mode_switch malformed fc_fwd conv_fwd_fp32 step_fc regs_perf corner_slverr_weight_wb \
+  corner_commit_table axi_errors mode_switch mode_switch_fc corner_loss_scale_limits regs_held \
+  corner_nan_last_lane review_stale_nan_gradient regs skip_latency review_step_order \
+  review_cvt_align pooling review_skip_latency review_raw_not_screened regs_collide regs_irq \
+  skip_latency_wgrad review_first_fault checker_sanity
 LONG_TESTS := conv_layer_long sigmoid_sweep util_step train200
 
 .PHONY: build run tests long selftest modelcheck clean

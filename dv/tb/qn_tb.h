@@ -58,6 +58,13 @@ class Harness {
   std::vector<Region> regions;
   std::vector<std::string> notes;
 
+  // +shard=K/N runs the cases whose index is K-1 modulo N
+  uint32_t shard = 1;
+  uint32_t shards = 1;
+  bool shard_taken = false;
+  size_t shard_cases = 0;
+  bool in_shard(size_t index);
+
   // clocking
   void settle();
   void tick();

@@ -274,6 +274,14 @@ uint32_t Harness::random_bf16_pair(float scale) {
   return uint32_t(random_bf16(scale)) | (uint32_t(random_bf16(scale)) << 16);
 }
 
+// A test that splits its case list asks for every index, so the runner can tell that it did.
+bool Harness::in_shard(size_t index) {
+  shard_taken = true;
+  bool ours = index % shards == shard - 1;
+  shard_cases += ours;
+  return ours;
+}
+
 void Harness::note(const std::string& text) {
   printf("  %s\n", text.c_str());
   fflush(stdout);
@@ -289,12 +297,23 @@ int main(int argc, char** argv) {
 
   std::string name;
   uint64_t seed = 1;
+  unsigned shard = 1, shards = 1;
+  bool shard_given = false;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+test=", 0) == 0)
       name = arg.substr(6);
     else if (arg.rfind("+seed=", 0) == 0)
       seed = strtoull(arg.c_str() + 6, nullptr, 0);
+    else if (arg.rfind("+shard=", 0) == 0) {
+      char rest = 0;
+      shard_given = sscanf(arg.c_str(), "+shard=%u/%u%c", &shard, &shards, &rest) == 2 &&
+                    shard >= 1 && shard <= shards;
+      if (!shard_given) {
+        printf("FAIL %s: +shard wants K/N with 1 <= K <= N\n", arg.c_str());
+        return 2;
+      }
+    }
     else if (arg == "+list" || arg == "--list") {
       for (const auto& test : test_table()) printf("%s\n", test.name);
       return 0;
@@ -310,11 +329,17 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  printf("RUN %s (ARRAY_DIM %d, seed %" PRIu64 ")\n", entry->name, QN_ARRAY_DIM, seed);
+  // A shard reports under its own name, so the runner matches every shard to its PASS line.
+  std::string label = entry->name;
+  if (shard_given) label += " shard " + std::to_string(shard) + "/" + std::to_string(shards);
+
+  printf("RUN %s (ARRAY_DIM %d, seed %" PRIu64 ")\n", label.c_str(), QN_ARRAY_DIM, seed);
   bool passed = false;
   std::string reason;
   {
     Harness tb(context.get(), seed);
+    tb.shard = shard;
+    tb.shards = shards;
     tb.lenient_reset = std::string(context->commandArgsPlusMatch("lenient_reset")) ==
                        "+lenient_reset";
     try {
@@ -328,6 +353,14 @@ int main(int argc, char** argv) {
       tb.hard_reset();
       tb.run_cycles(8);
       entry->body(tb);
+
+      // A shard that runs no case, or a test that ignores +shard, would pass having checked
+      // nothing or everything twice.
+      if (shard_given) {
+        tb.check(tb.shard_taken, "the test does not split its cases with +shard");
+        tb.check(tb.shard_cases > 0, "no case falls in this shard");
+        tb.note(std::to_string(tb.shard_cases) + " cases in this shard");
+      }
       passed = true;
     } catch (const TestFailure& failure) {
       reason = failure.what();
@@ -339,9 +372,9 @@ int main(int argc, char** argv) {
   }
 
   if (passed) {
-    printf("PASS %s\n", entry->name);
+    printf("PASS %s\n", label.c_str());
     return 0;
   }
-  printf("FAIL %s: %s\n", entry->name, reason.c_str());
+  printf("FAIL %s: %s\n", label.c_str(), reason.c_str());
   return 1;
 }

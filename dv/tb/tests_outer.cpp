@@ -177,6 +177,10 @@ QN_TEST(conv_bwd_large_k) {
   int numpy_failed = 0;
   int index = 0;
   for (const Backward& s : cases) {
+    if (!tb.in_shard(index)) {
+      index++;
+      continue;
+    }
     uint32_t pt = s.edge & QN_EDGE_TOP ? s.pad : 0, pb = s.edge & QN_EDGE_BOTTOM ? s.pad : 0;
     uint32_t pl = s.edge & QN_EDGE_LEFT ? s.pad : 0, pr = s.edge & QN_EDGE_RIGHT ? s.pad : 0;
     uint32_t oh = s.h + pt + pb - s.k + 1, ow = s.w + pl + pr - s.k + 1;

@@ -57,7 +57,11 @@ Geometry geometry(const Shape& s) {
   return g;
 }
 
-bool splits(uint32_t words) { return qn_dma_block(QN_OP_LOAD, 0, 0, 0, words).opcode() != QN_OP_NOP; }
+// A shape whose kernel does not fit has no output words, and qn_dma_block would take a remainder
+// by zero for it (undefined, and a trap at -O1). legal() rejects such a shape in any case.
+bool splits(uint32_t words) {
+  return words > 0 && qn_dma_block(QN_OP_LOAD, 0, 0, 0, words).opcode() != QN_OP_NOP;
+}
 
 bool legal(const Shape& s) {
   Geometry g = geometry(s);
@@ -195,14 +199,19 @@ void run_cases(Harness& tb, bool wide_backward) {
     sscanf(forced.c_str(), "+shape=%u,%u,%u,%u,%u,%u,%u,%u,%u", &s.op, &s.cin, &s.cout, &s.h,
            &s.w, &s.k, &s.pad, &s.edge, &fp32);
     s.fp32 = fp32;
-    cases = {s};
+    cases.assign(1, s);
   }
   // +keep_going lists every failing case instead of stopping at the first
   bool keep_going = std::string(Verilated::commandArgsPlusMatch("keep_going")) == "+keep_going";
 
+  // Every shard draws the whole list, so a case has the same shape and output address in any
+  // shard.
   int failed = 0;
+  size_t ran = 0;
   std::vector<Region> all_regions;
   for (size_t i = 0; i < cases.size(); i++) {
+    if (!tb.in_shard(i)) continue;
+    ran++;
     const Shape& s = cases[i];
     Geometry g = geometry(s);
     std::string name = "case " + std::to_string(i) + " (" + describe(s) + ")";
@@ -240,9 +249,8 @@ void run_cases(Harness& tb, bool wide_backward) {
       failed++;
     }
   }
-  tb.note(std::to_string(cases.size()) + " cases");
-  tb.check(failed == 0, std::to_string(failed) + " of " + std::to_string(cases.size()) +
-                            " cases failed");
+  tb.note(std::to_string(ran) + " of " + std::to_string(cases.size()) + " cases");
+  tb.check(failed == 0, std::to_string(failed) + " of " + std::to_string(ran) + " cases failed");
   tb.regions = all_regions;
   tb.check_memory();
   tb.check_axi_quiet();

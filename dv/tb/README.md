@@ -34,6 +34,15 @@ test goes to build/tb/logs_n16/<test>.log (logs_n4 at N = 4), and the runner pri
 test with its time, the last lines of every failing log and then "N passed, N failed". A crash, a
 timeout or an exit without the PASS line counts as a failure.
 
+A long test with a case list can run as several processes. `conv_random/4` in a test list runs
+conv_random four times with `+shard=1/4` to `+shard=4/4`, and shard K takes the cases whose index
+is K-1 modulo 4. Every shard draws the whole list and the same input data first, so a case sees the
+same shape and addresses in any shard, and each shard must print its own PASS line
+(`PASS conv_random shard 2/4`). A shard without a case, or a test that ignores `+shard`, fails.
+conv_random, conv_random_bwd_wide and conv_bwd_large_k take `+shard`. Its log is
+logs_n16/conv_random.2of4.log, and a shard is rerun with
+`make run TEST=conv_random ARGS="+shard=2/4"`.
+
 Verilation reruns only when the RTL, rtl/qn_top.f or dv/sva/qn_sva.f changes. The bound
 checkers of dv/sva/qn_sva.f are compiled in with --assert, and a failing assertion fails the test.
 A new tests_*.cpp file needs `make clean` once, because the generated makefile lists the harness
