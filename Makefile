@@ -11,7 +11,8 @@ TOP_F      := rtl/qn_top.f
 SVA_F      := dv/sva/qn_sva.f
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint elab test test-unit test-top test-model tools mutants formal synth pnr clean
+.PHONY: ci lint elab test test-unit test-top test-top-16 test-top-4 test-model tools mutants formal synth \
+  pnr clean
 
 # Each step prints its wall-clock time, so a slow step shows in the CI log.
 CI_STEPS := tools lint elab test mutants
@@ -30,18 +31,27 @@ tools:
 	done
 	@python3 -c "import numpy, ml_dtypes" || { echo "missing python packages numpy, ml_dtypes"; exit 1; }
 
-# Verilator -Wall and slang on each shipped build (N = 16 and N = 4)
+# Verilator -Wall and slang on each shipped build (N = 16 and N = 4), and Verilator on the bound
+# checkers. The five runs share nothing and run side by side.
+LINT_RUNS := lint-verilator-16 lint-verilator-4 lint-slang-16 lint-slang-4 lint-sva
+.PHONY: lint-sva
+
 lint:
-	@for n in 16 4; do \
-	  echo "lint: verilator ARRAY_DIM=$$n"; \
-	  $(VERILATOR) --lint-only -Wall -Irtl/include -f $(TOP_F) --top-module qn_top -GARRAY_DIM=$$n || exit 1; \
-	  echo "lint: slang ARRAY_DIM=$$n"; \
-	  $(SLANG) -q -Irtl/include -f $(TOP_F) --top qn_top -GARRAY_DIM=$$n || exit 1; \
-	done
+	@$(MAKE) -s -j$(JOBS) --output-sync=target $(LINT_RUNS)
+	@echo "lint: passed"
+
+lint-verilator-%:
+	@echo "lint: verilator ARRAY_DIM=$*"
+	@$(VERILATOR) --lint-only -Wall -Irtl/include -f $(TOP_F) --top-module qn_top -GARRAY_DIM=$*
+
+lint-slang-%:
+	@echo "lint: slang ARRAY_DIM=$*"
+	@$(SLANG) -q -Irtl/include -f $(TOP_F) --top qn_top -GARRAY_DIM=$*
+
+lint-sva:
 	@echo "lint: verilator bound checkers"
 	@$(VERILATOR) --lint-only -Wall --assert -Wno-UNUSEDSIGNAL -Irtl/include -f $(TOP_F) -f $(SVA_F) \
 	  --top-module qn_top
-	@echo "lint: passed"
 
 # Yosys reads the whole design: no latch, loop, undriven or multiply driven net.
 # The multithreaded opt_clean of this Yosys crashes at random on the flattened design, so
@@ -51,10 +61,10 @@ elab:
 	@YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: passed"
 
-# The three parts share nothing, and the unit builds fill the cores while the top-level build
-# compiles its largest file.
+# The parts share nothing. The N = 16 model is the longest build, so it starts first, and the
+# unit testbenches and the N = 4 model fill the cores beside it.
 test:
-	@$(MAKE) -s -j3 --output-sync=recurse test-model test-unit test-top
+	@$(MAKE) -s -j4 --output-sync=recurse test-top-16 test-unit test-top-4 test-model
 
 test-model:
 	@$(MAKE) -s -C dv/model run BUILD=$(BUILD)/model
@@ -92,14 +102,20 @@ unit-cmd:
 unit-regs:
 	@$(MAKE) -s -f dv/unit/regs/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/regs run
 
-# Each model is built once and its tests run as parallel processes.
-TOP_N4_TESTS := conv_layer conv_fwd_fp32 conv_wgrad outer conv_bwd_large_k fc_fwd fc_bwd mode_switch \
-  mode_switch_fc regs_irq regs_held regs_collide skip_latency skip_latency_wgrad pooling \
-  corner_commit_table corner_loss_scale_limits corner_slverr_weight_wb corner_nan_last_lane \
-  corner_kernel_map
+# Each model is built once and its tests run as parallel processes. NAME/N runs a test as N
+# shards (see dv/tb/Makefile).
+TOP_N4_TESTS := conv_layer conv_random/2 conv_random_bwd_wide/2 conv_bwd_large_k/2 conv_wgrad outer \
+  conv_fwd_fp32 corner_kernel_map fc_fwd fc_bwd mode_switch mode_switch_fc corner_slverr_weight_wb \
+  corner_nan_last_lane corner_loss_scale_limits corner_commit_table skip_latency regs_irq regs_held \
+  regs_collide pooling skip_latency_wgrad
 
 test-top:
+	@$(MAKE) -s -j2 --output-sync=recurse test-top-16 test-top-4
+
+test-top-16:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=16 JOBS=$(JOBS)
+
+test-top-4:
 	@$(MAKE) -s -C dv/tb tests BUILD=$(BUILD)/tb ARRAY_DIM=4 JOBS=$(JOBS) DEFAULT_TESTS="$(TOP_N4_TESTS)"
 
 # Deliberate test bugs of dv/mutants/mutants.tsv, each run on a copy of the tree. The baseline
