@@ -297,16 +297,31 @@ everything.
 Most of the time goes into Verilator builds and the longest top-level tests, so the steps are
 arranged to run those side by side:
 
-* ``make test`` runs its three parts (model, units, top level) at the same time, so the unit
-  builds fill the cores while the top-level build compiles its largest file.
-* ``make test-unit`` runs the nine unit testbench builds and runs (array, spad, wb at N = 16 and
-  N = 4, dist at N = 16 and N = 4, vec, dma, cmd) as parallel make jobs. They share no files.
-* ``make test-top`` builds the N = 16 and the N = 4 model once each, and dv/tb/run_tests.sh runs the
-  tests of one binary as parallel processes, JOBS at a time. Every test has a wall-clock limit
+* ``make lint`` runs its five checks (Verilator and slang at N = 16 and at N = 4, and Verilator on
+  the bound checkers) as parallel make jobs.
+* ``make test`` runs its four parts (model, unit testbenches, top level at N = 16 and top level at
+  N = 4) at the same time. The N = 16 model is the longest build and starts first, and the unit
+  builds and the N = 4 model fill the cores beside it.
+* ``make test-unit`` runs the ten unit testbench builds and runs (array, spad, wb at N = 16 and
+  N = 4, dist at N = 16 and N = 4, vec, dma, cmd, regs) as parallel make jobs. They share no
+  files.
+* ``make test-top-16`` and ``make test-top-4`` (together ``make test-top``) build their model once,
+  and dv/tb/run_tests.sh runs the tests of one binary as parallel processes, JOBS at a time, in the
+  order of the list, which puts the longest first. Every test has a wall-clock limit
   (``TEST_LIMIT``, 1800 s), and a test that fails, crashes, runs out of time or exits without its
-  PASS line counts as a failure. The runner prints one line per test with its time and then
-  ``N passed, N failed``, and it fails if any test failed. The log of each test is kept in
-  build/tb/logs_n16/ and build/tb/logs_n4/.
+  PASS line counts as a failure. The runner prints one line per test with its wall-clock and user
+  time and then ``N passed, N failed``, and it fails if any test failed. The log of each test is
+  kept in build/tb/logs_n16/ and build/tb/logs_n4/.
+* A long test with a case list runs as shards. ``conv_random/4`` in a list runs conv_random as four
+  processes with ``+shard=1/4`` to ``+shard=4/4``, and shard K takes the cases whose index is K-1
+  modulo 4. Each shard draws the whole case list and the same input data before it picks its
+  cases, so every case keeps its shape and addresses, and every shard must print its own PASS
+  line. A shard without a case, or a test that ignores ``+shard``, fails. conv_random,
+  conv_random_bwd_wide and conv_bwd_large_k are split in three at N = 16 and in two at N = 4.
+* The model build compiles the evaluation code that Verilator generates, the harness and the
+  reference model at -O1 (``OPT_FAST``), the construction and reset code at -O0 (``OPT_SLOW``) and
+  the Verilator runtime library at -O2. Before, -O2 was passed in the compiler flags and so applied
+  to every file.
 * ``make mutants`` reuses the builds of ``make test`` for its baseline and gives every row the
   shortest test that kills it, so only the rows of qn_upd and qn_regs need a top-level build.
 
@@ -388,17 +403,97 @@ The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, 
 equivalent by eqy in 108 s. With it the table stands at 26 killed, 1 proved, 2 waived and 1 open
 (m13). The next CI run is the first to take the mutant step in one piece with both fixes.
 
-lint, elab and test take 17 minutes together against the ten-minute aim. The N = 16 model build
-is the longest single job, and conv_random, conv_bwd_large_k and conv_random_bwd_wide are the
-longest tests.
-
-The N = 16 model is the longest single job of CI. Verilator puts its C++ into as many groups as
-build jobs (``-j``), and each group compiles on one core, so with JOBS=8 the groups are smaller
-than in our JOBS=4 build.
-
 The SymbiYosys proofs are not part of ``make ci`` yet. All seven tasks of ``make formal`` (the
 proofs and witnesses of qn_upd, qn_cmd_sb and qn_dma_rd) passed in 18 min 47 s of wall clock and
 9 min 56 s of CPU time with three tasks at a time (``make -C dv/formal -j3 all``, same load as
 above). They could run beside the mutants, but until a whole CI run has been timed we cannot show
 that they fit the thirty minutes. The commit-gate proof is undecided and sits in the separate
 ``long`` target, so it stays out of CI until it has a bounded depth in the formal document.
+
+Time of lint, elab and test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the run above lint, elab and test took 17 minutes together against the ten-minute aim. Within
+the test step the top level ran one model after the other: the N = 16 model build (6.5 minutes of
+wall clock), its tests (the longest being conv_random_bwd_wide with 133 s, conv_random with 132 s
+and conv_bwd_large_k with 112 s), then the N = 4 build and its tests. We changed four things, all
+described in the list above. The five lint runs go side by side, the two models are built and
+tested at the same time as the unit testbenches, the generated C++ compiles at -O1 and -O0
+instead of -O2, and the three longest tests run as shards. No check was removed and no test case
+was dropped or shortened. ``--assert``, the bound checkers, -Wall, ``--x-initial unique`` and the
+random reset are as before.
+
+The machine was shared by seven other engineers, a layout run and a long simulation while we
+measured (load average 20 to 26 on 8 cores), and we were held to two jobs, so no whole
+``make test`` could be timed on 8 cores. We measured every part on its own with
+``/usr/bin/time -v`` and compare user (CPU) time. The load stretched the wall clock of the same
+runs three to seven times and also inflates the user time somewhat, so before and after were
+measured under the same load. A model build is timed in two parts, the Verilator run
+(``make -C dv/tb BUILD=... ARRAY_DIM=N JOBS=2 <build>/obj_nN/Vqn_top.mk``) and the C++ compile
+(``make -C dv/tb build ...`` afterwards).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Target
+     - Before (user time)
+     - After (user time)
+   * - lint, five runs
+     - ``make lint``
+     - 67 s (the same five runs in sequence), 90 s of wall clock in CI
+     - 67 s, the longest run (Verilator on the bound checkers) 30 s
+   * - N = 4 model, Verilator
+     - ``make -C dv/tb .../obj_n4/Vqn_top.mk ARRAY_DIM=4``
+     - 14 s
+     - 18 s, same generated code apart from the compiler flags
+   * - N = 4 model, C++
+     - ``make -C dv/tb build ARRAY_DIM=4 JOBS=2``
+     - 928 s
+     - 229 s
+   * - N = 16 model, Verilator
+     - ``make -C dv/tb .../obj_n16/Vqn_top.mk ARRAY_DIM=16``
+     - not measured, unchanged
+     - 45 s
+   * - N = 16 model, C++
+     - ``make -C dv/tb build ARRAY_DIM=16 JOBS=2``
+     - not measured
+     - 354 s
+   * - conv_layer at N = 4
+     - ``make -C dv/tb run TEST=conv_layer ARRAY_DIM=4``
+     - 41.9 s, 667,346 cycles
+     - 45.3 s, 667,346 cycles and the same log
+   * - top-level tests at N = 4 (22 tests, with conv_random and conv_random_bwd_wide)
+     - ``make test-top-4 JOBS=2``
+     - not run, the list is new
+     - 231 s for 38 processes, 38 passed. The random tests ran in eight shards and
+       conv_bwd_large_k in three. With two shards each, as the list now has them, these three
+       tests were run again alone and passed.
+   * - top-level tests at N = 16
+     - ``make test-top-16 JOBS=2``
+     - not measured
+     - 614 s for 50 processes (the three longest tests in three shards each), 50 passed. The
+       longest process was step_conv with 41 s.
+
+Most of the compile time was the evaluation code at -O2. One large file of it took 52 s at -O2
+and 19 s at -O1, and a file of construction code took 26 s at -O2 and 5 s at -O0. The cost is
+about 8% more simulation time (conv_layer above).
+
+Every unsharded test gave the same cycle count as in the CI run of the merged design (19 tests at
+N = 4 and 41 at N = 16). For conv_random and conv_random_bwd_wide at N = 16 we compared the bytes
+checked in every case, and the three shards together gave the same figures, case for case, as the
+unsharded test.
+
+At N = 4 the random convolutions are cheap, because the case list keeps every case under about
+10,000 cycles there. conv_random took 32 s and conv_random_bwd_wide 36 s of user time in two
+shards each. At N = 16 a cycle costs far more, so the three sharded tests are split in three.
+
+Adding up the user times, the test step now needs about 1,500 s of CPU apart from the unit
+testbenches: 400 s for the N = 16 model, 250 s for the N = 4 model, 610 s for the N = 16 tests and
+230 s for the N = 4 tests. That is about three minutes on 8 free cores. The unit testbenches were
+not measured, and in the CI run above they finished within five minutes of the start of the step
+while the N = 16 model compiled beside them. The longest chain of the step (the Verilator run and
+the C++ of the N = 16 model, then its longest test) takes about two and a half minutes. We
+therefore expect about five minutes for ``make test`` and about eight for lint, elab and test
+together. This is an estimate from parts measured under load, not a timed CI run, and the next
+``bash .ci/run`` will give the real figure.

@@ -39,8 +39,8 @@ conv_random four times with `+shard=1/4` to `+shard=4/4`, and shard K takes the 
 is K-1 modulo 4. Every shard draws the whole list and the same input data first, so a case sees the
 same shape and addresses in any shard, and each shard must print its own PASS line
 (`PASS conv_random shard 2/4`). A shard without a case, or a test that ignores `+shard`, fails.
-conv_random, conv_random_bwd_wide and conv_bwd_large_k take `+shard`. Its log is
-logs_n16/conv_random.2of4.log, and a shard is rerun with
+conv_random, conv_random_bwd_wide and conv_bwd_large_k take `+shard`. The log of the second shard
+is logs_n16/conv_random.2of4.log, and that shard is rerun with
 `make run TEST=conv_random ARGS="+shard=2/4"`.
 
 Verilation reruns only when the RTL, rtl/qn_top.f or dv/sva/qn_sva.f changes. The bound
@@ -87,7 +87,7 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | train200 | 200 training steps of a two-convolution, two-FC network against NumPy (outside the default list, about 42,000 cycles a step) |
 | checker_sanity | The memory comparison catches a flipped byte and a stray write |
 | conv_random | CONV_FWD with every K from 1 to 16 and CONV_BWD with K 1 to 4 on maps up to 64 columns, some with the kernel as large as the padded map, plus 8 random shapes, all checked by dv/numpy/qn_ref.py too |
-| conv_random_bwd_wide | CONV_BWD with every K from 5 to 16 (outside the default list) |
+| conv_random_bwd_wide | CONV_BWD with every K from 5 to 16 |
 | conv_layer | Two training steps of a 16-to-16 channel 3x3 layer on 32x32 maps in bands of 8 rows |
 | conv_layer_long | The same over eight images |
 | conv_fwd_fp32 | Full-map forward pass with FP32 output, also checked by dv/numpy/qn_ref.py |
