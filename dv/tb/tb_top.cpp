@@ -313,8 +313,7 @@ int main(int argc, char** argv) {
         printf("FAIL %s: +shard wants K/N with 1 <= K <= N\n", arg.c_str());
         return 2;
       }
-    }
-    else if (arg == "+list" || arg == "--list") {
+    } else if (arg == "+list" || arg == "--list") {
       for (const auto& test : test_table()) printf("%s\n", test.name);
       return 0;
     } else if (arg[0] != '+' && arg[0] != '-' && name.empty())
