@@ -488,12 +488,16 @@ At N = 4 the random convolutions are cheap, because the case list keeps every ca
 10,000 cycles there. conv_random took 32 s and conv_random_bwd_wide 36 s of user time in two
 shards each. At N = 16 a cycle costs far more, so the three sharded tests are split in three.
 
-Adding up the user times, the test step now needs about 1,500 s of CPU apart from the unit
-testbenches: 400 s for the N = 16 model, 250 s for the N = 4 model, 610 s for the N = 16 tests and
-230 s for the N = 4 tests. That is about three minutes on 8 free cores. The unit testbenches were
-not measured, and in the CI run above they finished within five minutes of the start of the step
-while the N = 16 model compiled beside them. The longest chain of the step (the Verilator run and
-the C++ of the N = 16 model, then its longest test) takes about two and a half minutes. We
-therefore expect about five minutes for ``make test`` and about eight for lint, elab and test
-together. This is an estimate from parts measured under load, not a timed CI run, and the next
-``bash .ci/run`` will give the real figure.
+The unit testbenches and the model self-check are unchanged. Built and run one at a time
+(``make test-unit JOBS=1``, each build on two jobs) the ten unit testbenches took 906 s of user
+time, and ``make test-model`` took 27 s.
+
+Adding up the user times, the test step now needs about 2,400 s of CPU: 910 s for the unit
+testbenches, 400 s for the N = 16 model, 250 s for the N = 4 model, 610 s for the N = 16 tests,
+230 s for the N = 4 tests and 30 s for the model self-check. That is about five minutes on 8 free
+cores. The longest chain of the step (the Verilator run and the C++ of the N = 16 model, then its
+longest test) takes about two and a half minutes, so the step is limited by the cores and not by
+that chain. We therefore expect about five and a half minutes for ``make test`` and about eight for
+lint, elab and test together. This is an estimate from parts measured under load, not a timed CI
+run, and the next ``bash .ci/run`` will give the real figure. The unit testbenches are now the
+largest share, and three of them (dist, cmd, dma) still compile every file at -O2.
