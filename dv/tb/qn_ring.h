@@ -4,6 +4,8 @@
 #define QN_RING_H
 
 #include <cstdint>
+#include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <vector>
 
@@ -88,6 +90,10 @@ inline QnCmd qn_store_cvt(uint32_t spad, uint64_t mem_addr, uint32_t words) {
 // Returns an empty command (opcode NOP) when the count has no such split.
 inline QnCmd qn_dma_block(uint32_t op, uint32_t fmt, uint32_t spad, uint64_t mem_addr,
                           uint32_t words) {
+  if (words == 0) {
+    std::fprintf(stderr, "qn_dma_block: a block of zero words\n");
+    std::abort();
+  }
   uint32_t row = words < 64 ? words : 64;
   while (row > 1 && (words % row || words / row > 64)) row--;
   if (words % row || words / row > 64) return qn_nop();
