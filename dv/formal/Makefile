@@ -4,7 +4,7 @@ SBY    ?= sby
 BUILD  ?= $(abspath ../../build/formal)
 export TMPDIR := /tmp
 
-UPD_TASKS    := prove reach_skip
+UPD_TASKS    := prove gate reach_skip
 UPD_LONG     := full reach_write
 CMD_SB_TASKS := prove reach
 DMA_RD_TASKS := prove full reach

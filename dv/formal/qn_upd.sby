@@ -1,5 +1,6 @@
 [tasks]
 prove
+gate
 full
 reach_write reach
 reach_skip reach
@@ -7,6 +8,9 @@ reach_skip reach
 [options]
 prove: mode prove
 prove: timeout 1800
+gate: mode prove
+gate: depth 3
+gate: timeout 600
 full: mode bmc
 full: depth 170
 full: timeout 3600
@@ -18,12 +22,14 @@ reach: timeout 2400
 
 [engines]
 prove: abc pdr
+gate: smtbmc yices
 full: abc bmc3
 reach: abc bmc3
 
 [script]
 prove: read_slang -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-full: read_slang -D QN_FORMAL_GATE -D QN_FORMAL_FULL -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+gate: read_slang -D QN_FORMAL_GATE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+full: read_slang -D QN_FORMAL_FULL -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 reach_write: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_WRITE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 reach_skip: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_SKIP -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 prep -top qn_upd_formal

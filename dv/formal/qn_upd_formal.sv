@@ -40,7 +40,8 @@ module qn_upd_formal (
     input wire         wb_written,
     input wire         rec_ready,
     input wire         rec_done,
-    input wire [  1:0] rec_err
+    input wire [  1:0] rec_err,
+    input wire [255:0] read_any
 );
 
   `include "qn_params.vh"
@@ -54,6 +55,7 @@ module qn_upd_formal (
   localparam integer SKIP_NOTICE = 16;
   localparam integer BEGIN_BOUND = 8;
   localparam integer COMMIT_BOUND = 400;
+  localparam integer LAND_DEPTH = 8;
 
   // reset for the first cycle
   reg rst_n = 1'b0;
@@ -263,6 +265,10 @@ module qn_upd_formal (
     end else if (two_entries && return_addr == table_addr + 13'd1) begin
       spad_upd_rd_data = entry1;
     end
+`ifdef QN_FORMAL_GATE
+    // The gate must hold whatever the scratchpad holds, so the gate proof reads free data.
+    spad_upd_rd_data = read_any;
+`endif
     if (rst_n && upd_spad_rd_req && grant_wait == GRANT_WAIT) assume(grant);
   end
 
@@ -509,21 +515,106 @@ module qn_upd_formal (
   wire committing = u_dut.committing;
   wire in_step = u_dut.in_step;
   wire skip_reported = u_dut.skip_reported;
+  wire in_check = (u_dut.state == u_dut.ST_CHECK);
+  wire in_pass_one = (u_dut.state == u_dut.ST_PASS_ONE);
+  wire in_norm = (u_dut.state == u_dut.ST_NORM);
   wire in_pass_two = (u_dut.state == u_dut.ST_PASS_TWO);
+
+  // walker and pass 2 pipeline of qn_upd_pass
+  wire walk_idle = (u_dut.u_pass.walk_state == u_dut.u_pass.WK_IDLE);
+  wire mode_check = (u_dut.u_pass.mode == u_dut.u_pass.MODE_CHECK);
+  wire mode_one = (u_dut.u_pass.mode == u_dut.u_pass.MODE_ONE);
+  wire mode_two = (u_dut.u_pass.mode == u_dut.u_pass.MODE_TWO);
+  wire [3:0] land_count = u_dut.u_pass.land_count;
+  wire [3:0] out_count = u_dut.u_pass.out_count;
+  wire [3:0] reserved = u_dut.u_pass.reserved;
+  wire request_word = u_dut.u_pass.upd_spad_rd_req &&
+                      (u_dut.u_pass.read_kind != u_dut.u_pass.KIND_ENTRY);
+  wire request_entry = u_dut.u_pass.upd_spad_rd_req && !request_word;
+  reg [2:0] reads_landing;
+  reg [2:0] entry_reads;
+  integer   landing;
+  always @(*) begin
+    reads_landing = 3'd0;
+    entry_reads   = 3'd0;
+    for (landing = 0; landing < QN_SPAD_RD_LAT; landing = landing + 1) begin
+      if (u_dut.u_pass.kind_valid_pipe[landing]) begin
+        if (u_dut.u_pass.kind_pipe[landing] == u_dut.u_pass.KIND_ENTRY) begin
+          entry_reads = entry_reads + 3'd1;
+        end else begin
+          reads_landing = reads_landing + 3'd1;
+        end
+      end
+    end
+  end
+  wire before_command = (u_dut.state == u_dut.ST_IDLE) || (u_dut.state == u_dut.ST_BEGIN);
+  wire before_commit = before_command || (u_dut.state == u_dut.ST_COMMIT);
+  wire before_decision = before_commit || in_check || in_pass_one;
+  wire entry_waiting = (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_WAIT);
+  wire scaling = (u_dut.u_pass.walk_state == u_dut.u_pass.WK_SCALE);
+  wire streaming = (u_dut.u_pass.walk_state == u_dut.u_pass.WK_STREAM) ||
+                   (u_dut.u_pass.walk_state == u_dut.u_pass.WK_SETTLE);
+  wire stream_quiet = (land_count == 4'd0) && (reserved == 4'd0) && !u_dut.u_pass.word_loaded &&
+                      !u_dut.u_pass.have_grad && !u_dut.u_pass.e0_valid;
+  wire pipe_quiet = (u_dut.u_pass.update_valid == 0) && !u_dut.u_pass.copy_push &&
+                    (out_count == 4'd0) && !upd_wb_valid && (u_dut.u_pass.writes_open == 5'd0);
+
+  function fifo_consistent;
+    input [3:0] count;
+    input [2:0] write_pointer;
+    input [2:0] read_pointer;
+    begin
+      fifo_consistent = (count <= 4'd8) &&
+                        (count[2:0] == write_pointer - read_pointer);
+    end
+  endfunction
 
   always @(*) begin
     if (rst_n) begin
 `ifdef QN_FORMAL_GATE
-      // gate: words only in pass 2 of a step with no flag at its decision
-      if (upd_wb_valid) begin
-        assert(in_pass_two && decided && !any_flag && committing);
-        assert(!step_bad && !queue_skip);
-      end
-      if (commit_done && (step_bad || queue_skip)) assert(upd_regs_h_flags[0]);
+      // gate
+      if (upd_wb_valid) assert(in_pass_two && decided && !any_flag && committing);
+
+      // unit state around the decision
+      if (in_pass_two) assert(decided && !any_flag && committing);
+      if (in_norm) assert(decided && committing);
+      if (decided) assert(committing && !before_decision);
+      if (committing) assert(!before_command);
+      if (!before_commit) assert(committing);
+
+      // walker busy only in the unit state of its pass
+      assert(walk_idle || (mode_check && in_check) || (mode_one && in_pass_one) ||
+             (mode_two && in_pass_two));
+      if (u_dut.check_start || u_dut.check_done) assert(in_check && walk_idle);
+      if (u_dut.one_start || u_dut.one_done) assert(in_pass_one && walk_idle);
+      if (u_dut.two_start || u_dut.two_done) assert(in_pass_two && walk_idle);
+      if (scaling) assert(mode_two);
+      if (streaming) assert(!mode_check);
+
+      // pass 2 pipeline empty outside a pass 2 walk
+      if (walk_idle) assert(pipe_quiet);
+      if (!pipe_quiet) assert(mode_two);
+
+      // reads in flight and the landing FIFO
+      assert(entry_reads + {2'd0, request_entry} == {2'd0, entry_waiting});
+      if (request_word) assert(streaming);
+      if (!streaming) assert(stream_quiet && reads_landing == 3'd0);
+      assert(u_dut.u_pass.kind_valid_pipe[0] == read_pipe[0]);
+      assert(u_dut.u_pass.kind_valid_pipe[1] == read_pipe[1]);
+      assert(u_dut.u_pass.kind_valid_pipe[2] == read_pipe[2]);
+      assert(u_dut.u_pass.kind_valid_pipe[3] == read_pipe[3]);
+      assert(reserved == {3'd0, request_word} + {1'b0, reads_landing} + land_count);
+      assert(reserved <= LAND_DEPTH);
+      assert(fifo_consistent(land_count, u_dut.u_pass.u_land.wr_ptr, u_dut.u_pass.u_land.rd_ptr));
+      assert(fifo_consistent(out_count, u_dut.u_pass.u_out.wr_ptr, u_dut.u_pass.u_out.rd_ptr));
+      assert(u_dut.u_pass.writes_open == wb_open);
 `elsif QN_FORMAL_REACH
 `else
       if (step_open && step_bad) assert(any_flag);
       if (decided) assert(cmd_open && queue_commit && !queue_valid);
+
+      // a clean decision is one the reference agrees with
+      if (decided && !any_flag) assert(!step_bad && !queue_skip);
 
       // a COMMIT runs inside the open step it closes
       if (committing) assert(cmd_open && queue_commit && !queue_valid && in_step);
