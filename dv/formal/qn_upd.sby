@@ -1,16 +1,20 @@
 [tasks]
 prove
 gate
+progress
 full
 reach_write reach
 reach_skip reach
 
 [options]
 prove: mode prove
-prove: timeout 1800
+prove: depth 3
+prove: timeout 600
 gate: mode prove
 gate: depth 3
 gate: timeout 600
+progress: mode prove
+progress: timeout 1200
 full: mode bmc
 full: depth 170
 full: timeout 3600
@@ -21,14 +25,16 @@ reach: aigsmt none
 reach: timeout 2400
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 gate: smtbmc yices
+progress: abc pdr
 full: abc bmc3
 reach: abc bmc3
 
 [script]
 prove: read_slang -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 gate: read_slang -D QN_FORMAL_GATE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+progress: read_slang -D QN_FORMAL_GATE -D QN_FORMAL_PROGRESS -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 full: read_slang -D QN_FORMAL_FULL -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 reach_write: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_WRITE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 reach_skip: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_SKIP -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v

@@ -57,6 +57,18 @@ module qn_upd_formal (
   localparam integer COMMIT_BOUND = 400;
   localparam integer LAND_DEPTH = 8;
 
+  // progress bounds in cycles
+  localparam integer COMMIT_CYCLES = 5;
+  localparam integer CHECK_CYCLES = 30;
+  localparam integer NORM_CYCLES = 120;
+  localparam integer RECORD_CYCLES = 8;
+  localparam integer READ_CYCLES = 4;
+  localparam integer ENTRY_CYCLES = 8;
+  localparam integer SCALE_CYCLES = 12;
+  localparam integer ISSUE_GAP = 16;
+  localparam integer SETTLE_CYCLES = 30;
+  localparam integer FINISH_CYCLES = 30;
+
   // reset for the first cycle
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
@@ -515,6 +527,8 @@ module qn_upd_formal (
   wire committing = u_dut.committing;
   wire in_step = u_dut.in_step;
   wire skip_reported = u_dut.skip_reported;
+  wire idle = (u_dut.state == u_dut.ST_IDLE);
+  wire in_begin = (u_dut.state == u_dut.ST_BEGIN);
   wire in_check = (u_dut.state == u_dut.ST_CHECK);
   wire in_pass_one = (u_dut.state == u_dut.ST_PASS_ONE);
   wire in_norm = (u_dut.state == u_dut.ST_NORM);
@@ -569,6 +583,24 @@ module qn_upd_formal (
     end
   endfunction
 
+  // cycles in the current unit state, walker state and since the last stream read
+  reg  [3:0] state_seen;
+  reg  [2:0] walk_seen;
+  reg  [7:0] state_count;
+  reg  [7:0] walk_count;
+  reg  [7:0] issue_gap;
+  wire [7:0] state_age = (u_dut.state == state_seen) ? state_count : 8'd0;
+  wire [7:0] walk_age = (u_dut.u_pass.walk_state == walk_seen) ? walk_count : 8'd0;
+
+  always @(posedge clk) begin
+    state_seen  <= u_dut.state;
+    walk_seen   <= u_dut.u_pass.walk_state;
+    state_count <= (state_age != 8'd255) ? state_age + 8'd1 : state_age;
+    walk_count  <= (walk_age != 8'd255) ? walk_age + 8'd1 : walk_age;
+    if (!rst_n || !streaming || u_dut.u_pass.stream_issue) issue_gap <= 8'd0;
+    else if (issue_gap != 8'd255) issue_gap <= issue_gap + 8'd1;
+  end
+
   always @(*) begin
     if (rst_n) begin
 `ifdef QN_FORMAL_GATE
@@ -608,6 +640,28 @@ module qn_upd_formal (
       assert(fifo_consistent(land_count, u_dut.u_pass.u_land.wr_ptr, u_dut.u_pass.u_land.rd_ptr));
       assert(fifo_consistent(out_count, u_dut.u_pass.u_out.wr_ptr, u_dut.u_pass.u_out.rd_ptr));
       assert(u_dut.u_pass.writes_open == wb_open);
+
+`ifdef QN_FORMAL_PROGRESS
+      // cycles per unit state
+      if (u_dut.state == u_dut.ST_COMMIT) assert(state_age < COMMIT_CYCLES);
+      if (in_check) assert(state_age < CHECK_CYCLES);
+      if (in_norm) assert(state_age < NORM_CYCLES);
+      if (u_dut.state == u_dut.ST_RECORD_WAIT) assert(state_age < RECORD_CYCLES);
+      if (u_dut.state == u_dut.ST_SKIP || u_dut.state == u_dut.ST_SCALE_DOWN ||
+          u_dut.state == u_dut.ST_SCALE_UP || u_dut.state == u_dut.ST_RECORD ||
+          u_dut.state == u_dut.ST_PUBLISH) begin
+        assert(state_age == 8'd0);
+      end
+
+      // cycles per walker state
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_READ) assert(walk_age < READ_CYCLES);
+      if (entry_waiting) assert(walk_age < ENTRY_CYCLES);
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_USE) assert(walk_age == 8'd0);
+      if (scaling) assert(walk_age < SCALE_CYCLES);
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_STREAM) assert(issue_gap < ISSUE_GAP);
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_SETTLE) assert(walk_age < SETTLE_CYCLES);
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_FINISH) assert(walk_age < FINISH_CYCLES);
+`endif
 `elsif QN_FORMAL_REACH
 `else
       if (step_open && step_bad) assert(any_flag);
@@ -632,6 +686,42 @@ module qn_upd_formal (
 
       if (upd_cmd_done) assert(cmd_open && !queue_valid && upd_cmd_tag == queue_tag);
       assert(begin_age <= BEGIN_BOUND);
+
+      // induction lemmas: the command in flight
+      if (queue_valid) assert(cmd_open && idle && !upd_cmd_done);
+      if (!cmd_open) assert(idle && !upd_cmd_done);
+      if (upd_cmd_done) assert(idle);
+      if (cmd_open && !queue_valid) begin
+        assert(u_dut.tag == queue_tag);
+        if (queue_commit) begin
+          assert(u_dut.skip_request == queue_skip);
+          assert(!in_begin && (!idle || upd_cmd_done));
+        end else begin
+          assert(in_begin || (idle && upd_cmd_done));
+        end
+      end
+      assert(program_in_step == (cmd_open ? !queue_commit : step_open));
+      if (in_begin) assert(begin_age + {1'b0, u_dut.settle} == 4'd4);
+      if (!cmd_open || queue_valid || queue_commit) assert(begin_age == 4'd0);
+      if (idle && upd_cmd_done && !queue_commit) assert(begin_age == 4'd5);
+
+      if (cmd_open) assert(step_open == queue_commit);
+      if (decided) assert(committing && !before_decision);
+      if (committing) assert(!before_command);
+      if (!before_commit) assert(committing);
+      if (!before_commit && u_dut.skip_request) assert(u_dut.flag_fault);
+      if (in_step && skip_reported) assert(any_flag);
+      if (cmd_open && !queue_commit && !queue_valid) begin
+        assert(skipped_count == 2'd0 && !upd_regs_step_skipped);
+      end
+      if (record_open || upd_dma_rec_valid) assert(u_dut.state == u_dut.ST_RECORD_WAIT);
+      if (record_open) assert(!upd_dma_rec_valid);
+
+      // induction lemmas: the unit registers what the reference delays
+      assert(fault_late == u_dut.fault_q);
+      assert(set_pending_late == u_dut.set_pending_q);
+      assert(pend_clear_late == u_dut.pend_clear_q);
+      assert(screen_late == ((u_dut.screened_nonfinite != 7'd0) || u_dut.scr_overflow_q));
 `endif
 
 `ifdef QN_FORMAL_REACH_WRITE
