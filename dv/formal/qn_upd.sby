@@ -22,10 +22,10 @@ full: abc bmc3
 reach: abc bmc3
 
 [script]
-prove: read_slang -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-full: read_slang -D QN_FORMAL_GATE -D QN_FORMAL_FULL -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-reach_write: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_WRITE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-reach_skip: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_SKIP -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+prove: read_slang -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+full: read_slang -D QN_FORMAL_GATE -D QN_FORMAL_FULL -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+reach_write: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_WRITE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+reach_skip: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_SKIP -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 prep -top qn_upd_formal
 flatten
 techmap t:$shiftx
@@ -35,6 +35,8 @@ setundef -anyseq
 [files]
 qn_upd_formal.sv
 ../../rtl/upd/qn_upd.v
+../../rtl/upd/qn_upd_persistent.v
+../../rtl/upd/qn_upd_pass_two.v
 ../../rtl/upd/qn_upd_pass.v
 ../../rtl/upd/qn_upd_norm.v
 ../../rtl/common/qn_fifo.v
@@ -44,4 +46,5 @@ stub/qn_f32_to_bf16.v
 rtl/include/qn_params.vh ../../rtl/include/qn_params.vh
 rtl/include/qn_isa.vh ../../rtl/include/qn_isa.vh
 rtl/include/qn_causes.vh ../../rtl/include/qn_causes.vh
+rtl/include/qn_regmap.vh ../../rtl/include/qn_regmap.vh
 rtl/upd/qn_upd_seed_table.vh ../../rtl/upd/qn_upd_seed_table.vh

@@ -73,4 +73,20 @@ localparam integer QN_FADD_LAT      = 4;
 localparam integer QN_FMUL_LAT      = 5;
 localparam integer QN_FANOUT_LAT    = 2;
 localparam integer QN_PHASES        = 4;
+
+// update unit values and health state
+localparam integer QN_FP32_W        = 32;
+localparam integer QN_BF16_W        = 16;
+localparam integer QN_FP32_EXP_LSB  = 23;
+localparam integer QN_FP32_EXP_W    = 8;
+localparam integer QN_FP32_LANES    = QN_WORD_W / QN_FP32_W;
+localparam integer QN_BF16_LANES    = QN_WORD_W / QN_BF16_W;
+localparam integer QN_LS_EXP_W      = 8;
+localparam integer QN_LS_CLEAN_W    = 16;
+localparam integer QN_STEP_W        = 32;
+localparam integer QN_NONFINITE_W   = 32;
+localparam integer QN_CAUSE_W       = 8;
+localparam integer QN_REC_LOG2_W    = 4;
+localparam integer QN_REC_SLOT_W    = 12;
+localparam integer QN_REC_ERR_W     = 2;
 /* verilator lint_on UNUSEDPARAM */

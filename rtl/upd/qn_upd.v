@@ -4,9 +4,9 @@
 // pass 1, takes its one decision, then either writes the masters in pass 2 or skips, updates e and
 // the clean counter, writes the health record through the DMA and publishes it in one cycle.
 module qn_upd (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         unit_rst_n,
+    input wire clk,
+    input wire rst_n,
+    input wire unit_rst_n,
 
     // command queue
     input  wire         cmd_upd_valid,
@@ -24,42 +24,42 @@ module qn_upd (
     input  wire         cmd_upd_set_pending,
 
     // screening
-    input  wire [  1:0] wb_upd_scr_words,
-    input  wire [  5:0] wb_upd_scr_nonfinite,
-    input  wire         wb_upd_scr_overflow,
-    input  wire         dma_upd_scr_word,
-    input  wire [  4:0] dma_upd_scr_nonfinite,
-    output wire [  7:0] upd_wb_ls_exp,
-    output wire [  7:0] upd_vec_ls_exp,
+    input  wire [1:0] wb_upd_scr_words,
+    input  wire [5:0] wb_upd_scr_nonfinite,
+    input  wire       wb_upd_scr_overflow,
+    input  wire       dma_upd_scr_word,
+    input  wire [4:0] dma_upd_scr_nonfinite,
+    output wire [7:0] upd_wb_ls_exp,
+    output wire [7:0] upd_vec_ls_exp,
 
     // registers
-    input  wire         regs_upd_exp_held,
-    input  wire [  7:0] regs_upd_exp_value,
-    input  wire [  7:0] regs_upd_exp_min,
-    input  wire [  7:0] regs_upd_exp_max,
-    input  wire [ 15:0] regs_upd_interval,
-    input  wire [ 31:0] regs_upd_clip,
-    input  wire [ 39:5] regs_upd_rec_base,
-    input  wire [  3:0] regs_upd_rec_log2,
-    input  wire         regs_upd_pend_clear,
-    input  wire [  7:0] regs_upd_err_cause,
-    output reg          upd_regs_exp_taken,
-    output wire [  7:0] upd_regs_exp,
-    output wire [ 15:0] upd_regs_clean,
-    output wire [ 31:0] upd_regs_step,
-    output wire         upd_regs_pending,
-    output wire         upd_regs_in_step,
-    output wire         upd_regs_step_faulted,
-    output wire         upd_regs_committing,
-    output reg          upd_regs_step_skipped,
-    output reg          upd_regs_step_done,
-    output reg  [ 31:0] upd_regs_h_step,
-    output reg  [ 31:0] upd_regs_h_norm,
-    output reg  [ 31:0] upd_regs_h_nonfinite,
-    output reg  [ 31:0] upd_regs_h_flags,
-    output reg          upd_regs_err_valid,
-    output reg  [ 15:0] upd_regs_err_index,
-    output reg  [  7:0] upd_regs_err_cause,
+    input  wire        regs_upd_exp_held,
+    input  wire [ 7:0] regs_upd_exp_value,
+    input  wire [ 7:0] regs_upd_exp_min,
+    input  wire [ 7:0] regs_upd_exp_max,
+    input  wire [15:0] regs_upd_interval,
+    input  wire [31:0] regs_upd_clip,
+    input  wire [39:5] regs_upd_rec_base,
+    input  wire [ 3:0] regs_upd_rec_log2,
+    input  wire        regs_upd_pend_clear,
+    input  wire [ 7:0] regs_upd_err_cause,
+    output reg         upd_regs_exp_taken,
+    output wire [ 7:0] upd_regs_exp,
+    output wire [15:0] upd_regs_clean,
+    output wire [31:0] upd_regs_step,
+    output wire        upd_regs_pending,
+    output wire        upd_regs_in_step,
+    output wire        upd_regs_step_faulted,
+    output wire        upd_regs_committing,
+    output reg         upd_regs_step_skipped,
+    output reg         upd_regs_step_done,
+    output reg  [31:0] upd_regs_h_step,
+    output reg  [31:0] upd_regs_h_norm,
+    output reg  [31:0] upd_regs_h_nonfinite,
+    output reg  [31:0] upd_regs_h_flags,
+    output reg         upd_regs_err_valid,
+    output reg  [15:0] upd_regs_err_index,
+    output reg  [ 7:0] upd_regs_err_cause,
 
     // scratchpad read port
     output wire         upd_spad_rd_req,
@@ -84,183 +84,211 @@ module qn_upd (
     input  wire         dma_upd_rec_done,
     input  wire [  1:0] dma_upd_rec_err,
 
-    output wire         upd_idle
+    output wire upd_idle
 );
 
   `include "qn_params.vh"
   `include "qn_isa.vh"
   `include "qn_causes.vh"
+  `include "qn_regmap.vh"
 
-  localparam signed [7:0] EXP_FLOOR = -8'sd126;
-  localparam [2:0] SETTLE_CYCLES = 3'd4;
+  localparam integer STATE_W = 4;
+  localparam integer SETTLE_W = 3;
+  localparam integer SCREEN_WORDS_W = 2;
+  localparam integer WB_NONFINITE_W = 6;
+  localparam integer DMA_NONFINITE_W = 5;
+  localparam integer SCREENED_W = WB_NONFINITE_W + 1;
+  localparam integer SKIP_CAUSES = QN_HF_CAUSE_W;
+  localparam integer FIELD_W = 32;
+  localparam integer RECORD_OFFSET_W = 5;
+  localparam integer RECORD_BASE_W = QN_AXI_AW - RECORD_OFFSET_W;
+  localparam integer RECORD_STEP = 0;
+  localparam integer RECORD_NORM = 1;
+  localparam integer RECORD_NONFINITE = 2;
+  localparam integer RECORD_FLAGS = 3;
+  localparam integer RECORD_CAUSE = 4;
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_BEGIN = 4'd1;
-  localparam [3:0] ST_COMMIT = 4'd2;
-  localparam [3:0] ST_CHECK = 4'd3;
-  localparam [3:0] ST_PASS_ONE = 4'd4;
-  localparam [3:0] ST_NORM = 4'd5;
-  localparam [3:0] ST_PASS_TWO = 4'd6;
-  localparam [3:0] ST_SKIP = 4'd7;
-  localparam [3:0] ST_SCALE_DOWN = 4'd8;
-  localparam [3:0] ST_SCALE_UP = 4'd9;
-  localparam [3:0] ST_RECORD = 4'd10;
-  localparam [3:0] ST_RECORD_WAIT = 4'd11;
-  localparam [3:0] ST_PUBLISH = 4'd12;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd4;
+  localparam [SETTLE_W-1:0] SETTLE_ONE = 1;
+
+  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
+  localparam [STATE_W-1:0] ST_BEGIN = 4'd1;
+  localparam [STATE_W-1:0] ST_COMMIT = 4'd2;
+  localparam [STATE_W-1:0] ST_CHECK = 4'd3;
+  localparam [STATE_W-1:0] ST_PASS_ONE = 4'd4;
+  localparam [STATE_W-1:0] ST_NORM = 4'd5;
+  localparam [STATE_W-1:0] ST_PASS_TWO = 4'd6;
+  localparam [STATE_W-1:0] ST_SKIP = 4'd7;
+  localparam [STATE_W-1:0] ST_SCALE_DOWN = 4'd8;
+  localparam [STATE_W-1:0] ST_SCALE_UP = 4'd9;
+  localparam [STATE_W-1:0] ST_RECORD = 4'd10;
+  localparam [STATE_W-1:0] ST_RECORD_WAIT = 4'd11;
+  localparam [STATE_W-1:0] ST_PUBLISH = 4'd12;
 
   // persistent state, kept over a soft reset
-  reg         [ 7:0] ls_exp;
-  reg         [15:0] clean_count;
-  reg         [31:0] step_count;
-  reg                pending;
+  wire [QN_LS_EXP_W-1:0] scale_exp;
+  wire [QN_LS_CLEAN_W-1:0] clean_count;
+  wire [QN_STEP_W-1:0] step_count;
+  wire pending;
+  wire fault_late;
+  wire [QN_LS_EXP_W-1:0] written_exp;
 
   // step state
-  reg         [ 3:0] state;
-  reg                in_step;
-  reg                committing;
-  reg                decided;
-  reg                skip_reported;
-  reg                flag_nonfinite;
-  reg                flag_overflow;
-  reg                flag_fault;
-  reg                flag_pending;
-  reg                flag_table;
-  reg                flag_grad_read;
-  reg         [31:0] nonfinite_count;
-  reg         [ 7:0] first_cause;
-  reg                first_cause_seen;
-  reg                capture_cause;
-  reg         [ 7:0] step_exp;
-  reg         [ 7:0] exp_min;
-  reg         [ 7:0] exp_max;
-  reg         [15:0] interval;
-  reg         [31:0] norm;
-  reg         [31:0] clip;
-  reg         [ 2:0] tag;
-  reg         [15:0] ring_index;
-  reg                skip_request;
-  reg         [ 2:0] settle;
-  reg         [12:0] table_addr;
-  reg         [ 7:0] table_last;
+  reg [STATE_W-1:0] state;
+  reg in_step;
+  reg committing;
+  reg decided;
+  reg skip_reported;
+  reg flag_nonfinite;
+  reg flag_overflow;
+  reg flag_fault;
+  reg flag_pending;
+  reg flag_table;
+  reg flag_grad_read;
+  reg [QN_NONFINITE_W-1:0] nonfinite_count;
+  reg [QN_CAUSE_W-1:0] first_cause;
+  reg first_cause_seen;
+  reg capture_cause;
+  reg [QN_LS_EXP_W-1:0] step_exp;
+  reg [QN_LS_EXP_W-1:0] scale_exp_min;
+  reg [QN_LS_EXP_W-1:0] scale_exp_max;
+  reg [QN_LS_CLEAN_W-1:0] growth_interval;
+  reg [QN_FP32_W-1:0] grad_norm;
+  reg [QN_FP32_W-1:0] clip_factor;
+  reg [QN_TAG_W-1:0] cmd_tag;
+  reg [QN_RING_IDX_W-1:0] ring_index;
+  reg skip_request;
+  reg [SETTLE_W-1:0] settle_count;
+  reg [QN_SPAD_AW-1:0] table_addr;
+  reg [QN_F_COMMIT_CNT_W-1:0] table_last_entry;
 
-  reg                check_start;
-  reg                one_start;
-  reg                two_start;
-  reg                norm_start;
-  wire               check_done;
-  wire               check_bad;
-  wire               one_done;
-  wire               one_bad;
-  wire               two_done;
-  wire        [31:0] partial0;
-  wire        [31:0] partial1;
-  wire        [31:0] partial2;
-  wire        [31:0] partial3;
-  wire               norm_done;
-  wire        [31:0] norm_value;
-  wire        [31:0] norm_clip;
+  reg check_start;
+  reg pass_one_start;
+  reg pass_two_start;
+  reg norm_start;
+  wire check_done;
+  wire table_bad;
+  wire pass_one_done;
+  wire gradient_bad;
+  wire pass_two_done;
+  wire [QN_FP32_W-1:0] partial_sum0;
+  wire [QN_FP32_W-1:0] partial_sum1;
+  wire [QN_FP32_W-1:0] partial_sum2;
+  wire [QN_FP32_W-1:0] partial_sum3;
+  wire norm_done;
+  wire [QN_FP32_W-1:0] norm_value;
+  wire [QN_FP32_W-1:0] norm_clip;
 
-  // screening reports and faults are registered first, because they arrive late from the ports
-  reg         [ 1:0] scr_words_q;
-  reg         [ 5:0] scr_wb_nonfinite_q;
-  reg                scr_overflow_q;
-  reg                scr_dma_word_q;
-  reg         [ 4:0] scr_dma_nonfinite_q;
-  reg                fault_q;
-  reg                set_pending_q;
-  reg                pend_clear_q;
+  // screening reports are registered first, because they arrive late from the ports
+  reg [SCREEN_WORDS_W-1:0] screen_words_q;
+  reg [WB_NONFINITE_W-1:0] screen_wb_nonfinite_q;
+  reg screen_overflow_q;
+  reg screen_dma_word_q;
+  reg [DMA_NONFINITE_W-1:0] screen_dma_nonfinite_q;
 
-  wire        [ 7:0] opcode = cmd_upd_cmd[QN_F_OP_LSB+:QN_F_OP_W];
-  wire               any_flag = flag_nonfinite || flag_overflow || flag_fault || flag_pending ||
-                                flag_table || flag_grad_read;
-  wire               skip_decided = in_step && any_flag;
-  wire               screening = in_step && !decided;
-  wire               fault_in_step = fault_q && in_step && !decided;
+  wire [QN_F_OP_W-1:0] opcode = cmd_upd_cmd[QN_F_OP_LSB+:QN_F_OP_W];
+  wire any_flag = flag_nonfinite || flag_overflow || flag_fault || flag_pending || flag_table ||
+                  flag_grad_read;
+  wire step_faulted = in_step && any_flag;
+  wire screening = in_step && !decided;
+  wire fault_in_step = fault_late && in_step && !decided;
 
   assign upd_cmd_ready         = (state == ST_IDLE);
   assign upd_idle              = (state == ST_IDLE);
-  assign upd_wb_ls_exp         = ls_exp;
-  assign upd_vec_ls_exp        = ls_exp;
-  assign upd_regs_exp          = ls_exp;
+  assign upd_wb_ls_exp         = scale_exp;
+  assign upd_vec_ls_exp        = scale_exp;
+  assign upd_regs_exp          = scale_exp;
   assign upd_regs_clean        = clean_count;
   assign upd_regs_step         = step_count;
   assign upd_regs_pending      = pending;
   assign upd_regs_in_step      = in_step;
-  assign upd_regs_step_faulted = skip_decided;
+  assign upd_regs_step_faulted = step_faulted;
   assign upd_regs_committing   = committing;
 
-  // exponent limits
-  function [7:0] exp_clamp;
-    input [7:0] value;
-    begin
-      exp_clamp = ($signed(value) < EXP_FLOOR) ? EXP_FLOOR : value;
-    end
-  endfunction
-
-  wire        [ 7:0] floor_min = exp_clamp(exp_min);
-  wire        [ 7:0] written_exp = exp_clamp(regs_upd_exp_value);
-  wire        [ 7:0] exp_down = ($signed(ls_exp) - 8'sd1 < $signed(floor_min)) ? floor_min :
-                                ls_exp - 8'd1;
-  wire        [ 7:0] exp_up = ($signed(ls_exp) >= $signed(exp_max)) ? exp_max : ls_exp + 8'd1;
-  wire        [16:0] clean_next = {1'b0, clean_count} + 17'd1;
-  wire               grow = (clean_next >= {1'b0, interval});
-
   // screening counts
-  wire        [ 6:0] screened_nonfinite = {1'b0, scr_wb_nonfinite_q} +
-                                          {2'b00, scr_dma_nonfinite_q};
-  wire        [32:0] count_sum = {1'b0, nonfinite_count} + {26'd0, screened_nonfinite};
-  wire               screened_any = (scr_words_q != 2'd0) || scr_dma_word_q;
+  wire [SCREENED_W-1:0] screened_nonfinite =
+      {1'b0, screen_wb_nonfinite_q} +
+      {{(SCREENED_W - DMA_NONFINITE_W) {1'b0}}, screen_dma_nonfinite_q};
+  wire [QN_NONFINITE_W:0] nonfinite_sum =
+      {1'b0, nonfinite_count} + {{(QN_NONFINITE_W + 1 - SCREENED_W) {1'b0}}, screened_nonfinite};
+  wire screened_any = (screen_words_q != {SCREEN_WORDS_W{1'b0}}) || screen_dma_word_q;
 
-  // record slot
-  wire        [11:0] record_mask = ~(12'hFFF << regs_upd_rec_log2);
-  wire        [11:0] record_slot = step_count[11:0] & record_mask;
-  wire        [ 5:0] skip_causes = {
-    flag_grad_read, flag_table, flag_pending, flag_fault, flag_overflow, flag_nonfinite
-  };
-  wire        [31:0] flags_word = {
-    ls_exp, step_exp, 2'b00, skip_causes, 7'd0, any_flag
-  };
+  // record slot and contents
+  wire [QN_REC_SLOT_W-1:0] slot_mask = ~({QN_REC_SLOT_W{1'b1}} << regs_upd_rec_log2);
+  wire [QN_REC_SLOT_W-1:0] record_slot = step_count[QN_REC_SLOT_W-1:0] & slot_mask;
+  wire [RECORD_BASE_W-1:0] record_base =
+      regs_upd_rec_base + {{(RECORD_BASE_W - QN_REC_SLOT_W) {1'b0}}, record_slot};
+  reg [SKIP_CAUSES-1:0] skip_causes;
+  reg [FIELD_W-1:0] health_flags;
+  reg [QN_WORD_W-1:0] record_data;
+
+  always @(*) begin
+    skip_causes = {SKIP_CAUSES{1'b0}};
+    skip_causes[QN_SKIP_NONFINITE] = flag_nonfinite;
+    skip_causes[QN_SKIP_OVERFLOW] = flag_overflow;
+    skip_causes[QN_SKIP_FAULT] = flag_fault;
+    skip_causes[QN_SKIP_PENDING] = flag_pending;
+    skip_causes[QN_SKIP_TABLE] = flag_table;
+    skip_causes[QN_SKIP_GRAD_READ] = flag_grad_read;
+  end
+
+  always @(*) begin
+    health_flags = {FIELD_W{1'b0}};
+    health_flags[QN_HF_SKIPPED] = any_flag;
+    health_flags[QN_HF_CAUSE_LSB+:QN_HF_CAUSE_W] = skip_causes;
+    health_flags[QN_HF_EXP_LSB+:QN_LS_EXP_W] = step_exp;
+    health_flags[QN_HF_NEXT_EXP_LSB+:QN_LS_EXP_W] = scale_exp;
+  end
+
+  always @(*) begin
+    record_data = {QN_WORD_W{1'b0}};
+    record_data[RECORD_STEP*FIELD_W+:QN_STEP_W] = step_count;
+    record_data[RECORD_NORM*FIELD_W+:QN_FP32_W] = grad_norm;
+    record_data[RECORD_NONFINITE*FIELD_W+:QN_NONFINITE_W] = nonfinite_count;
+    record_data[RECORD_FLAGS*FIELD_W+:FIELD_W] = health_flags;
+    record_data[RECORD_CAUSE*FIELD_W+:QN_CAUSE_W] = first_cause;
+  end
 
   qn_upd_pass u_pass (
-      .clk             (clk),
-      .rst_n           (unit_rst_n),
-      .pass_check_start(check_start),
-      .pass_one_start  (one_start),
-      .pass_two_start  (two_start),
-      .pass_table_addr (table_addr),
-      .pass_table_last (table_last),
-      .pass_ls_exp     (ls_exp),
-      .pass_clip       (clip),
-      .pass_check_done (check_done),
-      .pass_check_bad  (check_bad),
-      .pass_one_done   (one_done),
-      .pass_one_bad    (one_bad),
-      .pass_partial0   (partial0),
-      .pass_partial1   (partial1),
-      .pass_partial2   (partial2),
-      .pass_partial3   (partial3),
-      .pass_two_done   (two_done),
-      .upd_spad_rd_req (upd_spad_rd_req),
-      .upd_spad_rd_addr(upd_spad_rd_addr),
-      .spad_upd_rd_gnt (spad_upd_rd_gnt),
+      .clk              (clk),
+      .rst_n            (unit_rst_n),
+      .pass_check_start (check_start),
+      .pass_one_start   (pass_one_start),
+      .pass_two_start   (pass_two_start),
+      .pass_table_addr  (table_addr),
+      .pass_table_last  (table_last_entry),
+      .pass_ls_exp      (scale_exp),
+      .pass_clip        (clip_factor),
+      .pass_check_done  (check_done),
+      .pass_check_bad   (table_bad),
+      .pass_one_done    (pass_one_done),
+      .pass_one_bad     (gradient_bad),
+      .pass_partial0    (partial_sum0),
+      .pass_partial1    (partial_sum1),
+      .pass_partial2    (partial_sum2),
+      .pass_partial3    (partial_sum3),
+      .pass_two_done    (pass_two_done),
+      .upd_spad_rd_req  (upd_spad_rd_req),
+      .upd_spad_rd_addr (upd_spad_rd_addr),
+      .spad_upd_rd_gnt  (spad_upd_rd_gnt),
       .spad_upd_rd_valid(spad_upd_rd_valid),
-      .spad_upd_rd_data(spad_upd_rd_data),
-      .upd_wb_valid    (upd_wb_valid),
-      .wb_upd_ready    (wb_upd_ready),
-      .upd_wb_addr     (upd_wb_addr),
-      .upd_wb_data     (upd_wb_data),
-      .upd_wb_fmt      (upd_wb_fmt),
-      .wb_upd_written  (wb_upd_written)
+      .spad_upd_rd_data (spad_upd_rd_data),
+      .upd_wb_valid     (upd_wb_valid),
+      .wb_upd_ready     (wb_upd_ready),
+      .upd_wb_addr      (upd_wb_addr),
+      .upd_wb_data      (upd_wb_data),
+      .upd_wb_fmt       (upd_wb_fmt),
+      .wb_upd_written   (wb_upd_written)
   );
 
   qn_upd_norm u_norm (
       .clk                (clk),
       .rst_n              (unit_rst_n),
       .norm_start         (norm_start),
-      .norm_partial0      (partial0),
-      .norm_partial1      (partial1),
-      .norm_partial2      (partial2),
-      .norm_partial3      (partial3),
+      .norm_partial0      (partial_sum0),
+      .norm_partial1      (partial_sum1),
+      .norm_partial2      (partial_sum2),
+      .norm_partial3      (partial_sum3),
       .norm_clip_threshold(regs_upd_clip),
       .norm_done          (norm_done),
       .norm_value         (norm_value),
@@ -270,71 +298,44 @@ module qn_upd (
   // input registers
   always @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
-      scr_words_q         <= 2'd0;
-      scr_wb_nonfinite_q  <= 6'd0;
-      scr_overflow_q      <= 1'b0;
-      scr_dma_word_q      <= 1'b0;
-      scr_dma_nonfinite_q <= 5'd0;
+      screen_words_q         <= {SCREEN_WORDS_W{1'b0}};
+      screen_wb_nonfinite_q  <= {WB_NONFINITE_W{1'b0}};
+      screen_overflow_q      <= 1'b0;
+      screen_dma_word_q      <= 1'b0;
+      screen_dma_nonfinite_q <= {DMA_NONFINITE_W{1'b0}};
     end else begin
-      scr_words_q         <= wb_upd_scr_words;
-      scr_wb_nonfinite_q  <= wb_upd_scr_nonfinite;
-      scr_overflow_q      <= wb_upd_scr_overflow;
-      scr_dma_word_q      <= dma_upd_scr_word;
-      scr_dma_nonfinite_q <= dma_upd_scr_nonfinite;
+      screen_words_q         <= wb_upd_scr_words;
+      screen_wb_nonfinite_q  <= wb_upd_scr_nonfinite;
+      screen_overflow_q      <= wb_upd_scr_overflow;
+      screen_dma_word_q      <= dma_upd_scr_word;
+      screen_dma_nonfinite_q <= dma_upd_scr_nonfinite;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_q       <= 1'b0;
-      set_pending_q <= 1'b0;
-      pend_clear_q  <= 1'b0;
-    end else begin
-      fault_q       <= cmd_upd_fault;
-      set_pending_q <= cmd_upd_set_pending;
-      pend_clear_q  <= regs_upd_pend_clear;
-    end
-  end
-
-  // persistent state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ls_exp      <= 8'd16;
-      clean_count <= 16'd0;
-      step_count  <= 32'd0;
-      pending     <= 1'b0;
-    end else begin
-      if (state == ST_BEGIN && settle == 3'd0) begin
-        step_count <= step_count + 32'd1;
-        if (regs_upd_exp_held) begin
-          ls_exp <= written_exp;
-        end
-      end
-
-      if (state == ST_SCALE_DOWN) begin
-        ls_exp      <= exp_down;
-        clean_count <= 16'd0;
-      end
-
-      if (state == ST_SCALE_UP) begin
-        if (grow) begin
-          ls_exp      <= exp_up;
-          clean_count <= 16'd0;
-        end else begin
-          clean_count <= clean_next[15:0];
-        end
-      end
-
-      // a set in the cycle of a clear wins
-      if (pend_clear_q) begin
-        pending <= 1'b0;
-      end
-      if ((fault_q && !(in_step && !decided)) || set_pending_q ||
-          (state == ST_RECORD_WAIT && dma_upd_rec_done && dma_upd_rec_err != 2'b00)) begin
-        pending <= 1'b1;
-      end
-    end
-  end
+  qn_upd_persistent u_persistent (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fault(cmd_upd_fault),
+      .set_pending(cmd_upd_set_pending),
+      .pending_clear(regs_upd_pend_clear),
+      .fault_late(fault_late),
+      .step_open(in_step && !decided),
+      .record_failed  (state == ST_RECORD_WAIT && dma_upd_rec_done &&
+                       dma_upd_rec_err != {QN_REC_ERR_W{1'b0}}),
+      .step_begin(state == ST_BEGIN && settle_count == {SETTLE_W{1'b0}}),
+      .exp_held(regs_upd_exp_held),
+      .exp_value(regs_upd_exp_value),
+      .written_exp(written_exp),
+      .scale_exp_min(scale_exp_min),
+      .scale_exp_max(scale_exp_max),
+      .growth_interval(growth_interval),
+      .scale_down(state == ST_SCALE_DOWN),
+      .scale_up(state == ST_SCALE_UP),
+      .scale_exp(scale_exp),
+      .clean_count(clean_count),
+      .step_count(step_count),
+      .pending(pending)
+  );
 
   // step and commit sequence
   always @(posedge clk or negedge unit_rst_n) begin
@@ -350,45 +351,45 @@ module qn_upd (
       flag_pending          <= 1'b0;
       flag_table            <= 1'b0;
       flag_grad_read        <= 1'b0;
-      nonfinite_count       <= 32'd0;
-      first_cause           <= 8'd0;
+      nonfinite_count       <= {QN_NONFINITE_W{1'b0}};
+      first_cause           <= {QN_CAUSE_W{1'b0}};
       first_cause_seen      <= 1'b0;
       capture_cause         <= 1'b0;
-      step_exp              <= 8'd0;
-      exp_min               <= 8'd0;
-      exp_max               <= 8'd0;
-      interval              <= 16'd0;
-      norm                  <= 32'd0;
-      clip                  <= 32'd0;
-      tag                   <= 3'd0;
-      ring_index            <= 16'd0;
+      step_exp              <= {QN_LS_EXP_W{1'b0}};
+      scale_exp_min         <= {QN_LS_EXP_W{1'b0}};
+      scale_exp_max         <= {QN_LS_EXP_W{1'b0}};
+      growth_interval       <= {QN_LS_CLEAN_W{1'b0}};
+      grad_norm             <= {QN_FP32_W{1'b0}};
+      clip_factor           <= {QN_FP32_W{1'b0}};
+      cmd_tag               <= {QN_TAG_W{1'b0}};
+      ring_index            <= {QN_RING_IDX_W{1'b0}};
       skip_request          <= 1'b0;
-      settle                <= 3'd0;
-      table_addr            <= 13'd0;
-      table_last            <= 8'd0;
+      settle_count          <= {SETTLE_W{1'b0}};
+      table_addr            <= {QN_SPAD_AW{1'b0}};
+      table_last_entry      <= {QN_F_COMMIT_CNT_W{1'b0}};
       check_start           <= 1'b0;
-      one_start             <= 1'b0;
-      two_start             <= 1'b0;
+      pass_one_start        <= 1'b0;
+      pass_two_start        <= 1'b0;
       norm_start            <= 1'b0;
       upd_cmd_done          <= 1'b0;
-      upd_cmd_tag           <= 3'd0;
+      upd_cmd_tag           <= {QN_TAG_W{1'b0}};
       upd_regs_exp_taken    <= 1'b0;
       upd_regs_step_skipped <= 1'b0;
       upd_regs_step_done    <= 1'b0;
-      upd_regs_h_step       <= 32'd0;
-      upd_regs_h_norm       <= 32'd0;
-      upd_regs_h_nonfinite  <= 32'd0;
-      upd_regs_h_flags      <= 32'd0;
+      upd_regs_h_step       <= {QN_STEP_W{1'b0}};
+      upd_regs_h_norm       <= {QN_FP32_W{1'b0}};
+      upd_regs_h_nonfinite  <= {QN_NONFINITE_W{1'b0}};
+      upd_regs_h_flags      <= {FIELD_W{1'b0}};
       upd_regs_err_valid    <= 1'b0;
-      upd_regs_err_index    <= 16'd0;
-      upd_regs_err_cause    <= 8'd0;
+      upd_regs_err_index    <= {QN_RING_IDX_W{1'b0}};
+      upd_regs_err_cause    <= {QN_CAUSE_W{1'b0}};
       upd_dma_rec_valid     <= 1'b0;
-      upd_dma_rec_addr      <= 40'd0;
-      upd_dma_rec_data      <= 256'd0;
+      upd_dma_rec_addr      <= {QN_AXI_AW{1'b0}};
+      upd_dma_rec_data      <= {QN_WORD_W{1'b0}};
     end else begin
       check_start           <= 1'b0;
-      one_start             <= 1'b0;
-      two_start             <= 1'b0;
+      pass_one_start        <= 1'b0;
+      pass_two_start        <= 1'b0;
       norm_start            <= 1'b0;
       upd_cmd_done          <= 1'b0;
       upd_regs_exp_taken    <= 1'b0;
@@ -398,12 +399,13 @@ module qn_upd (
 
       // screening and faults
       if (screening && screened_any) begin
-        nonfinite_count <= count_sum[32] ? 32'hFFFF_FFFF : count_sum[31:0];
-        if (screened_nonfinite != 7'd0) begin
+        nonfinite_count <= nonfinite_sum[QN_NONFINITE_W] ? {QN_NONFINITE_W{1'b1}} :
+                                                       nonfinite_sum[QN_NONFINITE_W-1:0];
+        if (screened_nonfinite != {SCREENED_W{1'b0}}) begin
           flag_nonfinite <= 1'b1;
         end
       end
-      if (screening && scr_overflow_q) begin
+      if (screening && screen_overflow_q) begin
         flag_overflow <= 1'b1;
       end
       if (fault_in_step) begin
@@ -419,7 +421,7 @@ module qn_upd (
       end
 
       // first flag of the step
-      if (skip_decided && !skip_reported) begin
+      if (step_faulted && !skip_reported) begin
         skip_reported         <= 1'b1;
         upd_regs_step_skipped <= 1'b1;
       end
@@ -427,19 +429,20 @@ module qn_upd (
       case (state)
         ST_IDLE: begin
           if (cmd_upd_valid) begin
-            tag          <= cmd_upd_tag;
-            ring_index   <= cmd_upd_index;
-            skip_request <= cmd_upd_skip;
-            table_addr   <= cmd_upd_cmd[QN_F_COMMIT_TAB_LSB+:QN_SPAD_AW];
-            table_last   <= cmd_upd_cmd[QN_F_COMMIT_CNT_LSB+:QN_F_COMMIT_CNT_W];
-            settle       <= SETTLE_CYCLES;
-            state        <= (opcode == QN_OP_STEP_BEGIN) ? ST_BEGIN : ST_COMMIT;
+            cmd_tag          <= cmd_upd_tag;
+            ring_index       <= cmd_upd_index;
+            skip_request     <= cmd_upd_skip;
+            table_addr       <= cmd_upd_cmd[QN_F_COMMIT_TAB_LSB+:QN_SPAD_AW];
+            table_last_entry <= cmd_upd_cmd[QN_F_COMMIT_CNT_LSB+:QN_F_COMMIT_CNT_W];
+            settle_count     <= SETTLE_CYCLES;
+            state            <= (opcode == QN_OP_STEP_BEGIN) ? ST_BEGIN : ST_COMMIT;
           end
         end
 
         // screening reports of the last writes before the barrier are still in flight
-        ST_BEGIN: if (settle != 3'd0) begin
-          settle <= settle - 3'd1;
+        ST_BEGIN:
+        if (settle_count != {SETTLE_W{1'b0}}) begin
+          settle_count <= settle_count - SETTLE_ONE;
         end else begin
           in_step            <= 1'b1;
           decided            <= 1'b0;
@@ -450,24 +453,25 @@ module qn_upd (
           flag_pending       <= pending;
           flag_table         <= 1'b0;
           flag_grad_read     <= 1'b0;
-          nonfinite_count    <= 32'd0;
-          first_cause        <= 8'd0;
+          nonfinite_count    <= {QN_NONFINITE_W{1'b0}};
+          first_cause        <= {QN_CAUSE_W{1'b0}};
           first_cause_seen   <= 1'b0;
           capture_cause      <= 1'b0;
-          step_exp           <= regs_upd_exp_held ? written_exp : ls_exp;
+          step_exp           <= regs_upd_exp_held ? written_exp : scale_exp;
           upd_regs_exp_taken <= regs_upd_exp_held;
-          exp_min            <= regs_upd_exp_min;
-          exp_max            <= regs_upd_exp_max;
-          interval           <= regs_upd_interval;
-          norm               <= 32'd0;
+          scale_exp_min      <= regs_upd_exp_min;
+          scale_exp_max      <= regs_upd_exp_max;
+          growth_interval    <= regs_upd_interval;
+          grad_norm          <= {QN_FP32_W{1'b0}};
           upd_cmd_done       <= 1'b1;
-          upd_cmd_tag        <= tag;
+          upd_cmd_tag        <= cmd_tag;
           state              <= ST_IDLE;
         end
 
-        ST_COMMIT: if (settle != 3'd0) begin
-          settle     <= settle - 3'd1;
-          committing <= 1'b1;
+        ST_COMMIT:
+        if (settle_count != {SETTLE_W{1'b0}}) begin
+          settle_count <= settle_count - SETTLE_ONE;
+          committing   <= 1'b1;
         end else begin
           committing <= 1'b1;
           if (skip_request) begin
@@ -484,7 +488,7 @@ module qn_upd (
 
         ST_CHECK: begin
           if (check_done) begin
-            if (check_bad) begin
+            if (table_bad) begin
               flag_table         <= 1'b1;
               decided            <= 1'b1;
               upd_regs_err_valid <= 1'b1;
@@ -496,17 +500,17 @@ module qn_upd (
               end
               state <= ST_SKIP;
             end else begin
-              one_start <= 1'b1;
-              state     <= ST_PASS_ONE;
+              pass_one_start <= 1'b1;
+              state          <= ST_PASS_ONE;
             end
           end
         end
 
         // the one decision of the step
         ST_PASS_ONE: begin
-          if (one_done) begin
+          if (pass_one_done) begin
             decided <= 1'b1;
-            if (one_bad) begin
+            if (gradient_bad) begin
               flag_grad_read <= 1'b1;
               state          <= ST_SKIP;
             end else begin
@@ -518,25 +522,25 @@ module qn_upd (
 
         ST_NORM: begin
           if (norm_done) begin
-            norm <= norm_value;
-            clip <= norm_clip;
+            grad_norm   <= norm_value;
+            clip_factor <= norm_clip;
             if (any_flag) begin
               state <= ST_SCALE_DOWN;
             end else begin
-              two_start <= 1'b1;
-              state     <= ST_PASS_TWO;
+              pass_two_start <= 1'b1;
+              state          <= ST_PASS_TWO;
             end
           end
         end
 
         ST_PASS_TWO: begin
-          if (two_done) begin
+          if (pass_two_done) begin
             state <= ST_SCALE_UP;
           end
         end
 
         ST_SKIP: begin
-          norm  <= 32'd0;
+          grad_norm <= {QN_FP32_W{1'b0}};
           state <= ST_SCALE_DOWN;
         end
 
@@ -550,9 +554,8 @@ module qn_upd (
 
         ST_RECORD: begin
           upd_dma_rec_valid <= 1'b1;
-          upd_dma_rec_addr  <= {regs_upd_rec_base[39:5] + {23'd0, record_slot}, 5'd0};
-          upd_dma_rec_data  <= {96'd0, {24'd0, first_cause}, flags_word, nonfinite_count, norm,
-                                step_count};
+          upd_dma_rec_addr  <= {record_base, {RECORD_OFFSET_W{1'b0}}};
+          upd_dma_rec_data  <= record_data;
           state             <= ST_RECORD_WAIT;
         end
 
@@ -561,7 +564,7 @@ module qn_upd (
             upd_dma_rec_valid <= 1'b0;
           end
           if (dma_upd_rec_done) begin
-            if (dma_upd_rec_err != 2'b00) begin
+            if (dma_upd_rec_err != {QN_REC_ERR_W{1'b0}}) begin
               upd_regs_err_valid <= 1'b1;
               upd_regs_err_index <= ring_index;
               upd_regs_err_cause <= QN_CAUSE_REC_WRITE;
@@ -573,11 +576,11 @@ module qn_upd (
         ST_PUBLISH: begin
           upd_regs_step_done   <= 1'b1;
           upd_regs_h_step      <= step_count;
-          upd_regs_h_norm      <= norm;
+          upd_regs_h_norm      <= grad_norm;
           upd_regs_h_nonfinite <= nonfinite_count;
-          upd_regs_h_flags     <= flags_word;
+          upd_regs_h_flags     <= health_flags;
           upd_cmd_done         <= 1'b1;
-          upd_cmd_tag          <= tag;
+          upd_cmd_tag          <= cmd_tag;
           in_step              <= 1'b0;
           committing           <= 1'b0;
           decided              <= 1'b0;

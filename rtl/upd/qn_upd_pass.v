@@ -34,7 +34,7 @@ module qn_upd_pass (
     input  wire [255:0] spad_upd_rd_data,
 
     // writeback words
-    output reg          upd_wb_valid,
+    output wire         upd_wb_valid,
     input  wire         wb_upd_ready,
     output wire [ 12:0] upd_wb_addr,
     output wire [255:0] upd_wb_data,
@@ -47,8 +47,6 @@ module qn_upd_pass (
 
   localparam [31:0] FP_NEG_ZERO = 32'h8000_0000;
   localparam integer LAND_DEPTH = 8;
-  localparam integer OUT_DEPTH = 8;
-  localparam integer OUT_ROOM = 5;
   localparam integer DRAIN_CYCLES = 8;
 
   // step factor multiplies
@@ -94,6 +92,9 @@ module qn_upd_pass (
   reg  [SCALE_W-1:0] scale_wait;
   reg  [ 31:0] step_factor;
   wire [ 31:0] scale_product;
+  reg  [ 31:0] factor;
+  reg  [ 12:0] master_base;
+  reg  [ 12:0] copy_base;
 
   // table entry fields
   wire [ 13:0] entry_words = {2'b00, entry_count[14:3]};
@@ -145,7 +146,6 @@ module qn_upd_pass (
 
   // read kinds in flight
   integer stage;
-  integer delay;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (stage = 0; stage < QN_SPAD_RD_LAT; stage = stage + 1) begin
@@ -310,157 +310,34 @@ module qn_upd_pass (
     end
   end
 
-  // pass 2: W + k*g and the BF16 copy
-  wire [31:0] step_product;
-  wire [31:0] updated;
-  wire [15:0] updated_bf16;
-  reg  [31:0] master_delay[0:QN_FMUL_LAT-1];
-  reg  [QN_FMUL_LAT+QN_FADD_LAT-1:0] update_valid;
-  reg  [ 2:0] lane_delay[0:QN_FMUL_LAT+QN_FADD_LAT-1];
-  reg  [12:0] word_delay[0:QN_FMUL_LAT+QN_FADD_LAT-1];
-  reg  [31:0] factor;
+  // pass 2
+  wire two_drained;
 
-  qn_fp_mul u_step (
-      .clk        (clk),
-      .en         (pipe_en),
-      .in_a       (factor),
-      .in_b       (e0_grad),
-      .out_product(step_product)
+  qn_upd_pass_two u_pass_two (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .element_valid (e0_valid && (mode == MODE_TWO)),
+      .element_ready (pipe_en),
+      .element_grad  (e0_grad),
+      .element_master(e0_master),
+      .element_lane  (e0_lane),
+      .element_word  (e0_word),
+      .step_factor   (factor),
+      .master_base   (master_base),
+      .copy_base     (copy_base),
+      .drained       (two_drained),
+      .upd_wb_valid  (upd_wb_valid),
+      .wb_upd_ready  (wb_upd_ready),
+      .upd_wb_addr   (upd_wb_addr),
+      .upd_wb_data   (upd_wb_data),
+      .upd_wb_fmt    (upd_wb_fmt),
+      .wb_upd_written(wb_upd_written)
   );
-
-  qn_fp_add u_update (
-      .clk    (clk),
-      .en     (pipe_en),
-      .in_a   (master_delay[QN_FMUL_LAT-1]),
-      .in_b   (step_product),
-      .out_sum(updated)
-  );
-
-  qn_f32_to_bf16 u_copy (
-      .in_value (updated),
-      .out_value(updated_bf16)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update_valid <= {(QN_FMUL_LAT + QN_FADD_LAT) {1'b0}};
-    end else if (pipe_en) begin
-      update_valid <= {update_valid[QN_FMUL_LAT+QN_FADD_LAT-2:0], e0_valid && (mode == MODE_TWO)};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pipe_en) begin
-      master_delay[0] <= e0_master;
-      lane_delay[0]   <= e0_lane;
-      word_delay[0]   <= e0_word;
-      for (delay = 1; delay < QN_FMUL_LAT + QN_FADD_LAT; delay = delay + 1) begin
-        lane_delay[delay] <= lane_delay[delay-1];
-        word_delay[delay] <= word_delay[delay-1];
-      end
-      for (delay = 1; delay < QN_FMUL_LAT; delay = delay + 1) begin
-        master_delay[delay] <= master_delay[delay-1];
-      end
-    end
-  end
-
-  // output word assembly
-  localparam integer PIPE_END = QN_FMUL_LAT + QN_FADD_LAT - 1;
-  wire        result_valid = pipe_en && update_valid[PIPE_END];
-  wire [ 2:0] result_lane = lane_delay[PIPE_END];
-  wire [12:0] result_word = word_delay[PIPE_END];
-  reg  [223:0] master_out;
-  reg  [255:0] copy_out;
-  reg          copy_push;
-  reg  [12:0] copy_addr;
-  reg  [12:0] master_base;
-  reg  [12:0] copy_base;
-
-  wire         out_push_master = result_valid && (result_lane == 3'd7);
-  wire         out_push = out_push_master || copy_push;
-  wire [270:0] out_push_data = copy_push ? {QN_FMT_BF16, copy_addr, copy_out} :
-                               {QN_FMT_FP32, master_base + result_word,
-                                {updated, master_out[223:0]}};
-  // pipe_en keeps room for the two pushes that can follow it
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire         out_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [  3:0] out_count;
-  wire         out_head_valid;
-  wire         out_pop;
-  wire [270:0] out_head;
-  reg  [270:0] out_data;
-
-  assign pipe_en = (out_count <= OUT_ROOM[3:0]);
-
-  always @(posedge clk) begin
-    if (result_valid && result_lane != 3'd7) begin
-      master_out[result_lane*32+:32] <= updated;
-    end
-    if (result_valid) begin
-      copy_out[{result_word[0], result_lane}*16+:16] <= updated_bf16;
-    end
-    if (out_push_master && result_word[0]) begin
-      copy_addr <= copy_base + {1'b0, result_word[12:1]};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_push <= 1'b0;
-    end else begin
-      copy_push <= out_push_master && result_word[0];
-    end
-  end
-
-  qn_fifo #(
-      .WIDTH(271),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(out_push),
-      .push_ready(out_ready),
-      .push_data (out_push_data),
-      .pop_valid (out_head_valid),
-      .pop_ready (out_pop),
-      .pop_data  (out_head),
-      .count     (out_count)
-  );
-
-  // Words leave from a register rather than through the FIFO read mux, because the mux and the
-  // port buffers alone used up the half-cycle output budget in layout.
-  assign out_pop = out_head_valid && (!upd_wb_valid || wb_upd_ready);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) upd_wb_valid <= 1'b0;
-    else if (!upd_wb_valid || wb_upd_ready) upd_wb_valid <= out_head_valid;
-  end
-
-  always @(posedge clk) begin
-    if (out_pop) out_data <= out_head;
-  end
-
-  assign upd_wb_fmt  = out_data[270:269];
-  assign upd_wb_addr = out_data[268:256];
-  assign upd_wb_data = out_data[255:0];
-
-  // outstanding writeback words
-  reg  [4:0] writes_open;
-  wire       write_sent = upd_wb_valid && wb_upd_ready;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      writes_open <= 5'd0;
-    end else begin
-      writes_open <= writes_open + {4'd0, write_sent} - {4'd0, wb_upd_written};
-    end
-  end
 
   // walker
   wire stream_idle = !land_valid && !word_loaded && !have_grad && !e0_valid &&
                      (reserved == 4'd0);
-  wire pipes_idle = (square_valid == {SQUARE_AT{1'b0}}) && (update_valid == 0) && !copy_push &&
-                    !out_head_valid && !upd_wb_valid && (writes_open == 5'd0);
+  wire pipes_idle = (square_valid == {SQUARE_AT{1'b0}}) && two_drained;
   wire want_stream = (walk_state == WK_STREAM) && (reserved < LAND_DEPTH[3:0]);
   wire read_slot_free = !upd_spad_rd_req || spad_upd_rd_gnt;
   wire stream_issue = read_slot_free && want_stream;
