@@ -5,7 +5,7 @@ SBY    ?= sby
 BUILD  ?= $(abspath ../../build/formal)
 export TMPDIR := /tmp
 
-UPD_TASKS    := prove gate reach_skip
+UPD_TASKS    := prove gate progress reach_skip
 UPD_LONG     := full reach_write
 CMD_SB_TASKS := prove reach
 DMA_RD_TASKS := prove full reach
@@ -24,6 +24,7 @@ CI_LIMIT ?= 360
 # A task that runs past TASK_LIMIT seconds is killed and counts as failed.
 TASK_LIMIT ?=
 LIMIT_CMD   = $(if $(TASK_LIMIT),timeout -k 10 $(TASK_LIMIT))
+TIME_CMD    = /usr/bin/time -f '%e s wall, %U s user, %S s system'
 
 .PHONY: all ci long upd cmd_sb dma_rd clean
 
@@ -41,8 +42,7 @@ ci:
 	  for task in $(CI_TASKS); do \
 	    if [ -f $(BUILD)/$$task.pass ]; then passed=$$((passed + 1)); result=pass; \
 	    else failed=$$((failed + 1)); result=FAIL; fi; \
-	    printf '%-22s %-5s %s\n' $$task $$result \
-	      "$$(grep -ho 'Elapsed clock time.*' $(BUILD)/$$task.log 2>/dev/null | tail -n 1)"; \
+	    printf '%-22s %-5s %s\n' $$task $$result "$$(tail -n 1 $(BUILD)/$$task.time 2>/dev/null)"; \
 	  done; \
 	  echo "formal: $$passed passed, $$failed failed"; \
 	  [ $$status -eq 0 ] && [ $$failed -eq 0 ]; }
@@ -57,21 +57,24 @@ dma_rd: $(addprefix $(BUILD)/qn_dma_rd_,$(addsuffix .pass,$(DMA_RD_TASKS)))
 # sby exits non-zero on a failed, undecided or timed-out task, so make stops there
 $(BUILD)/qn_upd_%.pass: qn_upd.sby qn_upd_formal.sv $(wildcard stub/*.v) $(UPD_RTL)
 	@mkdir -p $(BUILD)
-	$(LIMIT_CMD) $(SBY) -f $< $* -d $(BUILD)/qn_upd_$* > $(BUILD)/qn_upd_$*.log 2>&1 || \
+	$(TIME_CMD) -o $(BUILD)/qn_upd_$*.time $(LIMIT_CMD) $(SBY) -f $< $* -d $(BUILD)/qn_upd_$* \
+	  > $(BUILD)/qn_upd_$*.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/qn_upd_$*.log; exit 1; }
 	@grep "summary: Elapsed clock" $(BUILD)/qn_upd_$*.log | tail -n 1
 	@touch $@
 
 $(BUILD)/qn_cmd_sb_%.pass: qn_cmd_sb.sby qn_cmd_sb_formal.sv $(CMD_SB_RTL)
 	@mkdir -p $(BUILD)
-	$(LIMIT_CMD) $(SBY) -f $< $* -d $(BUILD)/qn_cmd_sb_$* > $(BUILD)/qn_cmd_sb_$*.log 2>&1 || \
+	$(TIME_CMD) -o $(BUILD)/qn_cmd_sb_$*.time $(LIMIT_CMD) $(SBY) -f $< $* -d $(BUILD)/qn_cmd_sb_$* \
+	  > $(BUILD)/qn_cmd_sb_$*.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/qn_cmd_sb_$*.log; exit 1; }
 	@grep "summary: Elapsed clock" $(BUILD)/qn_cmd_sb_$*.log | tail -n 1
 	@touch $@
 
 $(BUILD)/qn_dma_rd_%.pass: qn_dma_rd.sby qn_dma_rd_formal.sv $(wildcard stub/*.v) $(DMA_RD_RTL)
 	@mkdir -p $(BUILD)
-	$(LIMIT_CMD) $(SBY) -f $< $* -d $(BUILD)/qn_dma_rd_$* > $(BUILD)/qn_dma_rd_$*.log 2>&1 || \
+	$(TIME_CMD) -o $(BUILD)/qn_dma_rd_$*.time $(LIMIT_CMD) $(SBY) -f $< $* -d $(BUILD)/qn_dma_rd_$* \
+	  > $(BUILD)/qn_dma_rd_$*.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/qn_dma_rd_$*.log; exit 1; }
 	@grep "summary: Elapsed clock" $(BUILD)/qn_dma_rd_$*.log | tail -n 1
 	@touch $@

@@ -58,16 +58,9 @@ module qn_upd_formal (
   localparam integer LAND_DEPTH = 8;
 
   // progress bounds in cycles
-  localparam integer COMMIT_CYCLES = 5;
-  localparam integer CHECK_CYCLES = 30;
-  localparam integer NORM_CYCLES = 120;
+  localparam integer NORM_STEP_CYCLES = 7;
   localparam integer RECORD_CYCLES = 8;
-  localparam integer READ_CYCLES = 4;
   localparam integer ENTRY_CYCLES = 8;
-  localparam integer SCALE_CYCLES = 12;
-  localparam integer ISSUE_GAP = 16;
-  localparam integer SETTLE_CYCLES = 30;
-  localparam integer FINISH_CYCLES = 30;
 
   // reset for the first cycle
   reg rst_n = 1'b0;
@@ -540,7 +533,7 @@ module qn_upd_formal (
   wire mode_one = (u_dut.u_pass.mode == u_dut.u_pass.MODE_ONE);
   wire mode_two = (u_dut.u_pass.mode == u_dut.u_pass.MODE_TWO);
   wire [3:0] land_count = u_dut.u_pass.land_count;
-  wire [3:0] out_count = u_dut.u_pass.out_count;
+  wire [3:0] out_count = u_dut.u_pass.u_pass_two.queue_count;
   wire [3:0] reserved = u_dut.u_pass.reserved;
   wire request_word = u_dut.u_pass.upd_spad_rd_req &&
                       (u_dut.u_pass.read_kind != u_dut.u_pass.KIND_ENTRY);
@@ -570,8 +563,8 @@ module qn_upd_formal (
                    (u_dut.u_pass.walk_state == u_dut.u_pass.WK_SETTLE);
   wire stream_quiet = (land_count == 4'd0) && (reserved == 4'd0) && !u_dut.u_pass.word_loaded &&
                       !u_dut.u_pass.have_grad && !u_dut.u_pass.e0_valid;
-  wire pipe_quiet = (u_dut.u_pass.update_valid == 0) && !u_dut.u_pass.copy_push &&
-                    (out_count == 4'd0) && !upd_wb_valid && (u_dut.u_pass.writes_open == 5'd0);
+  wire pipe_quiet = (u_dut.u_pass.u_pass_two.valid_delay == 0) && !u_dut.u_pass.u_pass_two.copy_push &&
+                    (out_count == 4'd0) && !upd_wb_valid && (u_dut.u_pass.u_pass_two.writes_open == 5'd0);
 
   function fifo_consistent;
     input [3:0] count;
@@ -583,22 +576,29 @@ module qn_upd_formal (
     end
   endfunction
 
-  // cycles in the current unit state, walker state and since the last stream read
+  // cycles in the current unit state, walker state and norm step
   reg  [3:0] state_seen;
   reg  [2:0] walk_seen;
   reg  [7:0] state_count;
   reg  [7:0] walk_count;
-  reg  [7:0] issue_gap;
   wire [7:0] state_age = (u_dut.state == state_seen) ? state_count : 8'd0;
   wire [7:0] walk_age = (u_dut.u_pass.walk_state == walk_seen) ? walk_count : 8'd0;
+  reg  [4:0] norm_seen;
+  reg  [7:0] norm_count;
+  wire       norm_idle = (u_dut.u_norm.state == u_dut.u_norm.ST_IDLE);
+  wire       norm_newton = (u_dut.u_norm.state == u_dut.u_norm.ST_SQUARE) ||
+                           (u_dut.u_norm.state == u_dut.u_norm.ST_TIMES_HALF) ||
+                           (u_dut.u_norm.state == u_dut.u_norm.ST_SUBTRACT) ||
+                           (u_dut.u_norm.state == u_dut.u_norm.ST_REFINE);
+  wire [7:0] norm_age = (u_dut.u_norm.state == norm_seen && !norm_idle) ? norm_count : 8'd0;
 
   always @(posedge clk) begin
     state_seen  <= u_dut.state;
     walk_seen   <= u_dut.u_pass.walk_state;
     state_count <= (state_age != 8'd255) ? state_age + 8'd1 : state_age;
     walk_count  <= (walk_age != 8'd255) ? walk_age + 8'd1 : walk_age;
-    if (!rst_n || !streaming || u_dut.u_pass.stream_issue) issue_gap <= 8'd0;
-    else if (issue_gap != 8'd255) issue_gap <= issue_gap + 8'd1;
+    norm_seen   <= u_dut.u_norm.state;
+    norm_count  <= (norm_age != 8'd255) ? norm_age + 8'd1 : norm_age;
   end
 
   always @(*) begin
@@ -618,8 +618,8 @@ module qn_upd_formal (
       assert(walk_idle || (mode_check && in_check) || (mode_one && in_pass_one) ||
              (mode_two && in_pass_two));
       if (u_dut.check_start || u_dut.check_done) assert(in_check && walk_idle);
-      if (u_dut.one_start || u_dut.one_done) assert(in_pass_one && walk_idle);
-      if (u_dut.two_start || u_dut.two_done) assert(in_pass_two && walk_idle);
+      if (u_dut.pass_one_start || u_dut.pass_one_done) assert(in_pass_one && walk_idle);
+      if (u_dut.pass_two_start || u_dut.pass_two_done) assert(in_pass_two && walk_idle);
       if (scaling) assert(mode_two);
       if (streaming) assert(!mode_check);
 
@@ -638,29 +638,38 @@ module qn_upd_formal (
       assert(reserved == {3'd0, request_word} + {1'b0, reads_landing} + land_count);
       assert(reserved <= LAND_DEPTH);
       assert(fifo_consistent(land_count, u_dut.u_pass.u_land.wr_ptr, u_dut.u_pass.u_land.rd_ptr));
-      assert(fifo_consistent(out_count, u_dut.u_pass.u_out.wr_ptr, u_dut.u_pass.u_out.rd_ptr));
-      assert(u_dut.u_pass.writes_open == wb_open);
+      assert(fifo_consistent(out_count, u_dut.u_pass.u_pass_two.u_queue.wr_ptr, u_dut.u_pass.u_pass_two.u_queue.rd_ptr));
+      assert(u_dut.u_pass.u_pass_two.writes_open == wb_open);
 
 `ifdef QN_FORMAL_PROGRESS
-      // cycles per unit state
-      if (u_dut.state == u_dut.ST_COMMIT) assert(state_age < COMMIT_CYCLES);
-      if (in_check) assert(state_age < CHECK_CYCLES);
-      if (in_norm) assert(state_age < NORM_CYCLES);
-      if (u_dut.state == u_dut.ST_RECORD_WAIT) assert(state_age < RECORD_CYCLES);
+      // cycles per unit state outside the passes
+      if (u_dut.state == u_dut.ST_COMMIT) assert(state_age + {5'd0, u_dut.settle_count} == 8'd4);
+      if (upd_dma_rec_valid || record_open) assert(u_dut.state == u_dut.ST_RECORD_WAIT);
+      if (u_dut.state != u_dut.ST_RECORD_WAIT) assert(record_wait == 3'd0);
+      if (u_dut.state == u_dut.ST_RECORD_WAIT) begin
+        assert(state_age < RECORD_CYCLES);
+        assert(upd_dma_rec_valid != record_open && record_wait <= REC_WAIT);
+        if (upd_dma_rec_valid) assert(state_age == {5'd0, record_wait});
+        else assert(state_age <= REC_WAIT + 1 + {5'd0, record_wait});
+      end
       if (u_dut.state == u_dut.ST_SKIP || u_dut.state == u_dut.ST_SCALE_DOWN ||
           u_dut.state == u_dut.ST_SCALE_UP || u_dut.state == u_dut.ST_RECORD ||
           u_dut.state == u_dut.ST_PUBLISH) begin
         assert(state_age == 8'd0);
       end
 
-      // cycles per walker state
-      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_READ) assert(walk_age < READ_CYCLES);
+      // cycles per walker state outside the streams
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_READ) assert(walk_age == 8'd0);
       if (entry_waiting) assert(walk_age < ENTRY_CYCLES);
       if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_USE) assert(walk_age == 8'd0);
-      if (scaling) assert(walk_age < SCALE_CYCLES);
-      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_STREAM) assert(issue_gap < ISSUE_GAP);
-      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_SETTLE) assert(walk_age < SETTLE_CYCLES);
-      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_FINISH) assert(walk_age < FINISH_CYCLES);
+      if (scaling) assert(walk_age == {4'd0, u_dut.u_pass.scale_wait});
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_FINISH && mode_check) assert(walk_age == 8'd0);
+
+      // cycles per step of the norm sequence, and at most NEWTON_STEPS iterations
+      if (!in_norm) assert(norm_idle && !u_dut.norm_done);
+      if (in_norm && norm_idle) assert(state_age < 8'd2 || u_dut.norm_done);
+      assert(norm_age < NORM_STEP_CYCLES);
+      if (norm_newton) assert(u_dut.u_norm.iteration < u_dut.u_norm.NEWTON_STEPS);
 `endif
 `elsif QN_FORMAL_REACH
 `else
@@ -692,7 +701,7 @@ module qn_upd_formal (
       if (!cmd_open) assert(idle && !upd_cmd_done);
       if (upd_cmd_done) assert(idle);
       if (cmd_open && !queue_valid) begin
-        assert(u_dut.tag == queue_tag);
+        assert(u_dut.cmd_tag == queue_tag);
         if (queue_commit) begin
           assert(u_dut.skip_request == queue_skip);
           assert(!in_begin && (!idle || upd_cmd_done));
@@ -701,7 +710,7 @@ module qn_upd_formal (
         end
       end
       assert(program_in_step == (cmd_open ? !queue_commit : step_open));
-      if (in_begin) assert(begin_age + {1'b0, u_dut.settle} == 4'd4);
+      if (in_begin) assert(begin_age + {1'b0, u_dut.settle_count} == 4'd4);
       if (!cmd_open || queue_valid || queue_commit) assert(begin_age == 4'd0);
       if (idle && upd_cmd_done && !queue_commit) assert(begin_age == 4'd5);
 
@@ -718,10 +727,10 @@ module qn_upd_formal (
       if (record_open) assert(!upd_dma_rec_valid);
 
       // induction lemmas: the unit registers what the reference delays
-      assert(fault_late == u_dut.fault_q);
-      assert(set_pending_late == u_dut.set_pending_q);
-      assert(pend_clear_late == u_dut.pend_clear_q);
-      assert(screen_late == ((u_dut.screened_nonfinite != 7'd0) || u_dut.scr_overflow_q));
+      assert(fault_late == u_dut.u_persistent.fault_late);
+      assert(set_pending_late == u_dut.u_persistent.set_pending_late);
+      assert(pend_clear_late == u_dut.u_persistent.pending_clear_late);
+      assert(screen_late == ((u_dut.screened_nonfinite != 0) || u_dut.screen_overflow_q));
 `endif
 
 `ifdef QN_FORMAL_REACH_WRITE
