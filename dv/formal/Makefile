@@ -8,7 +8,7 @@ export TMPDIR := /tmp
 UPD_TASKS    := prove gate progress reach_skip
 UPD_LONG     := full reach_write
 CMD_SB_TASKS := prove reach
-DMA_RD_TASKS := prove full reach
+DMA_RD_TASKS := prove release full reach
 UPD_RTL      := $(wildcard ../../rtl/upd/*.v ../../rtl/upd/*.vh) ../../rtl/common/qn_fifo.v
 CMD_SB_RTL   := ../../rtl/cmd/qn_cmd_sb.v ../../rtl/cmd/qn_cmd_dispatch.v
 DMA_RD_RTL   := ../../rtl/dma/qn_dma_rd.v ../../rtl/dma/qn_dma_retire.v ../../rtl/dma/qn_dma_agen.v \

@@ -318,7 +318,28 @@ module qn_dma_rd_formal (
   integer slot;
   always @(*) begin
     if (rst_n) begin
-`ifdef QN_FORMAL_REACH
+`ifdef QN_FORMAL_RELEASE
+      // A watched slot without a burst out either has its AR waiting or had its last beat, and it
+      // is free again two cycles after that beat.
+      if (rd_slot_busy[watch] && !outstanding[watch] && !last_one[watch]) begin
+        assert((axi_arvalid && axi_arid == {1'b0, watch}) ||
+               (u_dut.ar_skid_valid && u_dut.ar_skid_id == {1'b0, watch}));
+      end
+      if (last_two[watch]) assert(!rd_slot_busy[watch]);
+      if (outstanding[watch]) assert(rd_slot_busy[watch]);
+
+      // induction lemmas: where the AR and the last beat of the watched slot are
+      if (axi_arvalid && axi_arid == {1'b0, watch}) begin
+        assert(rd_slot_busy[watch] && !outstanding[watch]);
+      end
+      if (u_dut.ar_skid_valid && u_dut.ar_skid_id == {1'b0, watch}) begin
+        assert(rd_slot_busy[watch] && !outstanding[watch] && axi_arvalid &&
+               axi_arid != {1'b0, watch});
+      end
+      assert(last_one[watch] == (u_dut.r_valid_s0 && u_dut.r_last_s0 &&
+                                 u_dut.r_id_s0 == {1'b0, watch}));
+      if (last_one[watch]) assert(rd_slot_busy[watch] && !outstanding[watch]);
+`elsif QN_FORMAL_REACH
       assert(!(dma_cmd_rd_done && fetch_finished && loads_open >= 4'd2 &&
                load_beats[next_done] == {load_words[next_done][2:0], 1'b0} &&
                load_words[next_done] >= 4'd2));

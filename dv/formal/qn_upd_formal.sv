@@ -658,6 +658,15 @@ module qn_upd_formal (
         assert(state_age == 8'd0);
       end
 
+      // the walker is idle in a pass state only in the cycles of its start and done pulses
+      if (in_check && walk_idle) assert((u_dut.check_start && state_age == 8'd0) || u_dut.check_done);
+      if (in_pass_one && walk_idle) begin
+        assert((u_dut.pass_one_start && state_age == 8'd0) || u_dut.pass_one_done);
+      end
+      if (in_pass_two && walk_idle) begin
+        assert((u_dut.pass_two_start && state_age == 8'd0) || u_dut.pass_two_done);
+      end
+
       // cycles per walker state outside the streams
       if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_READ) assert(walk_age == 8'd0);
       if (entry_waiting) assert(walk_age < ENTRY_CYCLES);
