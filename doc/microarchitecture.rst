@@ -593,3 +593,33 @@ record through the DMA. It gives qn_regs the loss-scale exponent, clean counter,
 pending-fault flag, the health record and the pulses upd_regs_step_done and upd_regs_step_skipped.
 It takes from qn_regs the loss-scale write (value and strobe), minimum, maximum, growth interval,
 clip threshold, record base and size, the pending-fault clear and the abort pulse.
+
+The unit is built from the five modules below. Only qn_upd_persistent is on the hard reset, so the
+loss-scale state, the counters and the pending-fault flag survive a soft reset. qn_upd_pass walks
+the commit table in all three walks (table check, pass 1, pass 2) and hands each pass 2 element to
+qn_upd_pass_two, which owns the writeback port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+     - Reset
+   * - qn_upd
+     - Step state and flags, STEP_SKIPPED, the COMMIT decision, record address and contents
+     - unit_rst_n (rst_n for the instance of qn_upd_persistent)
+   * - qn_upd_persistent
+     - Loss-scale exponent, clean counter, step counter, pending-fault flag, input registers of
+       cmd_upd_fault, cmd_upd_set_pending and regs_upd_pend_clear
+     - rst_n
+   * - qn_upd_pass
+     - Table walker, scratchpad reads, landing FIFO, serializer, pass 1 descale, square and partial
+       sums, per-entry step factor k
+     - unit_rst_n
+   * - qn_upd_pass_two
+     - W + k*g and the BF16 copy, word assembly, the queue and output register to the writeback,
+       count of open writeback words
+     - unit_rst_n
+   * - qn_upd_norm
+     - Reciprocal square root of the sum of squares, norm and clip factor
+     - unit_rst_n

@@ -177,21 +177,21 @@ every preload through the accumulator to the result it starts, and it fails when
 not written had a non-empty preload. The accumulating OUTER cases with a partial last phase group
 kill m14 this way.
 
-m24 changes when a scratchpad read of qn_upd_pass counts as granted. kind_valid_pipe only qualifies
-``spad_upd_rd_valid``, and the scratchpad raises that exactly QN_SPAD_RD_LAT cycles after it grants
-a port that requests, so the pipeline never changes the outcome. dv/mutants/prove.sh builds a gold
-tree (the RTL as it is) and a gate tree (the row applied) and runs eqy on dv/mutants/eqy/m24.eqy.
-The design under proof is qn_upd_pass inside a small wrapper (dv/mutants/eqy/qn_upd_pass_env.v)
-that gives the grant only to a requesting port and raises the read valid from the grants, as the
-scratchpad does. The FP blocks are black boxes, which is sound here because both sides share
-them. The grant, the read valid and both valid pipelines are kept out of the name matching so that
-they stay inside one partition. Without that, eqy sees the read valid as a free input and cannot
-prove the walker's entry registers, which is what our first attempt showed. With it, all 2,288
-partitions pass, so kind_valid_pipe is redundant logic. run.sh proves every ``equivalent`` row
-again in each run, so a later RTL change cannot leave a stale proof. The eqy run takes about
-eleven minutes of CPU time.
+m24 changes when a scratchpad read of qn_upd_pass counts as granted. read_valid_pipe only
+qualifies ``spad_upd_rd_valid``, and the scratchpad raises that exactly QN_SPAD_RD_LAT cycles after
+it grants a port that requests, so the pipeline never changes the outcome. dv/mutants/prove.sh
+builds a gold tree (the RTL as it is) and a gate tree (the row applied) and runs eqy on
+dv/mutants/eqy/m24.eqy. The design under proof is qn_upd_pass with its pass 2 pipeline
+(qn_upd_pass_two) inside a small wrapper (dv/mutants/eqy/qn_upd_pass_env.v) that gives the grant
+only to a requesting port and raises the read valid from the grants, as the scratchpad does. The FP
+blocks are black boxes, which is sound here because both sides share them. The grant, the read
+valid and both valid pipelines are kept out of the name matching so that they stay inside one
+partition. Without that, eqy sees the read valid as a free input and cannot prove the walker's
+entry registers, which is what our first attempt showed. With it, all 2,727 partitions pass, so
+read_valid_pipe is redundant logic. run.sh proves every ``equivalent`` row again in each run, so a
+later RTL change cannot leave a stale proof. The eqy run takes about ten minutes of CPU time.
 
 m13 stays open. It clears the grad flag of the descriptor of a discard group, which writes
 nothing, so the flag cannot reach a screened word. A proof has to span qn_dist_issue and the
-writeback, which we have not tried. The proof of the much smaller qn_upd_pass already needs 2,288
+writeback, which we have not tried. The proof of the much smaller qn_upd_pass already needs 2,727
 partitions, and merging partitions to save time crashed eqy's partitioner.

@@ -116,4 +116,5 @@ localparam integer QN_F_TAB_COPY_LSB    = 32;
 localparam integer QN_F_TAB_COUNT_LSB   = 64;
 localparam integer QN_F_TAB_COUNT_W     = 15;
 localparam integer QN_F_TAB_ETA_LSB     = 96;
+localparam integer QN_F_TAB_ETA_W       = 32;
 /* verilator lint_on UNUSEDPARAM */

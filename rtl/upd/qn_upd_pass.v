@@ -1,147 +1,214 @@
-// Commit table walker with the pass 1 and pass 2 element pipelines.
-// A walker reads the commit table one entry at a time and streams the entry's gradient words (and in
-// pass 2 its master words) from the scratchpad into a small landing FIFO with reserved room. A
-// serializer feeds one element a cycle. Pass 1 squares the descaled gradient into four partial sums
-// that circulate through one adder, each element entering in the slot of its phase (j mod 4). Pass 2
-// forms W + k*g and its BF16 copy and sends whole words to the writeback.
+// Commit table walker with the pass 1 element pipeline.
+// The walker reads the commit table one entry at a time and streams the entry's gradient words
+// (and in pass 2 its master words) into a landing FIFO with reserved room. A serializer feeds one
+// element a cycle. Pass 1 squares the descaled gradient into four partial sums that circulate
+// through one adder, each element entering in the slot of its phase (j mod 4).
 module qn_upd_pass (
-    input  wire         clk,
-    input  wire         rst_n,
-
-    // control
-    input  wire         pass_check_start,
-    input  wire         pass_one_start,
-    input  wire         pass_two_start,
-    input  wire [ 12:0] pass_table_addr,
-    input  wire [  7:0] pass_table_last,
-    input  wire [  7:0] pass_ls_exp,
-    input  wire [ 31:0] pass_clip,
-    output reg          pass_check_done,
-    output reg          pass_check_bad,
-    output reg          pass_one_done,
-    output reg          pass_one_bad,
-    output reg  [ 31:0] pass_partial0,
-    output reg  [ 31:0] pass_partial1,
-    output reg  [ 31:0] pass_partial2,
-    output reg  [ 31:0] pass_partial3,
-    output reg          pass_two_done,
-
-    // scratchpad read port
-    output reg          upd_spad_rd_req,
-    output reg  [ 12:0] upd_spad_rd_addr,
-    input  wire         spad_upd_rd_gnt,
-    input  wire         spad_upd_rd_valid,
-    input  wire [255:0] spad_upd_rd_data,
-
-    // writeback words
-    output wire         upd_wb_valid,
-    input  wire         wb_upd_ready,
-    output wire [ 12:0] upd_wb_addr,
-    output wire [255:0] upd_wb_data,
-    output wire [  1:0] upd_wb_fmt,
-    input  wire         wb_upd_written
+    clk,
+    rst_n,
+    check_start,
+    pass_one_start,
+    pass_two_start,
+    table_addr,
+    table_last_entry,
+    scale_exp,
+    clip_factor,
+    check_done,
+    table_bad,
+    pass_one_done,
+    gradient_bad,
+    partial_sum0,
+    partial_sum1,
+    partial_sum2,
+    partial_sum3,
+    pass_two_done,
+    upd_spad_rd_req,
+    upd_spad_rd_addr,
+    spad_upd_rd_gnt,
+    spad_upd_rd_valid,
+    spad_upd_rd_data,
+    upd_wb_valid,
+    wb_upd_ready,
+    upd_wb_addr,
+    upd_wb_data,
+    upd_wb_fmt,
+    wb_upd_written
 );
 
   `include "qn_params.vh"
   `include "qn_isa.vh"
 
-  localparam [31:0] FP_NEG_ZERO = 32'h8000_0000;
-  localparam integer LAND_DEPTH = 8;
+  localparam integer FORMAT_W = 2;
+  localparam integer LANE_W = $clog2(QN_FP32_LANES);
+  localparam integer PHASE_W = $clog2(QN_PHASES);
+  localparam integer KIND_W = 2;
+  localparam integer MODE_W = 2;
+  localparam integer WALK_W = 3;
+  localparam integer ADDR_SUM_W = QN_SPAD_AW + 1;
+  localparam integer FP_BIAS = 127;
+  localparam integer BOUND_W = QN_FP32_EXP_W + 2;
+  localparam integer LANDING_DEPTH = 8;
+  localparam integer LANDING_W = QN_WORD_W + 1;
+  localparam integer LANDING_COUNT_W = $clog2(LANDING_DEPTH + 1);
   localparam integer DRAIN_CYCLES = 8;
+  localparam integer DRAIN_W = $clog2(DRAIN_CYCLES);
+  localparam integer CLEAR_W = $clog2(QN_PHASES + 1);
+
+  localparam [QN_FP32_W-1:0] FP_NEG_ZERO = 32'h8000_0000;
+  localparam [QN_FP32_W-1:0] FP_TWO_POW_MINUS_127 = 32'h0040_0000;
+  localparam [QN_LS_EXP_W-1:0] EXP_MAX = 8'd127;
+  localparam [QN_LS_EXP_W-1:0] EXP_BIAS = FP_BIAS[QN_LS_EXP_W-1:0];
+  localparam [31:0] OVERFLOW_BIASED_U = QN_OVF_EXP + FP_BIAS;
+  localparam [BOUND_W-1:0] OVERFLOW_BIASED = OVERFLOW_BIASED_U[BOUND_W-1:0];
+  localparam [QN_FP32_EXP_W-1:0] EXP_SPECIAL = {QN_FP32_EXP_W{1'b1}};
+  localparam [QN_F_TAB_COUNT_W-1:0] ELEMENTS_LIMIT = 15'd16384;
+  localparam [31:0] DATA_END_U = QN_DATA_LAST + 1;
+  localparam [31:0] MASTER_END_U = QN_MASTER_LAST + 1;
+  localparam [31:0] MASTER_FIRST_U = QN_MASTER_FIRST;
+  localparam [ADDR_SUM_W-1:0] DATA_END = DATA_END_U[ADDR_SUM_W-1:0];
+  localparam [ADDR_SUM_W-1:0] MASTER_END = MASTER_END_U[ADDR_SUM_W-1:0];
+  localparam [QN_SPAD_AW-1:0] MASTER_FIRST = MASTER_FIRST_U[QN_SPAD_AW-1:0];
+  localparam [31:0] DRAIN_LAST_U = DRAIN_CYCLES - 1;
+  localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_LAST_U[DRAIN_W-1:0];
+  localparam [31:0] LAST_LANE_U = QN_FP32_LANES - 1;
+  localparam [LANE_W-1:0] LAST_LANE = LAST_LANE_U[LANE_W-1:0];
 
   // step factor multiplies
   localparam integer SCALE_END = 2 * QN_FMUL_LAT + 1;
-  localparam integer SCALE_W = $clog2(SCALE_END + 1);
+  localparam integer SCALE_COUNT_W = $clog2(SCALE_END + 1);
   localparam [31:0] SCALE_FIRST_U = QN_FMUL_LAT;
   localparam [31:0] SCALE_END_U = SCALE_END;
-  localparam [SCALE_W-1:0] SCALE_FIRST = SCALE_FIRST_U[SCALE_W-1:0];
-  localparam [SCALE_W-1:0] SCALE_LAST = SCALE_END_U[SCALE_W-1:0];
-  localparam [SCALE_W-1:0] SCALE_ONE = 1;
+  localparam [SCALE_COUNT_W-1:0] SCALE_FIRST = SCALE_FIRST_U[SCALE_COUNT_W-1:0];
+  localparam [SCALE_COUNT_W-1:0] SCALE_LAST = SCALE_END_U[SCALE_COUNT_W-1:0];
 
-  localparam [1:0] MODE_CHECK = 2'd0;
-  localparam [1:0] MODE_ONE = 2'd1;
-  localparam [1:0] MODE_TWO = 2'd2;
+  localparam [MODE_W-1:0] MODE_CHECK = 2'd0;
+  localparam [MODE_W-1:0] MODE_ONE = 2'd1;
+  localparam [MODE_W-1:0] MODE_TWO = 2'd2;
 
-  localparam [2:0] WK_IDLE = 3'd0;
-  localparam [2:0] WK_ENTRY_READ = 3'd1;
-  localparam [2:0] WK_ENTRY_WAIT = 3'd2;
-  localparam [2:0] WK_ENTRY_USE = 3'd3;
-  localparam [2:0] WK_SCALE = 3'd4;
-  localparam [2:0] WK_STREAM = 3'd5;
-  localparam [2:0] WK_SETTLE = 3'd6;
-  localparam [2:0] WK_FINISH = 3'd7;
+  localparam [WALK_W-1:0] WALK_IDLE = 3'd0;
+  localparam [WALK_W-1:0] WALK_ENTRY_READ = 3'd1;
+  localparam [WALK_W-1:0] WALK_ENTRY_WAIT = 3'd2;
+  localparam [WALK_W-1:0] WALK_ENTRY_USE = 3'd3;
+  localparam [WALK_W-1:0] WALK_SCALE = 3'd4;
+  localparam [WALK_W-1:0] WALK_STREAM = 3'd5;
+  localparam [WALK_W-1:0] WALK_SETTLE = 3'd6;
+  localparam [WALK_W-1:0] WALK_FINISH = 3'd7;
 
-  localparam [1:0] KIND_ENTRY = 2'd0;
-  localparam [1:0] KIND_GRAD = 2'd1;
-  localparam [1:0] KIND_MASTER = 2'd2;
+  localparam [KIND_W-1:0] KIND_ENTRY = 2'd0;
+  localparam [KIND_W-1:0] KIND_GRAD = 2'd1;
+  localparam [KIND_W-1:0] KIND_MASTER = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // control
+  input wire check_start;
+  input wire pass_one_start;
+  input wire pass_two_start;
+  input wire [QN_SPAD_AW-1:0] table_addr;
+  input wire [QN_F_COMMIT_CNT_W-1:0] table_last_entry;
+  input wire [QN_LS_EXP_W-1:0] scale_exp;
+  input wire [QN_FP32_W-1:0] clip_factor;
+  output reg check_done;
+  output reg table_bad;
+  output reg pass_one_done;
+  output reg gradient_bad;
+  output reg [QN_FP32_W-1:0] partial_sum0;
+  output reg [QN_FP32_W-1:0] partial_sum1;
+  output reg [QN_FP32_W-1:0] partial_sum2;
+  output reg [QN_FP32_W-1:0] partial_sum3;
+  output reg pass_two_done;
+
+  // scratchpad read port
+  output reg upd_spad_rd_req;
+  output reg [QN_SPAD_AW-1:0] upd_spad_rd_addr;
+  input wire spad_upd_rd_gnt;
+  input wire spad_upd_rd_valid;
+  input wire [QN_WORD_W-1:0] spad_upd_rd_data;
+
+  // writeback words
+  output wire upd_wb_valid;
+  input wire wb_upd_ready;
+  output wire [QN_SPAD_AW-1:0] upd_wb_addr;
+  output wire [QN_WORD_W-1:0] upd_wb_data;
+  output wire [FORMAT_W-1:0] upd_wb_fmt;
+  input wire wb_upd_written;
 
   // walker state
-  reg  [  2:0] walk_state;
-  reg  [  1:0] mode;
-  reg  [  7:0] entry_index;
-  reg  [ 12:0] entry_grad;
-  reg  [ 12:0] entry_master;
-  reg  [ 12:0] entry_copy;
-  reg  [ 14:0] entry_count;
-  reg  [ 31:0] entry_eta;
-  reg  [ 12:0] stream_words;
-  reg  [ 12:0] stream_word;
-  reg          stream_second;
-  reg  [  3:0] reserved;
-  reg  [  1:0] read_kind;
-  reg  [SCALE_W-1:0] scale_wait;
-  reg  [ 31:0] step_factor;
-  wire [ 31:0] scale_product;
-  reg  [ 31:0] factor;
-  reg  [ 12:0] master_base;
-  reg  [ 12:0] copy_base;
+  reg [WALK_W-1:0] walk_state;
+  reg [MODE_W-1:0] mode;
+  reg [QN_F_COMMIT_CNT_W-1:0] entry_index;
+  reg [QN_SPAD_AW-1:0] entry_grad_base;
+  reg [QN_SPAD_AW-1:0] entry_master_base;
+  reg [QN_SPAD_AW-1:0] entry_copy_base;
+  reg [QN_F_TAB_COUNT_W-1:0] entry_elements;
+  reg [QN_F_TAB_ETA_W-1:0] entry_eta;
+  reg [QN_SPAD_AW-1:0] stream_words;
+  reg [QN_SPAD_AW-1:0] stream_index;
+  reg stream_master;
+  reg [LANDING_COUNT_W-1:0] landing_reserved;
+  reg [KIND_W-1:0] read_kind;
+  reg [SCALE_COUNT_W-1:0] scale_count;
+  reg [QN_FP32_W-1:0] eta_clip;
+  wire [QN_FP32_W-1:0] scale_product;
+  reg [QN_FP32_W-1:0] step_factor;
+  reg [QN_SPAD_AW-1:0] master_base;
+  reg [QN_SPAD_AW-1:0] copy_base;
+  reg [DRAIN_W-1:0] drain_count;
 
-  // table entry fields
-  wire [ 13:0] entry_words = {2'b00, entry_count[14:3]};
-  wire [ 13:0] entry_copy_words = {3'b000, entry_count[14:4]};
-  wire         entry_count_ok = (entry_count != 15'd0) && (entry_count[3:0] == 4'd0) &&
-                                (entry_count <= 15'd16384);
-  wire         entry_grad_ok = ({1'b0, entry_grad} + entry_words) <= 14'd6144;
-  wire         entry_master_ok = (entry_master >= QN_MASTER_FIRST[12:0]) &&
-                                 (({1'b0, entry_master} + entry_words) <= 14'd8192);
-  wire         entry_copy_ok = ({1'b0, entry_copy} + entry_copy_words) <= 14'd6144;
-  wire         entry_eta_ok = (entry_eta[30:23] != 8'hFF);
-  wire         entry_ok = entry_count_ok && entry_grad_ok && entry_master_ok && entry_copy_ok &&
-                          entry_eta_ok;
+  // table entry checks
+  wire [ADDR_SUM_W-1:0] entry_grad_words = {
+    {(ADDR_SUM_W + LANE_W - QN_F_TAB_COUNT_W) {1'b0}}, entry_elements[QN_F_TAB_COUNT_W-1:LANE_W]
+  };
+  wire [ADDR_SUM_W-1:0] entry_copy_words = {
+    {(ADDR_SUM_W + LANE_W + 1 - QN_F_TAB_COUNT_W) {1'b0}},
+    entry_elements[QN_F_TAB_COUNT_W-1:LANE_W+1]
+  };
+  wire entry_count_ok = (entry_elements != {QN_F_TAB_COUNT_W{1'b0}}) &&
+      (entry_elements[LANE_W:0] == {(LANE_W + 1) {1'b0}}) && (entry_elements <= ELEMENTS_LIMIT);
+  wire entry_grad_ok = ({1'b0, entry_grad_base} + entry_grad_words) <= DATA_END;
+  wire entry_master_ok = (entry_master_base >= MASTER_FIRST) &&
+      (({1'b0, entry_master_base} + entry_grad_words) <= MASTER_END);
+  wire entry_copy_ok = ({1'b0, entry_copy_base} + entry_copy_words) <= DATA_END;
+  wire entry_eta_ok = (entry_eta[QN_FP32_EXP_LSB+:QN_FP32_EXP_W] != EXP_SPECIAL);
+  wire entry_ok = entry_count_ok && entry_grad_ok && entry_master_ok && entry_copy_ok &&
+      entry_eta_ok;
 
-  // powers of two of the loss scale
-  wire         exp_is_max = (pass_ls_exp == 8'sd127);
-  wire [  7:0] neg_exp_biased = 8'd127 - pass_ls_exp;
-  wire [ 31:0] descale = exp_is_max ? 32'h0040_0000 : {1'b0, neg_exp_biased, 23'd0};
-  wire [  9:0] overflow_exp = 10'd183 + {{2{pass_ls_exp[7]}}, pass_ls_exp};
+  // 2^-e, which is subnormal for e = 127
+  wire [QN_FP32_EXP_W-1:0] descale_exp = EXP_BIAS - scale_exp;
+  wire [QN_FP32_W-1:0] descale_factor = (scale_exp == EXP_MAX) ? FP_TWO_POW_MINUS_127 :
+      {1'b0, descale_exp, {QN_FP32_EXP_LSB{1'b0}}};
+  wire [BOUND_W-1:0] overflow_limit =
+      OVERFLOW_BIASED + {{(BOUND_W - QN_LS_EXP_W) {scale_exp[QN_LS_EXP_W-1]}}, scale_exp};
 
   // landing FIFO
-  wire [  1:0] read_kind_out;
-  wire         land_push = spad_upd_rd_valid && (read_kind_out != KIND_ENTRY);
+  wire [KIND_W-1:0] return_kind;
+  wire landing_push = spad_upd_rd_valid && (return_kind != KIND_ENTRY);
   // room is reserved before a read is issued, so the push side never sees a full FIFO
   /* verilator lint_off UNUSEDSIGNAL */
-  wire         land_ready;
-  wire [  3:0] land_count;
+  wire landing_ready;
+  wire [LANDING_COUNT_W-1:0] landing_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire         land_valid;
-  wire [256:0] land_data;
-  reg          land_pop;
-  reg  [  1:0] kind_pipe[0:QN_SPAD_RD_LAT-1];
-  reg          kind_valid_pipe[0:QN_SPAD_RD_LAT-1];
+  wire landing_valid;
+  wire [LANDING_W-1:0] landing_data;
+  wire landing_is_master = landing_data[QN_WORD_W];
+  wire landing_pop;
+  reg [KIND_W-1:0] read_kind_pipe[0:QN_SPAD_RD_LAT-1];
+  reg read_valid_pipe[0:QN_SPAD_RD_LAT-1];
 
   qn_fifo #(
-      .WIDTH(257),
-      .DEPTH(LAND_DEPTH)
-  ) u_land (
+      .WIDTH(LANDING_W),
+      .DEPTH(LANDING_DEPTH)
+  ) u_landing (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(land_push),
-      .push_ready(land_ready),
-      .push_data ({read_kind_out == KIND_MASTER, spad_upd_rd_data}),
-      .pop_valid (land_valid),
-      .pop_ready (land_pop),
-      .pop_data  (land_data),
-      .count     (land_count)
+      .push_valid(landing_push),
+      .push_ready(landing_ready),
+      .push_data ({return_kind == KIND_MASTER, spad_upd_rd_data}),
+      .pop_valid (landing_valid),
+      .pop_ready (landing_pop),
+      .pop_data  (landing_data),
+      .count     (landing_count)
   );
 
   // read kinds in flight
@@ -149,134 +216,130 @@ module qn_upd_pass (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (stage = 0; stage < QN_SPAD_RD_LAT; stage = stage + 1) begin
-        kind_pipe[stage]       <= KIND_ENTRY;
-        kind_valid_pipe[stage] <= 1'b0;
+        read_kind_pipe[stage]  <= KIND_ENTRY;
+        read_valid_pipe[stage] <= 1'b0;
       end
     end else begin
-      kind_pipe[0]       <= read_kind;
-      kind_valid_pipe[0] <= upd_spad_rd_req && spad_upd_rd_gnt;
+      read_kind_pipe[0]  <= read_kind;
+      read_valid_pipe[0] <= upd_spad_rd_req && spad_upd_rd_gnt;
       for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1) begin
-        kind_pipe[stage]       <= kind_pipe[stage-1];
-        kind_valid_pipe[stage] <= kind_valid_pipe[stage-1];
+        read_kind_pipe[stage]  <= read_kind_pipe[stage-1];
+        read_valid_pipe[stage] <= read_valid_pipe[stage-1];
       end
     end
   end
-  assign read_kind_out = kind_pipe[QN_SPAD_RD_LAT-1];
+  assign return_kind = read_kind_pipe[QN_SPAD_RD_LAT-1];
 
-  // serializer and element pipelines
-  reg  [255:0] grad_word;
-  reg  [255:0] master_word;
-  reg          have_grad;
-  reg          word_loaded;
-  reg  [  2:0] lane;
-  reg  [ 12:0] element_word;
-  reg  [  1:0] slot;
-  reg  [  1:0] element_phase;
+  // serializer
+  reg [QN_WORD_W-1:0] grad_word;
+  reg [QN_WORD_W-1:0] master_word;
+  reg grad_waiting;
+  reg word_loaded;
+  reg [LANE_W-1:0] lane;
+  reg [QN_SPAD_AW-1:0] element_word;
+  reg [PHASE_W-1:0] adder_slot;
+  reg [PHASE_W-1:0] element_phase;
 
-  reg          e0_valid;
-  reg  [ 31:0] e0_grad;
-  reg  [ 31:0] e0_master;
-  reg  [  2:0] e0_lane;
-  reg  [ 12:0] e0_word;
+  reg valid_s0;
+  reg [QN_FP32_W-1:0] grad_s0;
+  reg [QN_FP32_W-1:0] master_s0;
+  reg [LANE_W-1:0] lane_s0;
+  reg [QN_SPAD_AW-1:0] word_s0;
 
-  wire         pipe_en;
-  wire         serial_ok;
-  wire [ 31:0] lane_grad = grad_word[lane*32+:32];
-  wire [ 31:0] lane_master = master_word[lane*32+:32];
-  wire         aligned = (mode != MODE_ONE) || (slot == element_phase + 2'd1);
-  wire         fetch_next = !word_loaded || (serial_ok && lane == 3'd7);
+  wire pipe_advance;
+  wire serial_fire;
+  wire [QN_FP32_W-1:0] lane_grad = grad_word[lane*QN_FP32_W+:QN_FP32_W];
+  wire [QN_FP32_W-1:0] lane_master = master_word[lane*QN_FP32_W+:QN_FP32_W];
+  wire phase_aligned = (mode != MODE_ONE) || (adder_slot == element_phase + 1'b1);
+  wire load_next = !word_loaded || (serial_fire && lane == LAST_LANE);
 
-  assign serial_ok = word_loaded && aligned && pipe_en;
+  assign serial_fire = word_loaded && phase_aligned && pipe_advance;
 
-  // word loader: pass 2 pairs a gradient word with the master word behind it
-  always @(*) begin
-    land_pop = 1'b0;
-    if (land_valid && fetch_next) begin
-      land_pop = 1'b1;
-    end
-  end
+  // pass 2 pairs a gradient word with the master word behind it
+  assign landing_pop = landing_valid && load_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      have_grad     <= 1'b0;
+      grad_waiting  <= 1'b0;
       word_loaded   <= 1'b0;
-      lane          <= 3'd0;
-      element_word  <= 13'd0;
-      element_phase <= 2'd0;
-      slot          <= 2'd0;
-      e0_valid      <= 1'b0;
+      lane          <= {LANE_W{1'b0}};
+      element_word  <= {QN_SPAD_AW{1'b0}};
+      element_phase <= {PHASE_W{1'b0}};
+      adder_slot    <= {PHASE_W{1'b0}};
+      valid_s0      <= 1'b0;
     end else begin
-      slot <= slot + 2'd1;
+      adder_slot <= adder_slot + 1'b1;
 
       if (pass_one_start || pass_two_start) begin
-        element_phase <= 2'd0;
+        element_phase <= {PHASE_W{1'b0}};
       end
 
       // word index within the entry, the phase keeps counting over the whole table
-      if (walk_state == WK_ENTRY_USE) begin
-        element_word <= 13'd0;
+      if (walk_state == WALK_ENTRY_USE) begin
+        element_word <= {QN_SPAD_AW{1'b0}};
       end
 
-      if (serial_ok) begin
-        lane          <= lane + 3'd1;
-        element_phase <= element_phase + 2'd1;
-        if (lane == 3'd7) begin
+      if (serial_fire) begin
+        lane          <= lane + 1'b1;
+        element_phase <= element_phase + 1'b1;
+        if (lane == LAST_LANE) begin
           word_loaded  <= 1'b0;
-          element_word <= element_word + 13'd1;
+          element_word <= element_word + 1'b1;
         end
       end
 
-      if (land_pop) begin
-        if (mode == MODE_TWO && !land_data[256]) begin
-          have_grad <= 1'b1;
+      if (landing_pop) begin
+        if (mode == MODE_TWO && !landing_is_master) begin
+          grad_waiting <= 1'b1;
         end else begin
-          have_grad   <= 1'b0;
-          word_loaded <= 1'b1;
-          lane        <= 3'd0;
+          grad_waiting <= 1'b0;
+          word_loaded  <= 1'b1;
+          lane         <= {LANE_W{1'b0}};
         end
       end
 
-      if (pipe_en) begin
-        e0_valid <= serial_ok;
+      if (pipe_advance) begin
+        valid_s0 <= serial_fire;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (land_pop) begin
-      if (mode == MODE_TWO && land_data[256]) begin
-        master_word <= land_data[255:0];
+    if (landing_pop) begin
+      if (mode == MODE_TWO && landing_is_master) begin
+        master_word <= landing_data[QN_WORD_W-1:0];
       end else begin
-        grad_word <= land_data[255:0];
+        grad_word <= landing_data[QN_WORD_W-1:0];
       end
     end
-    if (pipe_en && serial_ok) begin
-      e0_grad   <= lane_grad;
-      e0_master <= lane_master;
-      e0_lane   <= lane;
-      e0_word   <= element_word;
+    if (pipe_advance && serial_fire) begin
+      grad_s0   <= lane_grad;
+      master_s0 <= lane_master;
+      lane_s0   <= lane;
+      word_s0   <= element_word;
     end
   end
 
   // pass 1: screen, descale, square, accumulate by phase
-  wire [ 7:0] e0_exp = e0_grad[30:23];
-  wire        e0_bad = (e0_exp == 8'hFF) || ({2'b00, e0_exp} >= overflow_exp);
+  wire [QN_FP32_EXP_W-1:0] grad_exp_s0 = grad_s0[QN_FP32_EXP_LSB+:QN_FP32_EXP_W];
+  wire [BOUND_W-1:0] grad_bound_s0 = {{(BOUND_W - QN_FP32_EXP_W) {1'b0}}, grad_exp_s0};
+  wire grad_bad_s0 = (grad_exp_s0 == EXP_SPECIAL) || (grad_bound_s0 >= overflow_limit);
 
   // The square reaches the adder 2 + 2 * QN_FMUL_LAT cycles after its serializer slot, which
   // must be a multiple of four so that phase j lands in partial sum j.
-  localparam integer SQUARE_AT = 2 * QN_FMUL_LAT;
+  localparam integer SQUARE_DELAY = 2 * QN_FMUL_LAT;
 
-  wire [31:0] descaled;
-  wire [31:0] square;
-  wire [31:0] partial_out;
-  reg  [SQUARE_AT-1:0] square_valid;
-  reg  [ 2:0] clear_count;
+  wire [QN_FP32_W-1:0] descaled;
+  wire [QN_FP32_W-1:0] square;
+  wire [QN_FP32_W-1:0] partial_sum;
+  reg [SQUARE_DELAY-1:0] square_valid;
+  reg [CLEAR_W-1:0] clear_count;
 
   qn_fp_mul u_descale (
       .clk        (clk),
       .en         (1'b1),
-      .in_a       (e0_grad),
-      .in_b       (descale),
+      .in_a       (grad_s0),
+      .in_b       (descale_factor),
       .out_product(descaled)
   );
 
@@ -291,41 +354,41 @@ module qn_upd_pass (
   qn_fp_add u_partial (
       .clk    (clk),
       .en     (1'b1),
-      .in_a   (square_valid[SQUARE_AT-1] ? square : FP_NEG_ZERO),
-      .in_b   ((clear_count != 3'd0) ? FP_NEG_ZERO : partial_out),
-      .out_sum(partial_out)
+      .in_a   (square_valid[SQUARE_DELAY-1] ? square : FP_NEG_ZERO),
+      .in_b   ((clear_count != {CLEAR_W{1'b0}}) ? FP_NEG_ZERO : partial_sum),
+      .out_sum(partial_sum)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      square_valid <= {SQUARE_AT{1'b0}};
-      clear_count  <= 3'd0;
+      square_valid <= {SQUARE_DELAY{1'b0}};
+      clear_count  <= {CLEAR_W{1'b0}};
     end else begin
-      square_valid <= {square_valid[SQUARE_AT-2:0], e0_valid && (mode == MODE_ONE)};
+      square_valid <= {square_valid[SQUARE_DELAY-2:0], valid_s0 && (mode == MODE_ONE)};
       if (pass_one_start) begin
-        clear_count <= 3'd4;
-      end else if (clear_count != 3'd0) begin
-        clear_count <= clear_count - 3'd1;
+        clear_count <= QN_PHASES[CLEAR_W-1:0];
+      end else if (clear_count != {CLEAR_W{1'b0}}) begin
+        clear_count <= clear_count - 1'b1;
       end
     end
   end
 
   // pass 2
-  wire two_drained;
+  wire pass_two_drained;
 
   qn_upd_pass_two u_pass_two (
       .clk           (clk),
       .rst_n         (rst_n),
-      .element_valid (e0_valid && (mode == MODE_TWO)),
-      .element_ready (pipe_en),
-      .element_grad  (e0_grad),
-      .element_master(e0_master),
-      .element_lane  (e0_lane),
-      .element_word  (e0_word),
-      .step_factor   (factor),
+      .element_valid (valid_s0 && (mode == MODE_TWO)),
+      .element_ready (pipe_advance),
+      .element_grad  (grad_s0),
+      .element_master(master_s0),
+      .element_lane  (lane_s0),
+      .element_word  (word_s0),
+      .step_factor   (step_factor),
       .master_base   (master_base),
       .copy_base     (copy_base),
-      .drained       (two_drained),
+      .drained       (pass_two_drained),
       .upd_wb_valid  (upd_wb_valid),
       .wb_upd_ready  (wb_upd_ready),
       .upd_wb_addr   (upd_wb_addr),
@@ -335,192 +398,192 @@ module qn_upd_pass (
   );
 
   // walker
-  wire stream_idle = !land_valid && !word_loaded && !have_grad && !e0_valid &&
-                     (reserved == 4'd0);
-  wire pipes_idle = (square_valid == {SQUARE_AT{1'b0}}) && two_drained;
-  wire want_stream = (walk_state == WK_STREAM) && (reserved < LAND_DEPTH[3:0]);
+  wire stream_idle = !landing_valid && !word_loaded && !grad_waiting && !valid_s0 &&
+      (landing_reserved == {LANDING_COUNT_W{1'b0}});
+  wire pipes_idle = (square_valid == {SQUARE_DELAY{1'b0}}) && pass_two_drained;
+  wire landing_room = (landing_reserved < LANDING_DEPTH[LANDING_COUNT_W-1:0]);
+  wire want_stream = (walk_state == WALK_STREAM) && landing_room;
   wire read_slot_free = !upd_spad_rd_req || spad_upd_rd_gnt;
   wire stream_issue = read_slot_free && want_stream;
-  wire pop_any = land_pop;
-
-  wire [12:0] stream_addr = (mode == MODE_TWO && stream_second) ?
-                            entry_master + stream_word : entry_grad + stream_word;
+  wire [QN_SPAD_AW-1:0] stream_next = stream_index + 1'b1;
+  wire [QN_SPAD_AW-1:0] stream_addr = (mode == MODE_TWO && stream_master) ?
+      entry_master_base + stream_index : entry_grad_base + stream_index;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved <= 4'd0;
+      landing_reserved <= {LANDING_COUNT_W{1'b0}};
     end else begin
-      reserved <= reserved + {3'd0, stream_issue} - {3'd0, pop_any};
+      landing_reserved <= landing_reserved + {{(LANDING_COUNT_W - 1) {1'b0}}, stream_issue} -
+          {{(LANDING_COUNT_W - 1) {1'b0}}, landing_pop};
     end
   end
 
-  reg [3:0] settle_count;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      walk_state       <= WK_IDLE;
-      mode             <= MODE_CHECK;
-      entry_index      <= 8'd0;
-      stream_words     <= 13'd0;
-      stream_word      <= 13'd0;
-      stream_second    <= 1'b0;
-      upd_spad_rd_req  <= 1'b0;
-      upd_spad_rd_addr <= 13'd0;
-      read_kind        <= KIND_ENTRY;
-      scale_wait       <= {SCALE_W{1'b0}};
-      settle_count     <= 4'd0;
-      factor           <= 32'd0;
-      master_base      <= 13'd0;
-      copy_base        <= 13'd0;
-      pass_check_done  <= 1'b0;
-      pass_check_bad   <= 1'b0;
-      pass_one_done    <= 1'b0;
-      pass_one_bad     <= 1'b0;
-      pass_two_done    <= 1'b0;
-      pass_partial0    <= 32'd0;
-      pass_partial1    <= 32'd0;
-      pass_partial2    <= 32'd0;
-      pass_partial3    <= 32'd0;
-      entry_grad       <= 13'd0;
-      entry_master     <= 13'd0;
-      entry_copy       <= 13'd0;
-      entry_count      <= 15'd0;
-      entry_eta        <= 32'd0;
-      step_factor      <= 32'd0;
+      walk_state        <= WALK_IDLE;
+      mode              <= MODE_CHECK;
+      entry_index       <= {QN_F_COMMIT_CNT_W{1'b0}};
+      stream_words      <= {QN_SPAD_AW{1'b0}};
+      stream_index      <= {QN_SPAD_AW{1'b0}};
+      stream_master     <= 1'b0;
+      upd_spad_rd_req   <= 1'b0;
+      upd_spad_rd_addr  <= {QN_SPAD_AW{1'b0}};
+      read_kind         <= KIND_ENTRY;
+      scale_count       <= {SCALE_COUNT_W{1'b0}};
+      drain_count       <= {DRAIN_W{1'b0}};
+      step_factor       <= {QN_FP32_W{1'b0}};
+      master_base       <= {QN_SPAD_AW{1'b0}};
+      copy_base         <= {QN_SPAD_AW{1'b0}};
+      check_done        <= 1'b0;
+      table_bad         <= 1'b0;
+      pass_one_done     <= 1'b0;
+      gradient_bad      <= 1'b0;
+      pass_two_done     <= 1'b0;
+      partial_sum0      <= {QN_FP32_W{1'b0}};
+      partial_sum1      <= {QN_FP32_W{1'b0}};
+      partial_sum2      <= {QN_FP32_W{1'b0}};
+      partial_sum3      <= {QN_FP32_W{1'b0}};
+      entry_grad_base   <= {QN_SPAD_AW{1'b0}};
+      entry_master_base <= {QN_SPAD_AW{1'b0}};
+      entry_copy_base   <= {QN_SPAD_AW{1'b0}};
+      entry_elements    <= {QN_F_TAB_COUNT_W{1'b0}};
+      entry_eta         <= {QN_F_TAB_ETA_W{1'b0}};
+      eta_clip          <= {QN_FP32_W{1'b0}};
     end else begin
-      pass_check_done <= 1'b0;
-      pass_one_done   <= 1'b0;
-      pass_two_done   <= 1'b0;
+      check_done    <= 1'b0;
+      pass_one_done <= 1'b0;
+      pass_two_done <= 1'b0;
 
       if (upd_spad_rd_req && spad_upd_rd_gnt) begin
         upd_spad_rd_req <= 1'b0;
       end
 
-      if (mode == MODE_ONE && e0_valid && e0_bad) begin
-        pass_one_bad <= 1'b1;
+      if (mode == MODE_ONE && valid_s0 && grad_bad_s0) begin
+        gradient_bad <= 1'b1;
       end
 
       case (walk_state)
-        WK_IDLE: begin
-          entry_index <= 8'd0;
-          if (pass_check_start || pass_one_start || pass_two_start) begin
-            mode <= pass_check_start ? MODE_CHECK : (pass_one_start ? MODE_ONE : MODE_TWO);
-            if (pass_check_start) begin
-              pass_check_bad <= 1'b0;
+        WALK_IDLE: begin
+          entry_index <= {QN_F_COMMIT_CNT_W{1'b0}};
+          if (check_start || pass_one_start || pass_two_start) begin
+            mode <= check_start ? MODE_CHECK : (pass_one_start ? MODE_ONE : MODE_TWO);
+            if (check_start) begin
+              table_bad <= 1'b0;
             end
             if (pass_one_start) begin
-              pass_one_bad <= 1'b0;
+              gradient_bad <= 1'b0;
             end
-            walk_state <= WK_ENTRY_READ;
+            walk_state <= WALK_ENTRY_READ;
           end
         end
 
-        WK_ENTRY_READ: begin
+        WALK_ENTRY_READ: begin
           if (read_slot_free) begin
-            upd_spad_rd_req  <= 1'b1;
-            upd_spad_rd_addr <= pass_table_addr + {5'd0, entry_index};
-            read_kind        <= KIND_ENTRY;
-            walk_state       <= WK_ENTRY_WAIT;
+            upd_spad_rd_req <= 1'b1;
+            upd_spad_rd_addr <= table_addr +
+                {{(QN_SPAD_AW - QN_F_COMMIT_CNT_W) {1'b0}}, entry_index};
+            read_kind <= KIND_ENTRY;
+            walk_state <= WALK_ENTRY_WAIT;
           end
         end
 
-        WK_ENTRY_WAIT: begin
-          if (spad_upd_rd_valid && read_kind_out == KIND_ENTRY && kind_valid_pipe[QN_SPAD_RD_LAT-1])
-          begin
-            entry_grad   <= spad_upd_rd_data[QN_F_TAB_GRAD_LSB+:QN_SPAD_AW];
-            entry_master <= spad_upd_rd_data[QN_F_TAB_MASTER_LSB+:QN_SPAD_AW];
-            entry_copy   <= spad_upd_rd_data[QN_F_TAB_COPY_LSB+:QN_SPAD_AW];
-            entry_count  <= spad_upd_rd_data[QN_F_TAB_COUNT_LSB+:QN_F_TAB_COUNT_W];
-            entry_eta    <= spad_upd_rd_data[QN_F_TAB_ETA_LSB+:32];
-            walk_state <= WK_ENTRY_USE;
+        WALK_ENTRY_WAIT: begin
+          if (spad_upd_rd_valid && return_kind == KIND_ENTRY &&
+              read_valid_pipe[QN_SPAD_RD_LAT-1]) begin
+            entry_grad_base   <= spad_upd_rd_data[QN_F_TAB_GRAD_LSB+:QN_SPAD_AW];
+            entry_master_base <= spad_upd_rd_data[QN_F_TAB_MASTER_LSB+:QN_SPAD_AW];
+            entry_copy_base   <= spad_upd_rd_data[QN_F_TAB_COPY_LSB+:QN_SPAD_AW];
+            entry_elements    <= spad_upd_rd_data[QN_F_TAB_COUNT_LSB+:QN_F_TAB_COUNT_W];
+            entry_eta         <= spad_upd_rd_data[QN_F_TAB_ETA_LSB+:QN_F_TAB_ETA_W];
+            walk_state        <= WALK_ENTRY_USE;
           end
         end
 
-        WK_ENTRY_USE: begin
-          stream_words  <= entry_words[12:0];
-          stream_word   <= 13'd0;
-          stream_second <= 1'b0;
-          master_base   <= entry_master;
-          copy_base     <= entry_copy;
+        WALK_ENTRY_USE: begin
+          stream_words  <= entry_grad_words[QN_SPAD_AW-1:0];
+          stream_index  <= {QN_SPAD_AW{1'b0}};
+          stream_master <= 1'b0;
+          master_base   <= entry_master_base;
+          copy_base     <= entry_copy_base;
           if (mode == MODE_CHECK) begin
             if (!entry_ok) begin
-              pass_check_bad <= 1'b1;
+              table_bad <= 1'b1;
             end
-            walk_state <= WK_FINISH;
+            walk_state <= WALK_FINISH;
           end else if (mode == MODE_TWO) begin
-            scale_wait <= {SCALE_W{1'b0}};
-            walk_state <= WK_SCALE;
+            scale_count <= {SCALE_COUNT_W{1'b0}};
+            walk_state  <= WALK_SCALE;
           end else begin
-            walk_state <= WK_STREAM;
+            walk_state <= WALK_STREAM;
           end
         end
 
         // k = -((eta * clip) * 2^-e)
-        WK_SCALE: begin
-          scale_wait <= scale_wait + SCALE_ONE;
-          if (scale_wait == SCALE_FIRST) begin
-            step_factor <= scale_product;
+        WALK_SCALE: begin
+          scale_count <= scale_count + 1'b1;
+          if (scale_count == SCALE_FIRST) begin
+            eta_clip <= scale_product;
           end
-          if (scale_wait == SCALE_LAST) begin
-            factor     <= {~scale_product[31], scale_product[30:0]};
-            walk_state <= WK_STREAM;
+          if (scale_count == SCALE_LAST) begin
+            step_factor <= {~scale_product[QN_FP32_W-1], scale_product[QN_FP32_W-2:0]};
+            walk_state  <= WALK_STREAM;
           end
         end
 
-        WK_STREAM: begin
+        WALK_STREAM: begin
           if (stream_issue) begin
             upd_spad_rd_req  <= 1'b1;
             upd_spad_rd_addr <= stream_addr;
-            read_kind        <= (mode == MODE_TWO && stream_second) ? KIND_MASTER : KIND_GRAD;
-            if (mode == MODE_TWO && !stream_second) begin
-              stream_second <= 1'b1;
+            read_kind        <= (mode == MODE_TWO && stream_master) ? KIND_MASTER : KIND_GRAD;
+            if (mode == MODE_TWO && !stream_master) begin
+              stream_master <= 1'b1;
             end else begin
-              stream_second <= 1'b0;
-              stream_word   <= stream_word + 13'd1;
-              if (stream_word + 13'd1 == stream_words) begin
-                walk_state <= WK_SETTLE;
+              stream_master <= 1'b0;
+              stream_index  <= stream_next;
+              if (stream_next == stream_words) begin
+                walk_state <= WALK_SETTLE;
               end
             end
           end
         end
 
-        WK_SETTLE: begin
+        WALK_SETTLE: begin
           if (stream_idle && !upd_spad_rd_req && (mode != MODE_TWO || pipes_idle)) begin
-            walk_state <= WK_FINISH;
+            walk_state <= WALK_FINISH;
           end
         end
 
-        WK_FINISH: begin
-          if (entry_index != pass_table_last) begin
-            entry_index <= entry_index + 8'd1;
-            walk_state  <= WK_ENTRY_READ;
-            settle_count <= 4'd0;
+        WALK_FINISH: begin
+          if (entry_index != table_last_entry) begin
+            entry_index <= entry_index + 1'b1;
+            walk_state  <= WALK_ENTRY_READ;
+            drain_count <= {DRAIN_W{1'b0}};
           end else if (mode == MODE_CHECK) begin
-            pass_check_done <= 1'b1;
-            walk_state      <= WK_IDLE;
+            check_done <= 1'b1;
+            walk_state <= WALK_IDLE;
           end else if (pipes_idle) begin
-            settle_count <= settle_count + 4'd1;
+            drain_count <= drain_count + 1'b1;
             if (mode == MODE_ONE) begin
-              case (slot)
-                2'd0: pass_partial0 <= partial_out;
-                2'd1: pass_partial1 <= partial_out;
-                2'd2: pass_partial2 <= partial_out;
-                default: pass_partial3 <= partial_out;
+              case (adder_slot)
+                2'd0: partial_sum0 <= partial_sum;
+                2'd1: partial_sum1 <= partial_sum;
+                2'd2: partial_sum2 <= partial_sum;
+                default: partial_sum3 <= partial_sum;
               endcase
             end
-            if (settle_count == DRAIN_CYCLES[3:0] - 4'd1) begin
-              settle_count <= 4'd0;
+            if (drain_count == DRAIN_LAST) begin
+              drain_count <= {DRAIN_W{1'b0}};
               if (mode == MODE_ONE) begin
                 pass_one_done <= 1'b1;
               end else begin
                 pass_two_done <= 1'b1;
               end
-              walk_state <= WK_IDLE;
+              walk_state <= WALK_IDLE;
             end
           end
         end
 
-        default: walk_state <= WK_IDLE;
+        default: walk_state <= WALK_IDLE;
       endcase
     end
   end
@@ -529,8 +592,8 @@ module qn_upd_pass (
   qn_fp_mul u_scale (
       .clk        (clk),
       .en         (1'b1),
-      .in_a       ((scale_wait <= SCALE_FIRST) ? entry_eta : step_factor),
-      .in_b       ((scale_wait <= SCALE_FIRST) ? pass_clip : descale),
+      .in_a       ((scale_count <= SCALE_FIRST) ? entry_eta : eta_clip),
+      .in_b       ((scale_count <= SCALE_FIRST) ? clip_factor : descale_factor),
       .out_product(scale_product)
   );
 
