@@ -528,13 +528,13 @@ module qn_upd_formal (
   wire in_pass_two = (u_dut.state == u_dut.ST_PASS_TWO);
 
   // walker and pass 2 pipeline of qn_upd_pass
-  wire walk_idle = (u_dut.u_pass.walk_state == u_dut.u_pass.WK_IDLE);
+  wire walk_idle = (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_IDLE);
   wire mode_check = (u_dut.u_pass.mode == u_dut.u_pass.MODE_CHECK);
   wire mode_one = (u_dut.u_pass.mode == u_dut.u_pass.MODE_ONE);
   wire mode_two = (u_dut.u_pass.mode == u_dut.u_pass.MODE_TWO);
-  wire [3:0] land_count = u_dut.u_pass.land_count;
+  wire [3:0] land_count = u_dut.u_pass.landing_count;
   wire [3:0] out_count = u_dut.u_pass.u_pass_two.queue_count;
-  wire [3:0] reserved = u_dut.u_pass.reserved;
+  wire [3:0] reserved = u_dut.u_pass.landing_reserved;
   wire request_word = u_dut.u_pass.upd_spad_rd_req &&
                       (u_dut.u_pass.read_kind != u_dut.u_pass.KIND_ENTRY);
   wire request_entry = u_dut.u_pass.upd_spad_rd_req && !request_word;
@@ -545,8 +545,8 @@ module qn_upd_formal (
     reads_landing = 3'd0;
     entry_reads   = 3'd0;
     for (landing = 0; landing < QN_SPAD_RD_LAT; landing = landing + 1) begin
-      if (u_dut.u_pass.kind_valid_pipe[landing]) begin
-        if (u_dut.u_pass.kind_pipe[landing] == u_dut.u_pass.KIND_ENTRY) begin
+      if (u_dut.u_pass.read_valid_pipe[landing]) begin
+        if (u_dut.u_pass.read_kind_pipe[landing] == u_dut.u_pass.KIND_ENTRY) begin
           entry_reads = entry_reads + 3'd1;
         end else begin
           reads_landing = reads_landing + 3'd1;
@@ -557,12 +557,12 @@ module qn_upd_formal (
   wire before_command = (u_dut.state == u_dut.ST_IDLE) || (u_dut.state == u_dut.ST_BEGIN);
   wire before_commit = before_command || (u_dut.state == u_dut.ST_COMMIT);
   wire before_decision = before_commit || in_check || in_pass_one;
-  wire entry_waiting = (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_WAIT);
-  wire scaling = (u_dut.u_pass.walk_state == u_dut.u_pass.WK_SCALE);
-  wire streaming = (u_dut.u_pass.walk_state == u_dut.u_pass.WK_STREAM) ||
-                   (u_dut.u_pass.walk_state == u_dut.u_pass.WK_SETTLE);
+  wire entry_waiting = (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_ENTRY_WAIT);
+  wire scaling = (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_SCALE);
+  wire streaming = (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_STREAM) ||
+                   (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_SETTLE);
   wire stream_quiet = (land_count == 4'd0) && (reserved == 4'd0) && !u_dut.u_pass.word_loaded &&
-                      !u_dut.u_pass.have_grad && !u_dut.u_pass.e0_valid;
+                      !u_dut.u_pass.grad_waiting && !u_dut.u_pass.valid_s0;
   wire pipe_quiet = (u_dut.u_pass.u_pass_two.valid_delay == 0) && !u_dut.u_pass.u_pass_two.copy_push &&
                     (out_count == 4'd0) && !upd_wb_valid && (u_dut.u_pass.u_pass_two.writes_open == 5'd0);
 
@@ -631,13 +631,13 @@ module qn_upd_formal (
       assert(entry_reads + {2'd0, request_entry} == {2'd0, entry_waiting});
       if (request_word) assert(streaming);
       if (!streaming) assert(stream_quiet && reads_landing == 3'd0);
-      assert(u_dut.u_pass.kind_valid_pipe[0] == read_pipe[0]);
-      assert(u_dut.u_pass.kind_valid_pipe[1] == read_pipe[1]);
-      assert(u_dut.u_pass.kind_valid_pipe[2] == read_pipe[2]);
-      assert(u_dut.u_pass.kind_valid_pipe[3] == read_pipe[3]);
+      assert(u_dut.u_pass.read_valid_pipe[0] == read_pipe[0]);
+      assert(u_dut.u_pass.read_valid_pipe[1] == read_pipe[1]);
+      assert(u_dut.u_pass.read_valid_pipe[2] == read_pipe[2]);
+      assert(u_dut.u_pass.read_valid_pipe[3] == read_pipe[3]);
       assert(reserved == {3'd0, request_word} + {1'b0, reads_landing} + land_count);
       assert(reserved <= LAND_DEPTH);
-      assert(fifo_consistent(land_count, u_dut.u_pass.u_land.wr_ptr, u_dut.u_pass.u_land.rd_ptr));
+      assert(fifo_consistent(land_count, u_dut.u_pass.u_landing.wr_ptr, u_dut.u_pass.u_landing.rd_ptr));
       assert(fifo_consistent(out_count, u_dut.u_pass.u_pass_two.u_queue.wr_ptr, u_dut.u_pass.u_pass_two.u_queue.rd_ptr));
       assert(u_dut.u_pass.u_pass_two.writes_open == wb_open);
 
@@ -668,11 +668,11 @@ module qn_upd_formal (
       end
 
       // cycles per walker state outside the streams
-      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_READ) assert(walk_age == 8'd0);
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_ENTRY_READ) assert(walk_age == 8'd0);
       if (entry_waiting) assert(walk_age < ENTRY_CYCLES);
-      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_ENTRY_USE) assert(walk_age == 8'd0);
-      if (scaling) assert(walk_age == {4'd0, u_dut.u_pass.scale_wait});
-      if (u_dut.u_pass.walk_state == u_dut.u_pass.WK_FINISH && mode_check) assert(walk_age == 8'd0);
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_ENTRY_USE) assert(walk_age == 8'd0);
+      if (scaling) assert(walk_age == {4'd0, u_dut.u_pass.scale_count});
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_FINISH && mode_check) assert(walk_age == 8'd0);
 
       // cycles per step of the norm sequence, and at most NEWTON_STEPS iterations
       if (!in_norm) assert(norm_idle && !u_dut.norm_done);

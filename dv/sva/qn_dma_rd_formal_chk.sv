@@ -28,6 +28,7 @@ module qn_dma_rd_formal_chk (
 
   localparam logic [5:0] IDS = 6'd33;
   localparam logic [5:0] FETCH_ID = 6'd32;
+  localparam logic [3:0] FREE_BOUND = 4'd8;
 
   // bursts the subordinate still owes, one per ID
   logic [IDS-1:0] outstanding;
@@ -44,6 +45,7 @@ module qn_dma_rd_formal_chk (
   logic [    2:0] queue_head;
   logic [    2:0] queue_tail;
   logic [    3:0] queue_count;
+  logic [    3:0] idle_age   [32];
 
   wire ar_take = axi_arvalid && axi_arready;
   wire r_take = axi_rvalid && axi_rready;
@@ -62,6 +64,7 @@ module qn_dma_rd_formal_chk (
       queue_head  <= 3'd0;
       queue_tail  <= 3'd0;
       queue_count <= 4'd0;
+      for (int slot = 0; slot < 32; slot++) idle_age[slot] <= 4'd0;
     end else begin
       if (ar_take && axi_arid < IDS) outstanding[axi_arid] <= 1'b1;
       if (r_take && axi_rlast && axi_rid < IDS) outstanding[axi_rid] <= 1'b0;
@@ -87,6 +90,11 @@ module qn_dma_rd_formal_chk (
       end
       if (dma_cmd_rd_done) queue_head <= queue_head + 3'd1;
       queue_count <= queue_count + 4'(ld_valid && ld_ready) - 4'(dma_cmd_rd_done);
+
+      for (int slot = 0; slot < 32; slot++) begin
+        idle_age[slot] <= (rd_slot_busy[slot] && !outstanding[slot] && idle_age[slot] != 4'd15) ?
+                          idle_age[slot] + 4'd1 : 4'd0;
+      end
     end
   end
 
@@ -118,7 +126,20 @@ module qn_dma_rd_formal_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         busy_before[slot] && !rd_slot_busy[slot] |-> last_two[slot])
     else $error("qn_dma_rd: slot %0d freed without its last beat", slot);
+
+    a_free_on_time :
+    assert property (@(posedge clk) disable iff (!rst_n) last_two[slot] |-> !rd_slot_busy[slot])
+    else $error("qn_dma_rd: slot %0d still busy two cycles after its last beat", slot);
+
+    a_free_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) idle_age[slot] <= FREE_BOUND)
+    else $error("qn_dma_rd: slot %0d busy without a burst for too long", slot);
   end
+
+  // every load beat lands on the slot of its ID, which is busy
+  a_beat_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_take && axi_rid != FETCH_ID |-> axi_rid < IDS && rd_slot_busy[axi_rid[4:0]]);
 
   // loads complete in the order they were taken
   a_done_order :
