@@ -13,16 +13,23 @@ compiles them with --assert checks them too.
 Running
 -------
 
-``make -C dv/formal all BUILD=<dir>`` runs the proof and witness tasks of the three blocks. The two
-deep bounded runs of qn_upd (the gate with the full reference, and the witness of a committed step)
-take a quarter of an hour or more each and have their own target, ``long``. A task that fails, ends
-undecided or runs into its time limit stops make with an error. Yosys needs
-``TMPDIR=/tmp`` here because abc hangs with a long temporary path, and the Makefile sets it.
+``make -C dv/formal ci BUILD=<dir>`` runs every decided task at once, eight at a time, and gives
+each task 360 seconds of wall time. A task that fails, ends undecided or runs out of time fails the
+target, and the target prints one line per task and the wall and CPU time of the whole run.
+``make -C dv/formal all BUILD=<dir>`` runs the same tasks one after the other without the limit. The
+deep bounded runs of qn_upd take a quarter of an hour or more each and have their own target,
+``long``. Yosys needs ``TMPDIR=/tmp`` here because abc hangs with a long temporary path, and the
+Makefile sets it.
 
 Every proof task is paired with a witness task. The witness asserts the negation of a deep event
 (for example a COMMIT that fails its table check and completes) and is expected to fail. If the
 environment were so tight that the event could not happen, the witness would pass and make would
 stop, so a proof cannot pass only because its assertions are never exercised.
+
+Unbounded results come from abc pdr or from k-induction (smtbmc with yices). A k-induction proof
+holds for every reachable state, and it closes because the harness states enough invariants of the
+design (the strengthening lemmas below) for the property set to be inductive at the given depth.
+Bounded results come from abc bmc3 and hold for the stated number of cycles from reset.
 
 Commit gate (qn_upd)
 --------------------
@@ -46,15 +53,46 @@ unit registers faults, flag writes and screening reports once before using them,
 uses the same one-cycle delay. The decision point is the unit's own ``decided`` bit, and a fault
 counts for the step only while the step is open and undecided.
 
+The gate is proved in two parts. The ``gate`` task shows that a word reaches the writeback only in
+state PASS_TWO, after the decision, while the unit is committing and no step flag is set. It reads
+free scratchpad data instead of the table model, so the result holds for every table and every
+gradient. The ``prove`` task shows that a decision with no flag set is one the reference agrees with
+(the step was not marked and the COMMIT has no skip bit). Together they give the full gate: a word
+leaves for the writeback only in pass 2 of a clean step. The ``gate`` and ``progress`` tasks keep
+every environment rule of the other qn_upd tasks and only free the scratchpad data, so every trace
+of the qn_upd witnesses is also one of theirs, and their environment is not empty either.
+
+The ``gate`` task closes because the harness also states how the pass 2 pipeline of qn_upd_pass is
+tied to the unit state. For example, when the walker is idle the pass 2 element pipeline, the output
+FIFO, the output register and the count of words not yet written are all empty, and a word can only
+be in them while the walker is busy in pass 2. The landing FIFO is covered by an exact count: the
+reserved room equals the word read still waiting for its grant, plus the word reads in the
+scratchpad pipeline, plus the words in the FIFO.
+
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Check
    * - Gate
-     - A word leaves for the writeback only in state PASS_TWO of a COMMIT, after the decision, with
-       no step flag set, never in a step marked by the reference and never for a COMMIT with the
-       skip bit.
+     - A word leaves for the writeback only in state PASS_TWO, after the decision, while the unit
+       is committing and no step flag is set (``gate`` task).
+   * - Clean decision
+     - A decision with no flag set is taken only in a step the reference has not marked and for a
+       COMMIT without the skip bit (``prove`` task).
+   * - Unit state lemmas
+     - PASS_TWO and NORM are entered only after the decision, ``decided`` implies ``committing``,
+       and ``committing`` is set from COMMIT until the record is published.
+   * - Walker lemmas
+     - The walker is busy only in the unit state of its pass (check, pass 1 or pass 2), its start
+       and done pulses meet an idle walker in the right unit state, and it scales only in pass 2.
+   * - Pipeline lemmas
+     - Nothing is in the pass 2 pipeline, the output FIFO, the output register or the write count
+       while the walker is idle or outside pass 2.
+   * - Read lemmas
+     - At most one table entry read is in flight and only while the walker waits for it, word reads
+       are issued only while streaming, the landing FIFO room matches the reads in flight, and
+       both FIFO counts match their pointers.
    * - Flags follow the reference
      - Once the reference has marked the open step, the unit has a flag set.
    * - Decision inside COMMIT
@@ -74,6 +112,69 @@ counts for the step only while the step is open and undecided.
    * - Completions
      - Every completion answers the outstanding command with its tag. STEP_BEGIN completes within 8
        cycles of being taken.
+
+The ``prove`` task carries its own induction lemmas, which tie the command in flight to the unit
+state (for example, an outstanding COMMIT has the unit's tag and skip bit, and the unit is past
+BEGIN), tie the harness copies of faults and flag writes to the unit's input registers, and keep the
+record port in RECORD_WAIT.
+
+COMMIT progress (qn_upd)
+------------------------
+
+A COMMIT passes through the unit states COMMIT, CHECK, PASS_ONE, NORM, PASS_TWO (or SKIP and
+SCALE_DOWN), RECORD, RECORD_WAIT and PUBLISH. We bound the time in each state separately, because
+one bound over the whole COMMIT needs a counter that pdr cannot relate to the walker. The
+``progress`` task proves the bounds below by k-induction on the harness of the ``gate`` task, so
+they hold for every table and every gradient. It counts the cycles the unit, the walker and the
+norm sequence have spent in their current state, and it ties some of these counts to the unit's own
+counters (for example, the cycles in COMMIT plus the settle count equal 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Bound
+     - How
+   * - COMMIT
+     - exactly 5 cycles
+     - proved
+   * - SKIP, SCALE_DOWN, SCALE_UP, RECORD, PUBLISH
+     - 1 cycle each
+     - proved
+   * - RECORD_WAIT
+     - at most 8 cycles with the record port of the harness
+     - proved
+   * - CHECK
+     - at most 2 + 11 × (entries) cycles
+     - derived from the proved walker bounds
+   * - NORM
+     - at most 164 cycles
+     - derived from the proved norm step bounds
+   * - PASS_ONE and PASS_TWO
+     - entry read and scale bounded, streaming not bounded
+     - partly proved
+
+The walker bounds are proved per walker state. Reading a table entry takes one cycle to issue and
+at most 8 more until the entry is back, using the entry takes one cycle, and in the check pass the
+finish step takes one cycle, so each entry costs at most 11 cycles. In pass 2 the scale step runs
+for exactly 12 cycles (its counter equals the cycles spent there). The unit is in CHECK, PASS_ONE or
+PASS_TWO with an idle walker only in the cycle of the start pulse and the cycle of the done pulse.
+
+The norm sequence of qn_upd_norm stays at most 7 cycles in any of its steps and runs its Newton loop
+at most 3 times (NEWTON_STEPS), and it is idle whenever the unit is outside NORM. The longest path
+through its state graph has 23 steps, and the unit spends at most two cycles at the start and one at
+the end with the sequence idle, which gives the 164 cycles above. The step graph itself was read
+from the RTL and is not part of the proof.
+
+The simulation copy checks the COMMIT, one-cycle, scale and norm step bounds and the rule about
+an idle walker in a pass state. The RECORD_WAIT and entry read bounds depend on the port delays of
+the harness, which the top-level testbench does not keep (its record goes through AXI with a memory
+latency of 200 cycles by default), so they have no simulation copy.
+
+The streaming part of pass 1 and pass 2 (the walker states STREAM, SETTLE and FINISH) is not
+bounded by a proof. Their length depends on the number of gradient words, on the writeback and on
+the drain of the element pipelines, and a k-induction over a full word needs a depth we could not
+afford here.
 
 Scoreboard ordering (qn_cmd_sb)
 -------------------------------
@@ -116,6 +217,17 @@ and writes its own eight scratchpad words at tag × 8. Ring fetches of one to ei
 random. The scratchpad write port grants within two cycles. All 32 slots are kept, because the slot
 count is a shared constant.
 
+An AXI read returns exactly once in the following sense, and all of it is proved unbounded. An
+AR is issued only on an ID without a burst outstanding, and a load AR names a busy slot. Every
+accepted R beat of a load ID belongs to a burst that is outstanding (the subordinate never answers
+an ID it has not been asked on), and a slot stays busy as long as its burst is outstanding, so every
+beat lands on the busy slot its ID names and no other. A slot is freed only two cycles after the
+last beat of its burst (so never twice per burst), and the ``release`` task shows it is freed two
+cycles after that beat in every case (so never missed). Before its AR is accepted a busy slot always
+has the AR waiting in the AR register or the skid register, which the subordinate must take within
+two cycles. The per-load accounting (every beat counted against its load and every word written
+exactly once) is bounded at 16 cycles, which covers about two loads.
+
 .. list-table::
    :header-rows: 1
 
@@ -129,9 +241,14 @@ count is a shared constant.
        that is marked busy.
    * - Slot life
      - A slot is busy while its burst has beats outstanding and is freed only two cycles after its
-       last beat was taken, so it is freed exactly once per burst. An R beat is therefore never taken
-       for a slot that is not busy. A watched slot (any of the 32) is never busy without an
-       outstanding burst for more than 8 cycles.
+       last beat was taken, so it is freed at most once per burst. An R beat is therefore never taken
+       for a slot that is not busy.
+   * - Slot release
+     - A watched slot (any of the 32) that is busy without a burst outstanding has its AR waiting in
+       the AR register or the skid register, or had its last beat taken in the cycle before. It is
+       free two cycles after its last beat, so it is freed at least once per burst.
+   * - Watched-slot bound
+     - A watched slot is never busy without an outstanding burst for more than 8 cycles.
    * - Ring fetch
      - Fetch beats come back only for an open fetch, with the last flag on the last requested beat.
    * - Load accounting
@@ -141,9 +258,11 @@ count is a shared constant.
 Results
 -------
 
-Unbounded results come from abc pdr. Bounded results come from abc bmc3 and hold for the stated
-number of cycles from reset. The run times are wall-clock times on a shared machine that was heavily
-loaded, and the CPU time is given in parentheses. The results are for the RTL of commit 8c82efb.
+The results are for the RTL after the split of qn_upd_pass and the whole-word renames of rtl/upd.
+The times come from one run of ``make -C dv/formal ci`` on the shared machine with a load average
+of about 25 on 8 cores, so every task ran at a fraction of a core. We give the wall time and, in
+parentheses, the CPU time that GNU time recorded for the task. The "earlier" figures are from the
+previous revision of this page, measured with the same harnesses on the RTL before the split.
 
 .. list-table::
    :header-rows: 1
@@ -154,77 +273,107 @@ loaded, and the CPU time is given in parentheses. The results are for the RTL of
      - Depth
      - Result
      - Run time
-   * - qn_upd prove
-     - Flags follow, decision inside COMMIT, pending flag, STEP_SKIPPED once, outcome equals the
-       flags, completions (12 assertions)
-     - abc pdr
+   * - qn_upd gate
+     - Gate with its unit state, walker, pipeline and read lemmas (26 assertions), free scratchpad
+       data
+     - k-induction
      - unbounded
      - pass
-     - 10 min 30 s (5 min)
-   * - qn_upd full (``long``)
-     - Gate and the reference outcome of table, gradient and written words
-     - abc bmc3
-     - 170
-     - not finished, no counterexample in the first 71 cycles
-     - stopped after 13 min
+     - 59 s (5 s)
+   * - qn_upd prove
+     - Clean decision, flags follow, decision inside COMMIT, pending flag, STEP_SKIPPED once,
+       outcome, completions and their induction lemmas (37 assertions)
+     - k-induction
+     - unbounded
+     - pass
+     - 59 s (6 s)
+   * - qn_upd progress
+     - Gate lemmas and the bounds of the fixed COMMIT steps, the walker entry steps and the norm
+       steps (46 assertions)
+     - k-induction
+     - unbounded
+     - pass
+     - 2 min 4 s (12 s)
    * - qn_upd reach_skip
      - Witness: a two-entry COMMIT that fails its table check completes
      - abc bmc3
      - 200
-     - reached at cycle 40
-     - 11 s
+     - reached
+     - 2 min 13 s (12 s)
+   * - qn_upd full (``long``)
+     - Reference outcome of table, gradient and written words, and a COMMIT bound of 400 cycles
+     - abc bmc3
+     - 170
+     - not run on this RTL, earlier no counterexample in the first 71 cycles
+     - more than 13 min
    * - qn_upd reach_write (``long``)
      - Witness: a committed step writes more than two words and completes
      - abc bmc3
      - 200
-     - reached at cycle 159
-     - 21 min 54 s (14 min 5 s)
+     - not run on this RTL, earlier reached at cycle 159
+     - 21 min 54 s (14 min 5 s) earlier
    * - qn_cmd_sb prove
      - Program order, hazards, barriers, release exactly once (10 assertions)
      - abc pdr
      - unbounded
-     - pass
-     - 8 min 15 s (3 min 53 s)
+     - not decided in 360 s, earlier pass
+     - stopped at 6 min (58 s), earlier 8 min 15 s (3 min 53 s)
    * - qn_cmd_sb reach
      - Witness: a dispatch with two live entries after a barrier has completed
      - abc bmc3
      - 20
-     - reached at cycle 10
-     - 18 s
+     - reached
+     - 1 min 50 s (10 s)
    * - qn_dma_rd prove
      - AR form, no AR for a busy ID, slot life, ring fetch (72 assertions, two per slot)
      - abc pdr
      - unbounded
+     - not decided in 360 s, earlier pass
+     - stopped at 6 min (14 s), earlier 1 min 13 s (33 s)
+   * - qn_dma_rd release
+     - Slot release of a watched slot and its induction lemmas (7 assertions)
+     - k-induction
+     - unbounded
      - pass
-     - 1 min 13 s (33 s)
+     - 31 s (3 s)
    * - qn_dma_rd full
-     - The above, load accounting and the watched-slot bound
+     - The prove task, load accounting and the watched-slot bound
      - abc bmc3
      - 16
      - pass
-     - 58 s (30 s)
+     - 5 min 16 s (53 s)
    * - qn_dma_rd reach
      - Witness: a two-word LOAD_CVT completes after a ring fetch, with another load open
      - abc bmc3
      - 40
-     - reached at cycle 13
-     - 14 s
+     - reached
+     - 2 min 6 s (15 s)
+
+The k-induction tasks run at depth 3 (gate, prove and release) and 8 (progress). We checked that
+they can fail: with NORM entering PASS_TWO while a flag is set, the gate task no longer closes, and
+with a read slot kept busy after an error on its last beat, a bounded run of the release properties
+finds the counterexample at cycle 9. Neither change was committed.
 
 Open items
 ----------
 
-The gate itself (no word to the writeback outside pass 2 of a clean step) is not proved. Neither abc
-pdr (ten minutes) nor k-induction with depth 40 (twenty minutes) decided it, and the bounded run
-stopped at 71 cycles, before the first master write, which needs about 160 cycles from reset (see
-the reach_write witness). Every lemma around the gate is proved unbounded. The gate needs a
-strengthening invariant of the pass 2 pipeline of qn_upd_pass (no word in the landing FIFO, the
-element pipeline or the output FIFO unless the unit is in PASS_TWO) before pdr can close it.
+The streaming part of pass 1 and pass 2 is not bounded, so there is no proved bound on the length
+of a whole COMMIT. The unbounded bounds cover every other unit state, the entry steps of the walker
+and the norm sequence (see COMMIT progress). The bounded ``full`` task, which also checks a COMMIT
+bound of 400 cycles, does not reach the first master write in the time we can give it.
 
-The bound on the length of a COMMIT is not proved. The shortest committed step already takes about
-160 cycles from reset, and two 32-element entries with the environment delays above take longer,
-which is out of reach of the bounded engines here. pdr cannot relate a cycle counter to the progress
-of the table walker. A bound per unit state (check, pass 1, norm, pass 2, record) is the next step.
+The reference outcome of the table check and the gradient check (which words are written, their
+count, and H_FLAGS against the expected skip) is checked only by the bounded ``full`` task. The
+gate itself does not depend on it, because the ``gate`` task holds for any table and gradient data.
 
 The load accounting of qn_dma_rd and the progress bound of a watched slot hold for 16 cycles only,
 which covers about two loads. The simulation copy of the load accounting checks only the completion
 order, because matching scratchpad words to loads needs the layout of the formal harness.
+
+``make -C dv/formal ci`` has not been seen to pass here. In the run above 8 of the 10 tasks passed
+and the two abc pdr proofs (qn_cmd_sb prove and qn_dma_rd prove) reached the 360-second limit with
+58 s and 14 s of CPU, so the whole target took 360 s of wall time and 186 s of CPU. Their logs show
+pdr timing out on single properties and starting them again in a later pass. On a machine without
+other load these two tasks took about 4 minutes and
+half a minute of CPU before, and every other task takes less than a minute of CPU, so the target
+should pass in about 5 minutes there. That has not been measured.
