@@ -260,7 +260,7 @@ Results
 
 The results are for the RTL after the split of qn_upd_pass and the whole-word renames of rtl/upd.
 The times come from one run of ``make -C dv/formal ci`` on the shared machine with a load average
-of about 25 on 8 cores, so every task ran at a fraction of a core. We give the wall time and, in
+of 12 to 19 on 8 cores, so every task ran at a fraction of a core. We give the wall time and, in
 parentheses, the CPU time that GNU time recorded for the task. The "earlier" figures are from the
 previous revision of this page, measured with the same harnesses on the RTL before the split.
 
@@ -279,27 +279,27 @@ previous revision of this page, measured with the same harnesses on the RTL befo
      - k-induction
      - unbounded
      - pass
-     - 59 s (5 s)
+     - 43 s (5 s)
    * - qn_upd prove
      - Clean decision, flags follow, decision inside COMMIT, pending flag, STEP_SKIPPED once,
        outcome, completions and their induction lemmas (37 assertions)
      - k-induction
      - unbounded
      - pass
-     - 59 s (6 s)
+     - 43 s (6 s)
    * - qn_upd progress
      - Gate lemmas and the bounds of the fixed COMMIT steps, the walker entry steps and the norm
        steps (46 assertions)
      - k-induction
      - unbounded
      - pass
-     - 2 min 4 s (12 s)
+     - 1 min 27 s (13 s)
    * - qn_upd reach_skip
      - Witness: a two-entry COMMIT that fails its table check completes
      - abc bmc3
      - 200
      - reached
-     - 2 min 13 s (12 s)
+     - 1 min 22 s (12 s)
    * - qn_upd full (``long``)
      - Reference outcome of table, gradient and written words, and a COMMIT bound of 400 cycles
      - abc bmc3
@@ -317,37 +317,37 @@ previous revision of this page, measured with the same harnesses on the RTL befo
      - abc pdr
      - unbounded
      - not decided in 360 s, earlier pass
-     - stopped at 6 min (58 s), earlier 8 min 15 s (3 min 53 s)
+     - stopped at 6 min (2 min 16 s), earlier 8 min 15 s (3 min 53 s)
    * - qn_cmd_sb reach
      - Witness: a dispatch with two live entries after a barrier has completed
      - abc bmc3
      - 20
      - reached
-     - 1 min 50 s (10 s)
+     - 1 min 16 s (10 s)
    * - qn_dma_rd prove
      - AR form, no AR for a busy ID, slot life, ring fetch (72 assertions, two per slot)
      - abc pdr
      - unbounded
-     - not decided in 360 s, earlier pass
-     - stopped at 6 min (14 s), earlier 1 min 13 s (33 s)
+     - pass
+     - 5 min 13 s (1 min 40 s)
    * - qn_dma_rd release
      - Slot release of a watched slot and its induction lemmas (7 assertions)
      - k-induction
      - unbounded
      - pass
-     - 31 s (3 s)
+     - 27 s (3 s)
    * - qn_dma_rd full
      - The prove task, load accounting and the watched-slot bound
      - abc bmc3
      - 16
      - pass
-     - 5 min 16 s (53 s)
+     - 3 min 14 s (53 s)
    * - qn_dma_rd reach
      - Witness: a two-word LOAD_CVT completes after a ring fetch, with another load open
      - abc bmc3
      - 40
      - reached
-     - 2 min 6 s (15 s)
+     - 1 min 15 s (15 s)
 
 The k-induction tasks run at depth 3 (gate, prove and release) and 8 (progress). We checked that
 they can fail: with NORM entering PASS_TWO while a flag is set, the gate task no longer closes, and
@@ -370,10 +370,10 @@ The load accounting of qn_dma_rd and the progress bound of a watched slot hold f
 which covers about two loads. The simulation copy of the load accounting checks only the completion
 order, because matching scratchpad words to loads needs the layout of the formal harness.
 
-``make -C dv/formal ci`` has not been seen to pass here. In the run above 8 of the 10 tasks passed
-and the two abc pdr proofs (qn_cmd_sb prove and qn_dma_rd prove) reached the 360-second limit with
-58 s and 14 s of CPU, so the whole target took 360 s of wall time and 186 s of CPU. Their logs show
-pdr timing out on single properties and starting them again in a later pass. On a machine without
-other load these two tasks took about 4 minutes and
-half a minute of CPU before, and every other task takes less than a minute of CPU, so the target
-should pass in about 5 minutes there. That has not been measured.
+``make -C dv/formal ci`` has not been seen to pass here. In the run above 9 of the 10 tasks passed
+and qn_cmd_sb prove (abc pdr) reached the 360-second limit after 2 min 16 s of CPU, so the target
+took 360 s of wall time and 358 s of CPU. In an earlier run at a load average of about 25, qn_dma_rd
+prove ran into the limit as well. Their logs show pdr timing out on single properties and starting
+them again in a later pass. qn_cmd_sb prove needed 3 min 53 s of CPU when it last passed, and every
+other task needs less than 2 minutes, so the target should pass in about 5 minutes on 8 free cores.
+That has not been measured.
