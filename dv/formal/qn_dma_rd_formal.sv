@@ -328,7 +328,7 @@ module qn_dma_rd_formal (
       if (last_two[watch]) assert(!rd_slot_busy[watch]);
       if (outstanding[watch]) assert(rd_slot_busy[watch]);
 
-      // induction lemmas: where the AR and the last beat of the watched slot are
+      // where the AR and the last beat of the watched slot are
       if (axi_arvalid && axi_arid == {1'b0, watch}) begin
         assert(rd_slot_busy[watch] && !outstanding[watch]);
       end

@@ -705,7 +705,7 @@ module qn_upd_formal (
       if (upd_cmd_done) assert(cmd_open && !queue_valid && upd_cmd_tag == queue_tag);
       assert(begin_age <= BEGIN_BOUND);
 
-      // induction lemmas: the command in flight
+      // command in flight, for the induction
       if (queue_valid) assert(cmd_open && idle && !upd_cmd_done);
       if (!cmd_open) assert(idle && !upd_cmd_done);
       if (upd_cmd_done) assert(idle);
@@ -735,7 +735,7 @@ module qn_upd_formal (
       if (record_open || upd_dma_rec_valid) assert(u_dut.state == u_dut.ST_RECORD_WAIT);
       if (record_open) assert(!upd_dma_rec_valid);
 
-      // induction lemmas: the unit registers what the reference delays
+      // input registers behind the reference delays
       assert(fault_late == u_dut.u_persistent.fault_late);
       assert(set_pending_late == u_dut.u_persistent.set_pending_late);
       assert(pend_clear_late == u_dut.u_persistent.pending_clear_late);
