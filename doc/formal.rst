@@ -349,6 +349,11 @@ previous revision of this page, measured with the same harnesses on the RTL befo
      - reached
      - 1 min 15 s (15 s)
 
+The simulation copies in qn_upd_formal_chk and qn_dma_rd_formal_chk passed in 12 top-level tests
+at N = 4 on the same RTL (step_fc, step_conv, corner_commit_table, corner_reset_commit,
+corner_loss_scale_limits, review_commit_late_fault, review_loss_scale, review_first_fault,
+skip_latency, axi_errors, soft_reset and checker_sanity). The other tests were not run with them.
+
 The k-induction tasks run at depth 3 (gate, prove and release) and 8 (progress). We checked that
 they can fail: with NORM entering PASS_TWO while a flag is set, the gate task no longer closes, and
 with a read slot kept busy after an error on its last beat, a bounded run of the release properties
