@@ -40,7 +40,8 @@ module qn_upd_formal (
     input wire         wb_written,
     input wire         rec_ready,
     input wire         rec_done,
-    input wire [  1:0] rec_err
+    input wire [  1:0] rec_err,
+    input wire [255:0] read_any
 );
 
   `include "qn_params.vh"
@@ -54,6 +55,12 @@ module qn_upd_formal (
   localparam integer SKIP_NOTICE = 16;
   localparam integer BEGIN_BOUND = 8;
   localparam integer COMMIT_BOUND = 400;
+  localparam integer LAND_DEPTH = 8;
+
+  // progress bounds in cycles
+  localparam integer NORM_STEP_CYCLES = 7;
+  localparam integer RECORD_CYCLES = 8;
+  localparam integer ENTRY_CYCLES = 8;
 
   // reset for the first cycle
   reg rst_n = 1'b0;
@@ -263,6 +270,10 @@ module qn_upd_formal (
     end else if (two_entries && return_addr == table_addr + 13'd1) begin
       spad_upd_rd_data = entry1;
     end
+`ifdef QN_FORMAL_GATE
+    // The gate must hold whatever the scratchpad holds, so the gate proof reads free data.
+    spad_upd_rd_data = read_any;
+`endif
     if (rst_n && upd_spad_rd_req && grant_wait == GRANT_WAIT) assume(grant);
   end
 
@@ -509,21 +520,173 @@ module qn_upd_formal (
   wire committing = u_dut.committing;
   wire in_step = u_dut.in_step;
   wire skip_reported = u_dut.skip_reported;
+  wire idle = (u_dut.state == u_dut.ST_IDLE);
+  wire in_begin = (u_dut.state == u_dut.ST_BEGIN);
+  wire in_check = (u_dut.state == u_dut.ST_CHECK);
+  wire in_pass_one = (u_dut.state == u_dut.ST_PASS_ONE);
+  wire in_norm = (u_dut.state == u_dut.ST_NORM);
   wire in_pass_two = (u_dut.state == u_dut.ST_PASS_TWO);
+
+  // walker and pass 2 pipeline of qn_upd_pass
+  wire walk_idle = (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_IDLE);
+  wire mode_check = (u_dut.u_pass.mode == u_dut.u_pass.MODE_CHECK);
+  wire mode_one = (u_dut.u_pass.mode == u_dut.u_pass.MODE_ONE);
+  wire mode_two = (u_dut.u_pass.mode == u_dut.u_pass.MODE_TWO);
+  wire [3:0] land_count = u_dut.u_pass.landing_count;
+  wire [3:0] out_count = u_dut.u_pass.u_pass_two.queue_count;
+  wire [3:0] reserved = u_dut.u_pass.landing_reserved;
+  wire request_word = u_dut.u_pass.upd_spad_rd_req &&
+                      (u_dut.u_pass.read_kind != u_dut.u_pass.KIND_ENTRY);
+  wire request_entry = u_dut.u_pass.upd_spad_rd_req && !request_word;
+  reg [2:0] reads_landing;
+  reg [2:0] entry_reads;
+  integer   landing;
+  always @(*) begin
+    reads_landing = 3'd0;
+    entry_reads   = 3'd0;
+    for (landing = 0; landing < QN_SPAD_RD_LAT; landing = landing + 1) begin
+      if (u_dut.u_pass.read_valid_pipe[landing]) begin
+        if (u_dut.u_pass.read_kind_pipe[landing] == u_dut.u_pass.KIND_ENTRY) begin
+          entry_reads = entry_reads + 3'd1;
+        end else begin
+          reads_landing = reads_landing + 3'd1;
+        end
+      end
+    end
+  end
+  wire before_command = (u_dut.state == u_dut.ST_IDLE) || (u_dut.state == u_dut.ST_BEGIN);
+  wire before_commit = before_command || (u_dut.state == u_dut.ST_COMMIT);
+  wire before_decision = before_commit || in_check || in_pass_one;
+  wire entry_waiting = (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_ENTRY_WAIT);
+  wire scaling = (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_SCALE);
+  wire streaming = (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_STREAM) ||
+                   (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_SETTLE);
+  wire stream_quiet = (land_count == 4'd0) && (reserved == 4'd0) && !u_dut.u_pass.word_loaded &&
+                      !u_dut.u_pass.grad_waiting && !u_dut.u_pass.valid_s0;
+  wire pipe_quiet = (u_dut.u_pass.u_pass_two.valid_delay == 0) && !u_dut.u_pass.u_pass_two.copy_push &&
+                    (out_count == 4'd0) && !upd_wb_valid && (u_dut.u_pass.u_pass_two.writes_open == 5'd0);
+
+  function fifo_consistent;
+    input [3:0] count;
+    input [2:0] write_pointer;
+    input [2:0] read_pointer;
+    begin
+      fifo_consistent = (count <= 4'd8) &&
+                        (count[2:0] == write_pointer - read_pointer);
+    end
+  endfunction
+
+  // cycles in the current unit state, walker state and norm step
+  reg  [3:0] state_seen;
+  reg  [2:0] walk_seen;
+  reg  [7:0] state_count;
+  reg  [7:0] walk_count;
+  wire [7:0] state_age = (u_dut.state == state_seen) ? state_count : 8'd0;
+  wire [7:0] walk_age = (u_dut.u_pass.walk_state == walk_seen) ? walk_count : 8'd0;
+  reg  [4:0] norm_seen;
+  reg  [7:0] norm_count;
+  wire       norm_idle = (u_dut.u_norm.state == u_dut.u_norm.ST_IDLE);
+  wire       norm_newton = (u_dut.u_norm.state == u_dut.u_norm.ST_SQUARE) ||
+                           (u_dut.u_norm.state == u_dut.u_norm.ST_TIMES_HALF) ||
+                           (u_dut.u_norm.state == u_dut.u_norm.ST_SUBTRACT) ||
+                           (u_dut.u_norm.state == u_dut.u_norm.ST_REFINE);
+  wire [7:0] norm_age = (u_dut.u_norm.state == norm_seen && !norm_idle) ? norm_count : 8'd0;
+
+  always @(posedge clk) begin
+    state_seen  <= u_dut.state;
+    walk_seen   <= u_dut.u_pass.walk_state;
+    state_count <= (state_age != 8'd255) ? state_age + 8'd1 : state_age;
+    walk_count  <= (walk_age != 8'd255) ? walk_age + 8'd1 : walk_age;
+    norm_seen   <= u_dut.u_norm.state;
+    norm_count  <= (norm_age != 8'd255) ? norm_age + 8'd1 : norm_age;
+  end
 
   always @(*) begin
     if (rst_n) begin
 `ifdef QN_FORMAL_GATE
-      // gate: words only in pass 2 of a step with no flag at its decision
-      if (upd_wb_valid) begin
-        assert(in_pass_two && decided && !any_flag && committing);
-        assert(!step_bad && !queue_skip);
+      // gate
+      if (upd_wb_valid) assert(in_pass_two && decided && !any_flag && committing);
+
+      // unit state around the decision
+      if (in_pass_two) assert(decided && !any_flag && committing);
+      if (in_norm) assert(decided && committing);
+      if (decided) assert(committing && !before_decision);
+      if (committing) assert(!before_command);
+      if (!before_commit) assert(committing);
+
+      // walker busy only in the unit state of its pass
+      assert(walk_idle || (mode_check && in_check) || (mode_one && in_pass_one) ||
+             (mode_two && in_pass_two));
+      if (u_dut.check_start || u_dut.check_done) assert(in_check && walk_idle);
+      if (u_dut.pass_one_start || u_dut.pass_one_done) assert(in_pass_one && walk_idle);
+      if (u_dut.pass_two_start || u_dut.pass_two_done) assert(in_pass_two && walk_idle);
+      if (scaling) assert(mode_two);
+      if (streaming) assert(!mode_check);
+
+      // pass 2 pipeline empty outside a pass 2 walk
+      if (walk_idle) assert(pipe_quiet);
+      if (!pipe_quiet) assert(mode_two);
+
+      // reads in flight and the landing FIFO
+      assert(entry_reads + {2'd0, request_entry} == {2'd0, entry_waiting});
+      if (request_word) assert(streaming);
+      if (!streaming) assert(stream_quiet && reads_landing == 3'd0);
+      assert(u_dut.u_pass.read_valid_pipe[0] == read_pipe[0]);
+      assert(u_dut.u_pass.read_valid_pipe[1] == read_pipe[1]);
+      assert(u_dut.u_pass.read_valid_pipe[2] == read_pipe[2]);
+      assert(u_dut.u_pass.read_valid_pipe[3] == read_pipe[3]);
+      assert(reserved == {3'd0, request_word} + {1'b0, reads_landing} + land_count);
+      assert(reserved <= LAND_DEPTH);
+      assert(fifo_consistent(land_count, u_dut.u_pass.u_landing.wr_ptr, u_dut.u_pass.u_landing.rd_ptr));
+      assert(fifo_consistent(out_count, u_dut.u_pass.u_pass_two.u_queue.wr_ptr, u_dut.u_pass.u_pass_two.u_queue.rd_ptr));
+      assert(u_dut.u_pass.u_pass_two.writes_open == wb_open);
+
+`ifdef QN_FORMAL_PROGRESS
+      // cycles per unit state outside the passes
+      if (u_dut.state == u_dut.ST_COMMIT) assert(state_age + {5'd0, u_dut.settle_count} == 8'd4);
+      if (upd_dma_rec_valid || record_open) assert(u_dut.state == u_dut.ST_RECORD_WAIT);
+      if (u_dut.state != u_dut.ST_RECORD_WAIT) assert(record_wait == 3'd0);
+      if (u_dut.state == u_dut.ST_RECORD_WAIT) begin
+        assert(state_age < RECORD_CYCLES);
+        assert(upd_dma_rec_valid != record_open && record_wait <= REC_WAIT);
+        if (upd_dma_rec_valid) assert(state_age == {5'd0, record_wait});
+        else assert(state_age <= REC_WAIT + 1 + {5'd0, record_wait});
       end
-      if (commit_done && (step_bad || queue_skip)) assert(upd_regs_h_flags[0]);
+      if (u_dut.state == u_dut.ST_SKIP || u_dut.state == u_dut.ST_SCALE_DOWN ||
+          u_dut.state == u_dut.ST_SCALE_UP || u_dut.state == u_dut.ST_RECORD ||
+          u_dut.state == u_dut.ST_PUBLISH) begin
+        assert(state_age == 8'd0);
+      end
+
+      // the walker is idle in a pass state only in the cycles of its start and done pulses
+      if (in_check && walk_idle) assert((u_dut.check_start && state_age == 8'd0) || u_dut.check_done);
+      if (in_pass_one && walk_idle) begin
+        assert((u_dut.pass_one_start && state_age == 8'd0) || u_dut.pass_one_done);
+      end
+      if (in_pass_two && walk_idle) begin
+        assert((u_dut.pass_two_start && state_age == 8'd0) || u_dut.pass_two_done);
+      end
+
+      // cycles per walker state outside the streams
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_ENTRY_READ) assert(walk_age == 8'd0);
+      if (entry_waiting) assert(walk_age < ENTRY_CYCLES);
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_ENTRY_USE) assert(walk_age == 8'd0);
+      if (scaling) assert(walk_age == {4'd0, u_dut.u_pass.scale_count});
+      if (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_FINISH && mode_check) assert(walk_age == 8'd0);
+
+      // cycles per step of the norm sequence, and at most NEWTON_STEPS iterations
+      if (!in_norm) assert(norm_idle && !u_dut.norm_done);
+      if (in_norm && norm_idle) assert(state_age < 8'd2 || u_dut.norm_done);
+      assert(norm_age < NORM_STEP_CYCLES);
+      if (norm_newton) assert(u_dut.u_norm.iteration < u_dut.u_norm.NEWTON_STEPS);
+`endif
 `elsif QN_FORMAL_REACH
 `else
       if (step_open && step_bad) assert(any_flag);
       if (decided) assert(cmd_open && queue_commit && !queue_valid);
+
+      // a clean decision is one the reference agrees with
+      if (decided && !any_flag) assert(!step_bad && !queue_skip);
 
       // a COMMIT runs inside the open step it closes
       if (committing) assert(cmd_open && queue_commit && !queue_valid && in_step);
@@ -541,6 +704,42 @@ module qn_upd_formal (
 
       if (upd_cmd_done) assert(cmd_open && !queue_valid && upd_cmd_tag == queue_tag);
       assert(begin_age <= BEGIN_BOUND);
+
+      // command in flight, for the induction
+      if (queue_valid) assert(cmd_open && idle && !upd_cmd_done);
+      if (!cmd_open) assert(idle && !upd_cmd_done);
+      if (upd_cmd_done) assert(idle);
+      if (cmd_open && !queue_valid) begin
+        assert(u_dut.cmd_tag == queue_tag);
+        if (queue_commit) begin
+          assert(u_dut.skip_request == queue_skip);
+          assert(!in_begin && (!idle || upd_cmd_done));
+        end else begin
+          assert(in_begin || (idle && upd_cmd_done));
+        end
+      end
+      assert(program_in_step == (cmd_open ? !queue_commit : step_open));
+      if (in_begin) assert(begin_age + {1'b0, u_dut.settle_count} == 4'd4);
+      if (!cmd_open || queue_valid || queue_commit) assert(begin_age == 4'd0);
+      if (idle && upd_cmd_done && !queue_commit) assert(begin_age == 4'd5);
+
+      if (cmd_open) assert(step_open == queue_commit);
+      if (decided) assert(committing && !before_decision);
+      if (committing) assert(!before_command);
+      if (!before_commit) assert(committing);
+      if (!before_commit && u_dut.skip_request) assert(u_dut.flag_fault);
+      if (in_step && skip_reported) assert(any_flag);
+      if (cmd_open && !queue_commit && !queue_valid) begin
+        assert(skipped_count == 2'd0 && !upd_regs_step_skipped);
+      end
+      if (record_open || upd_dma_rec_valid) assert(u_dut.state == u_dut.ST_RECORD_WAIT);
+      if (record_open) assert(!upd_dma_rec_valid);
+
+      // input registers behind the reference delays
+      assert(fault_late == u_dut.u_persistent.fault_late);
+      assert(set_pending_late == u_dut.u_persistent.set_pending_late);
+      assert(pend_clear_late == u_dut.u_persistent.pending_clear_late);
+      assert(screen_late == ((u_dut.screened_nonfinite != 0) || u_dut.screen_overflow_q));
 `endif
 
 `ifdef QN_FORMAL_REACH_WRITE
