@@ -15,7 +15,7 @@ export TMPDIR ?= /tmp
   pnr clean
 
 # Each step prints its wall-clock time, so a slow step shows in the CI log.
-CI_STEPS := tools lint elab test mutants
+CI_STEPS := tools lint elab test formal mutants
 
 ci:
 	@for step in $(CI_STEPS); do \
@@ -26,7 +26,7 @@ ci:
 
 # every tool a target needs must be there, a missing one fails the run
 tools:
-	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) eqy python3 g++ timeout xargs; do \
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) yosys-abc eqy sby yices-smt2 python3 g++ timeout xargs /usr/bin/time; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@python3 -c "import numpy, ml_dtypes" || { echo "missing python packages numpy, ml_dtypes"; exit 1; }
@@ -125,7 +125,7 @@ mutants:
 
 # SymbiYosys proofs at small sizes
 formal:
-	@$(MAKE) -s -C dv/formal all BUILD=$(BUILD)/formal
+	@$(MAKE) -s -C dv/formal ci BUILD=$(BUILD)/formal
 
 # OpenROAD flow, one unit at a time (outside CI): make pnr UNIT=qn_upd, make synth UNIT=qn_top
 UNIT       ?= qn_top
