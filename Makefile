@@ -125,7 +125,7 @@ mutants:
 
 # SymbiYosys proofs at small sizes
 formal:
-	@$(MAKE) -s -C dv/formal ci BUILD=$(BUILD)/formal
+	@$(MAKE) -s -C dv/formal ci BUILD=$(BUILD)/formal CI_JOBS=$(JOBS)
 
 # OpenROAD flow, one unit at a time (outside CI): make pnr UNIT=qn_upd, make synth UNIT=qn_top
 UNIT       ?= qn_top
