@@ -29,4 +29,6 @@ qn_cmd_sb_formal.sv
 ../../rtl/cmd/qn_cmd_sb.v
 ../../rtl/cmd/qn_cmd_dispatch.v
 rtl/include/qn_params.vh ../../rtl/include/qn_params.vh
+rtl/include/qn_isa.vh ../../rtl/include/qn_isa.vh
 rtl/include/qn_causes.vh ../../rtl/include/qn_causes.vh
+rtl/include/qn_cmd.vh ../../rtl/include/qn_cmd.vh

@@ -68,20 +68,20 @@ module qn_cmd_sb_formal (
   endfunction
 
   // decoder output register, held until taken
-  reg         dec_valid;
-  reg [  1:0] dec_unit;
-  reg         dec_nop;
-  reg         dec_step;
-  reg         dec_commit;
-  reg         dec_marker;
-  reg         dec_master_load;
-  reg [  7:0] dec_cause;
-  reg [  3:0] dec_hull_valid;
-  reg [  7:0] dec_hull_lo_small;
-  reg [  7:0] dec_hull_hi_small;
-  reg [ 15:0] dec_index;
-  reg [SEQ_W-1:0] dec_seq;
-  wire        dec_take;
+  reg         decode_valid;
+  reg [  1:0] decode_unit;
+  reg         decode_nop;
+  reg         decode_step;
+  reg         decode_commit;
+  reg         decode_marker;
+  reg         decode_master_load;
+  reg [  7:0] decode_cause;
+  reg [  3:0] decode_hull_valid;
+  reg [  7:0] decode_hull_lo_small;
+  reg [  7:0] decode_hull_hi_small;
+  reg [ 15:0] decode_index;
+  reg [SEQ_W-1:0] decode_seq;
+  wire        decode_take;
 
   wire [7:0] cause_pick = (cause_choice == 2'd1) ? QN_CAUSE_SPAD_EXTENT :
                           (cause_choice == 2'd2) ? QN_CAUSE_FIELD : QN_CAUSE_NONE;
@@ -96,46 +96,46 @@ module qn_cmd_sb_formal (
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      dec_valid <= 1'b0;
-    end else if (!dec_valid || dec_take) begin
-      dec_valid <= decode;
+      decode_valid <= 1'b0;
+    end else if (!decode_valid || decode_take) begin
+      decode_valid <= decode;
     end
     if (!rst_n) begin
-      dec_seq   <= {SEQ_W{1'b0}};
-      dec_index <= 16'd0;
-    end else if (dec_take) begin
-      dec_seq   <= dec_seq + 1'b1;
-      dec_index <= dec_index + 16'd1;
+      decode_seq   <= {SEQ_W{1'b0}};
+      decode_index <= 16'd0;
+    end else if (decode_take) begin
+      decode_seq   <= decode_seq + 1'b1;
+      decode_index <= decode_index + 16'd1;
     end
-    if (!dec_valid || dec_take) begin
-      dec_unit          <= (kind_choice == KIND_BARRIER) ? QN_UNIT_UPD : kind_choice;
-      dec_step          <= (kind_choice == KIND_BARRIER) && !nop_choice;
-      dec_commit        <= (kind_choice == KIND_BARRIER) && nop_choice;
-      dec_nop           <= (kind_choice != KIND_BARRIER) && nop_choice;
-      dec_marker        <= marker_choice;
-      dec_master_load   <= (kind_choice == KIND_DMA) && master_load_choice;
-      dec_cause         <= cause_pick;
-      dec_hull_valid    <= hull_valid_choice;
-      dec_hull_lo_small <= hull_lo_choice;
-      dec_hull_hi_small <= hull_hi_choice;
+    if (!decode_valid || decode_take) begin
+      decode_unit          <= (kind_choice == KIND_BARRIER) ? QN_UNIT_UPD : kind_choice;
+      decode_step          <= (kind_choice == KIND_BARRIER) && !nop_choice;
+      decode_commit        <= (kind_choice == KIND_BARRIER) && nop_choice;
+      decode_nop           <= (kind_choice != KIND_BARRIER) && nop_choice;
+      decode_marker        <= marker_choice;
+      decode_master_load   <= (kind_choice == KIND_DMA) && master_load_choice;
+      decode_cause         <= cause_pick;
+      decode_hull_valid    <= hull_valid_choice;
+      decode_hull_lo_small <= hull_lo_choice;
+      decode_hull_hi_small <= hull_hi_choice;
     end
   end
 
   // candidate and dispatch
-  wire         cand_valid;
-  wire [ 15:0] cand_index;
-  wire         cand_marker;
-  wire         cand_decerr;
-  wire [  1:0] cand_unit;
-  wire         cand_nop;
-  wire         cand_step;
-  wire         cand_commit;
-  wire         cand_master_load;
-  wire [  7:0] cand_cause;
-  wire [127:0] cand_cmd;
-  wire         cand_hazard;
-  wire         cand_retire;
-  wire         cand_alloc;
+  wire         candidate_valid;
+  wire [ 15:0] candidate_index;
+  wire         candidate_marker;
+  wire         candidate_decerr;
+  wire [  1:0] candidate_unit;
+  wire         candidate_nop;
+  wire         candidate_step;
+  wire         candidate_commit;
+  wire         candidate_master_load;
+  wire [  7:0] candidate_cause;
+  wire [127:0] candidate_cmd;
+  wire         candidate_hazard;
+  wire         candidate_retire;
+  wire         candidate_alloc;
   wire         in_step;
   wire [  2:0] alloc_tag;
   wire         sb_empty;
@@ -155,112 +155,112 @@ module qn_cmd_sb_formal (
   wire [  2:0] cmd_upd_tag;
 
   qn_cmd_sb u_sb (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .flush           (flush),
-      .dec_valid       (dec_valid),
-      .dec_take        (dec_take),
-      .dec_cmd         ({{(128 - SEQ_W) {1'b0}}, dec_seq}),
-      .dec_index       (dec_index),
-      .dec_marker      (dec_marker),
-      .dec_decerr      (1'b0),
-      .dec_unit        (dec_unit),
-      .dec_nop         (dec_nop),
-      .dec_step        (dec_step),
-      .dec_commit      (dec_commit),
-      .dec_master_load (dec_master_load),
-      .dec_cause       (dec_cause),
-      .dec_hull_valid  (dec_hull_valid),
-      .dec_hull_lo     (widen(dec_hull_lo_small)),
-      .dec_hull_hi     (widen(dec_hull_hi_small)),
-      .cand_valid      (cand_valid),
-      .cand_cmd        (cand_cmd),
-      .cand_index      (cand_index),
-      .cand_marker     (cand_marker),
-      .cand_decerr     (cand_decerr),
-      .cand_unit       (cand_unit),
-      .cand_nop        (cand_nop),
-      .cand_step       (cand_step),
-      .cand_commit     (cand_commit),
-      .cand_master_load(cand_master_load),
-      .cand_cause      (cand_cause),
-      .cand_hazard     (cand_hazard),
-      .cand_retire     (cand_retire),
-      .cand_alloc      (cand_alloc),
-      .alloc_in_step   (in_step),
-      .alloc_tag       (alloc_tag),
-      .sb_empty        (sb_empty),
-      .sb_full         (sb_full),
-      .sb_barrier      (sb_barrier),
-      .dma_cmd_rd_done (rd_done),
-      .dma_cmd_rd_tag  (rd_tag),
-      .dma_cmd_rd_err  (rd_err),
-      .dma_cmd_wr_done (wr_done),
-      .dma_cmd_wr_tag  (wr_tag),
-      .dma_cmd_wr_err  (wr_err),
-      .wb_cmd_arr_done (arr_done),
-      .wb_cmd_arr_tag  (arr_tag),
-      .wb_cmd_vec_done (vec_done),
-      .wb_cmd_vec_tag  (vec_tag),
-      .upd_cmd_done    (upd_done),
-      .upd_cmd_tag     (upd_tag),
-      .fault_valid     (fault_valid),
-      .fault_index     (fault_index),
-      .fault_cause     (fault_cause),
-      .fault_in_step   (fault_in_step)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .flush                (flush),
+      .decode_valid         (decode_valid),
+      .decode_take          (decode_take),
+      .decode_cmd           ({{(128 - SEQ_W) {1'b0}}, decode_seq}),
+      .decode_index         (decode_index),
+      .decode_marker        (decode_marker),
+      .decode_decerr        (1'b0),
+      .decode_unit          (decode_unit),
+      .decode_nop           (decode_nop),
+      .decode_step          (decode_step),
+      .decode_commit        (decode_commit),
+      .decode_master_load   (decode_master_load),
+      .decode_cause         (decode_cause),
+      .decode_hull_valid    (decode_hull_valid),
+      .decode_hull_lo       (widen(decode_hull_lo_small)),
+      .decode_hull_hi       (widen(decode_hull_hi_small)),
+      .candidate_valid      (candidate_valid),
+      .candidate_cmd        (candidate_cmd),
+      .candidate_index      (candidate_index),
+      .candidate_marker     (candidate_marker),
+      .candidate_decerr     (candidate_decerr),
+      .candidate_unit       (candidate_unit),
+      .candidate_nop        (candidate_nop),
+      .candidate_step       (candidate_step),
+      .candidate_commit     (candidate_commit),
+      .candidate_master_load(candidate_master_load),
+      .candidate_cause      (candidate_cause),
+      .candidate_hazard     (candidate_hazard),
+      .candidate_retire     (candidate_retire),
+      .candidate_alloc      (candidate_alloc),
+      .alloc_in_step        (in_step),
+      .alloc_tag            (alloc_tag),
+      .sb_empty             (sb_empty),
+      .sb_full              (sb_full),
+      .sb_barrier           (sb_barrier),
+      .dma_cmd_rd_done      (rd_done),
+      .dma_cmd_rd_tag       (rd_tag),
+      .dma_cmd_rd_err       (rd_err),
+      .dma_cmd_wr_done      (wr_done),
+      .dma_cmd_wr_tag       (wr_tag),
+      .dma_cmd_wr_err       (wr_err),
+      .wb_cmd_arr_done      (arr_done),
+      .wb_cmd_arr_tag       (arr_tag),
+      .wb_cmd_vec_done      (vec_done),
+      .wb_cmd_vec_tag       (vec_tag),
+      .upd_cmd_done         (upd_done),
+      .upd_cmd_tag          (upd_tag),
+      .fault_valid          (fault_valid),
+      .fault_index          (fault_index),
+      .fault_cause          (fault_cause),
+      .fault_in_step        (fault_in_step)
   );
 
   qn_cmd_dispatch u_dispatch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .stop            (stop),
-      .cand_valid      (cand_valid),
-      .cand_cmd        (cand_cmd),
-      .cand_index      (cand_index),
-      .cand_marker     (cand_marker),
-      .cand_decerr     (cand_decerr),
-      .cand_unit       (cand_unit),
-      .cand_nop        (cand_nop),
-      .cand_step       (cand_step),
-      .cand_commit     (cand_commit),
-      .cand_master_load(cand_master_load),
-      .cand_cause      (cand_cause),
-      .cand_hazard     (cand_hazard),
-      .cand_retire     (cand_retire),
-      .cand_alloc      (cand_alloc),
-      .in_step         (in_step),
-      .alloc_tag       (alloc_tag),
-      .sb_empty        (sb_empty),
-      .sb_full         (sb_full),
-      .sb_barrier      (sb_barrier),
-      .fault_valid     (fault_valid),
-      .fault_index     (fault_index),
-      .fault_cause     (fault_cause),
-      .fault_in_step   (fault_in_step),
-      .abort           (abort),
-      .abort_index     (cand_index),
-      .cmd_dma_valid   (cmd_dma_valid),
-      .dma_cmd_ready   (dma_ready),
-      .cmd_dma_cmd     (),
-      .cmd_dma_tag     (cmd_dma_tag),
-      .cmd_dist_valid  (cmd_dist_valid),
-      .dist_cmd_ready  (dist_ready),
-      .cmd_dist_cmd    (),
-      .cmd_dist_tag    (cmd_dist_tag),
-      .cmd_vseq_valid  (cmd_vseq_valid),
-      .vseq_cmd_ready  (vseq_ready),
-      .cmd_vseq_cmd    (),
-      .cmd_vseq_tag    (cmd_vseq_tag),
-      .cmd_upd_valid   (cmd_upd_valid),
-      .upd_cmd_ready   (upd_ready),
-      .cmd_upd_cmd     (),
-      .cmd_upd_tag     (cmd_upd_tag),
-      .cmd_upd_skip    (),
-      .cmd_upd_index   (),
-      .err_valid       (),
-      .err_index       (),
-      .err_cause       (),
-      .cmd_upd_fault   ()
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .stop                 (stop),
+      .candidate_valid      (candidate_valid),
+      .candidate_cmd        (candidate_cmd),
+      .candidate_index      (candidate_index),
+      .candidate_marker     (candidate_marker),
+      .candidate_decerr     (candidate_decerr),
+      .candidate_unit       (candidate_unit),
+      .candidate_nop        (candidate_nop),
+      .candidate_step       (candidate_step),
+      .candidate_commit     (candidate_commit),
+      .candidate_master_load(candidate_master_load),
+      .candidate_cause      (candidate_cause),
+      .candidate_hazard     (candidate_hazard),
+      .candidate_retire     (candidate_retire),
+      .candidate_alloc      (candidate_alloc),
+      .in_step              (in_step),
+      .alloc_tag            (alloc_tag),
+      .sb_empty             (sb_empty),
+      .sb_full              (sb_full),
+      .sb_barrier           (sb_barrier),
+      .fault_valid          (fault_valid),
+      .fault_index          (fault_index),
+      .fault_cause          (fault_cause),
+      .fault_in_step        (fault_in_step),
+      .abort                (abort),
+      .abort_index          (candidate_index),
+      .cmd_dma_valid        (cmd_dma_valid),
+      .dma_cmd_ready        (dma_ready),
+      .cmd_dma_cmd          (),
+      .cmd_dma_tag          (cmd_dma_tag),
+      .cmd_dist_valid       (cmd_dist_valid),
+      .dist_cmd_ready       (dist_ready),
+      .cmd_dist_cmd         (),
+      .cmd_dist_tag         (cmd_dist_tag),
+      .cmd_vseq_valid       (cmd_vseq_valid),
+      .vseq_cmd_ready       (vseq_ready),
+      .cmd_vseq_cmd         (),
+      .cmd_vseq_tag         (cmd_vseq_tag),
+      .cmd_upd_valid        (cmd_upd_valid),
+      .upd_cmd_ready        (upd_ready),
+      .cmd_upd_cmd          (),
+      .cmd_upd_tag          (cmd_upd_tag),
+      .cmd_upd_skip         (),
+      .cmd_upd_index        (),
+      .err_valid            (),
+      .err_index            (),
+      .err_cause            (),
+      .cmd_upd_fault        ()
   );
 
   // shadow of the candidate: sequence number and hulls
@@ -279,23 +279,23 @@ module qn_cmd_sb_formal (
     end else begin
       if (flush && shadow_valid) begin
         next_retire <= shadow_seq + 1'b1;
-      end else if (cand_retire) begin
+      end else if (candidate_retire) begin
         next_retire <= shadow_seq + 1'b1;
       end
       if (flush) begin
         shadow_valid <= 1'b0;
-      end else if (dec_take) begin
+      end else if (decode_take) begin
         shadow_valid <= 1'b1;
-      end else if (cand_retire) begin
+      end else if (candidate_retire) begin
         shadow_valid <= 1'b0;
       end
     end
-    if (dec_take) begin
-      shadow_seq        <= dec_seq;
-      shadow_hull_valid <= dec_hull_valid;
-      shadow_hull_lo    <= dec_hull_lo_small;
-      shadow_hull_hi    <= dec_hull_hi_small;
-      shadow_barrier    <= dec_step || dec_commit;
+    if (decode_take) begin
+      shadow_seq        <= decode_seq;
+      shadow_hull_valid <= decode_hull_valid;
+      shadow_hull_lo    <= decode_hull_lo_small;
+      shadow_hull_hi    <= decode_hull_hi_small;
+      shadow_barrier    <= decode_step || decode_commit;
     end
   end
 
@@ -366,15 +366,15 @@ module qn_cmd_sb_formal (
       at_unit      <= 8'd0;
       live_barrier <= 8'd0;
     end else begin
-      live    <= (live & ~done_mask) | (cand_alloc ? (8'd1 << alloc_tag) : 8'd0);
+      live    <= (live & ~done_mask) | (candidate_alloc ? (8'd1 << alloc_tag) : 8'd0);
       at_unit <= (at_unit & ~done_mask) | taken_by_unit;
-      held    <= live | (cand_alloc ? (8'd1 << alloc_tag) : 8'd0);
-      if (cand_alloc) begin
+      held    <= live | (candidate_alloc ? (8'd1 << alloc_tag) : 8'd0);
+      if (candidate_alloc) begin
         live_barrier[alloc_tag] <= shadow_barrier;
       end
     end
-    if (cand_alloc) begin
-      live_unit[alloc_tag]       <= cand_unit;
+    if (candidate_alloc) begin
+      live_unit[alloc_tag]       <= candidate_unit;
       live_hull_valid[alloc_tag] <= shadow_hull_valid;
       live_hull_lo[alloc_tag]    <= shadow_hull_lo;
       live_hull_hi[alloc_tag]    <= shadow_hull_hi;
@@ -403,18 +403,18 @@ module qn_cmd_sb_formal (
   always @(*) begin
     if (rst_n) begin
 `ifdef QN_FORMAL_REACH
-      assert(!(cand_alloc && barrier_done && live[0] && live[1] && held[2]));
+      assert(!(candidate_alloc && barrier_done && live[0] && live[1] && held[2]));
 `else
       // program order, each command once
-      if (dec_take) assert(!shadow_valid || cand_retire);
-      if (cand_retire) begin
-        assert(shadow_valid && cand_valid);
+      if (decode_take) assert(!shadow_valid || candidate_retire);
+      if (candidate_retire) begin
+        assert(shadow_valid && candidate_valid);
         assert(shadow_seq == next_retire);
-        assert(cand_cmd[SEQ_W-1:0] == shadow_seq);
+        assert(candidate_cmd[SEQ_W-1:0] == shadow_seq);
       end
 
       // hazards, barriers and free tags
-      if (cand_alloc) begin
+      if (candidate_alloc) begin
         assert(!overlap_live);
         assert(!(|(live & live_barrier)));
         assert(!held[alloc_tag]);

@@ -6,10 +6,10 @@ module qn_cmd_chk (
     input logic         regs_cmd_tail_wr,
     input logic         flush,
     input logic         stop,
-    input logic         cand_valid,
-    input logic         cand_retire,
-    input logic [ 15:0] cand_index,
-    input logic         cand_marker,
+    input logic         candidate_valid,
+    input logic         candidate_retire,
+    input logic [ 15:0] candidate_index,
+    input logic         candidate_marker,
     input logic         sb_empty,
     input logic         cmd_dma_valid,
     input logic         dma_cmd_ready,
@@ -48,19 +48,19 @@ module qn_cmd_chk (
   always_ff @(posedge clk) begin
     if (!rst_n || flush || regs_cmd_tail_wr) begin
       expect_valid <= 1'b0;
-    end else if (cand_retire) begin
+    end else if (candidate_retire) begin
       expect_valid <= 1'b1;
-      expect_index <= cand_marker ? cand_index : (cand_index + 16'd1) & ring_mask;
+      expect_index <= candidate_marker ? candidate_index : (candidate_index + 16'd1) & ring_mask;
     end
   end
 
   a_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cand_retire && expect_valid |-> cand_index == expect_index)
+      candidate_retire && expect_valid |-> candidate_index == expect_index)
   else $error("qn_cmd: command retired out of ring order");
 
   a_no_retire_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) stop && !flush |-> !cand_retire);
+  assert property (@(posedge clk) disable iff (!rst_n) stop && !flush |-> !candidate_retire);
 
   a_dma_stable :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_dma_valid && !dma_cmd_ready |=>
@@ -110,7 +110,8 @@ module qn_cmd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) cmd_upd_set_pending |-> cmd_regs_tail_load);
 
   a_drained_at_load :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_regs_tail_load |-> sb_empty && !cand_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_regs_tail_load |-> sb_empty && !candidate_valid);
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -15,16 +15,16 @@ module qn_cmd_fetch_chk (
     input logic        beat_valid,
     input logic        beat_accept,
     input logic        beat_ok,
-    input logic [ 1:0] want,
+    input logic [ 1:0] take_count,
     input logic [15:0] tail,
     input logic [15:0] head_masked,
     input logic [15:0] ring_mask,
     input logic        halted,
-    input logic [ 2:0] desc_count,
+    input logic [ 2:0] burst_count,
     input logic [15:0] start_q,
     input logic [15:0] next_start,
-    input logic [ 4:0] avail_q,
-    input logic [ 4:0] avail_clamped
+    input logic [ 4:0] available_q,
+    input logic [ 4:0] available_clamped
 );
 
   logic [15:0] unfetched;
@@ -46,16 +46,17 @@ module qn_cmd_fetch_chk (
   else $error("qn_cmd_fetch: push into an entry that was not reserved");
 
   a_beat_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> desc_count != 3'd0 && want != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> burst_count != 3'd0 && take_count != 2'd0);
 
   a_tail_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && beat_accept && beat_ok |-> 16'(want) <= unfetched)
+      beat_valid && beat_accept && beat_ok |-> 16'(take_count) <= unfetched)
   else $error("qn_cmd_fetch: tail passes the head");
 
   a_plan_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_fire |-> start_q == next_start && avail_q <= avail_clamped)
+      plan_fire |-> start_q == next_start && available_q <= available_clamped)
   else $error("qn_cmd_fetch: burst planned from stale pointers");
 
   a_burst_shape :

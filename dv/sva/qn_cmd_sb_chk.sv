@@ -2,21 +2,21 @@
 module qn_cmd_sb_chk (
     input logic        clk,
     input logic        rst_n,
-    input logic        cand_valid,
-    input logic        cand_alloc,
-    input logic        cand_retire,
-    input logic        cand_step,
-    input logic        cand_commit,
-    input logic [ 3:0] cand_hull_valid,
-    input logic [51:0] cand_hull_lo,
-    input logic [51:0] cand_hull_hi,
+    input logic        candidate_valid,
+    input logic        candidate_alloc,
+    input logic        candidate_retire,
+    input logic        candidate_step,
+    input logic        candidate_commit,
+    input logic [ 3:0] candidate_hull_valid,
+    input logic [51:0] candidate_hull_lo,
+    input logic [51:0] candidate_hull_hi,
     input logic [ 7:0] entry_valid,
     input logic [ 7:0] entry_barrier,
-    input logic [ 1:0] entry_unit      [8],
-    input logic [ 3:0] entry_hull_valid[8],
-    input logic [51:0] entry_hull_lo   [8],
-    input logic [51:0] entry_hull_hi   [8],
-    input logic [ 2:0] alloc_tag_comb,
+    input logic [ 1:0] entry_unit          [8],
+    input logic [ 3:0] entry_hull_valid    [8],
+    input logic [51:0] entry_hull_lo       [8],
+    input logic [51:0] entry_hull_hi       [8],
+    input logic [ 2:0] alloc_entry,
     input logic        rd_done_q,
     input logic [ 2:0] rd_tag_q,
     input logic        wr_done_q,
@@ -54,9 +54,9 @@ module qn_cmd_sb_chk (
     overlap_any = 1'b0;
     for (int e = 0; e < 8; e++)
     if (entry_valid[e] && conflict(
-            cand_hull_valid,
-            cand_hull_lo,
-            cand_hull_hi,
+            candidate_hull_valid,
+            candidate_hull_lo,
+            candidate_hull_hi,
             entry_hull_valid[e],
             entry_hull_lo[e],
             entry_hull_hi[e]
@@ -84,23 +84,26 @@ module qn_cmd_sb_chk (
   // verilator lint_off SYNCASYNCNET
   // The checker samples rst_n synchronously while the scoreboard resets asynchronously.
   a_no_hazard :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_alloc |-> !overlap_any)
+  assert property (@(posedge clk) disable iff (!rst_n) candidate_alloc |-> !overlap_any)
   else $error("qn_cmd_sb: dispatch overlaps an older in-flight command");
 
   a_barrier_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cand_alloc && (cand_step || cand_commit) |-> entry_valid == 8'd0)
+      candidate_alloc && (candidate_step || candidate_commit) |-> entry_valid == 8'd0)
   else $error("qn_cmd_sb: barrier dispatched into a busy scoreboard");
 
   a_behind_barrier :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_alloc |-> !(|(entry_valid & entry_barrier)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      candidate_alloc |-> !(|(entry_valid & entry_barrier)))
   else $error("qn_cmd_sb: dispatch while a barrier is in flight");
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_alloc |-> !entry_valid[alloc_tag_comb]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      candidate_alloc |-> !entry_valid[alloc_entry]);
 
   a_alloc_retires :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_alloc |-> cand_retire && cand_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      candidate_alloc |-> candidate_retire && candidate_valid);
 
   a_one_completion :
   assert property (@(posedge clk) disable iff (!rst_n) !done_twice)

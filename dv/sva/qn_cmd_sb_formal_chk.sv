@@ -3,15 +3,15 @@ module qn_cmd_sb_formal_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        flush,
-    input logic        dec_take,
-    input logic        dec_step,
-    input logic        dec_commit,
-    input logic [ 3:0] dec_hull_valid,
-    input logic [51:0] dec_hull_lo,
-    input logic [51:0] dec_hull_hi,
-    input logic        cand_valid,
-    input logic        cand_retire,
-    input logic        cand_alloc,
+    input logic        decode_take,
+    input logic        decode_step,
+    input logic        decode_commit,
+    input logic [ 3:0] decode_hull_valid,
+    input logic [51:0] decode_hull_lo,
+    input logic [51:0] decode_hull_hi,
+    input logic        candidate_valid,
+    input logic        candidate_retire,
+    input logic        candidate_alloc,
     input logic [ 2:0] alloc_tag,
     input logic [ 7:0] entry_valid,
     input logic        dma_cmd_rd_done,
@@ -85,24 +85,24 @@ module qn_cmd_sb_formal_chk (
       held         <= 8'd0;
       live_barrier <= 8'd0;
     end else begin
-      if ((flush && shadow_valid) || cand_retire) next_retire <= shadow_seq + 6'd1;
+      if ((flush && shadow_valid) || candidate_retire) next_retire <= shadow_seq + 6'd1;
       if (flush) shadow_valid <= 1'b0;
-      else if (dec_take) shadow_valid <= 1'b1;
-      else if (cand_retire) shadow_valid <= 1'b0;
-      if (dec_take) take_seq <= take_seq + 6'd1;
+      else if (decode_take) shadow_valid <= 1'b1;
+      else if (candidate_retire) shadow_valid <= 1'b0;
+      if (decode_take) take_seq <= take_seq + 6'd1;
 
-      live <= (live & ~done_mask) | (cand_alloc ? 8'(1) << alloc_tag : 8'd0);
-      held <= live | (cand_alloc ? 8'(1) << alloc_tag : 8'd0);
-      if (cand_alloc) live_barrier[alloc_tag] <= shadow_barrier;
+      live <= (live & ~done_mask) | (candidate_alloc ? 8'(1) << alloc_tag : 8'd0);
+      held <= live | (candidate_alloc ? 8'(1) << alloc_tag : 8'd0);
+      if (candidate_alloc) live_barrier[alloc_tag] <= shadow_barrier;
     end
-    if (dec_take) begin
+    if (decode_take) begin
       shadow_seq        <= take_seq;
-      shadow_barrier    <= dec_step || dec_commit;
-      shadow_hull_valid <= dec_hull_valid;
-      shadow_hull_lo    <= dec_hull_lo;
-      shadow_hull_hi    <= dec_hull_hi;
+      shadow_barrier    <= decode_step || decode_commit;
+      shadow_hull_valid <= decode_hull_valid;
+      shadow_hull_lo    <= decode_hull_lo;
+      shadow_hull_hi    <= decode_hull_hi;
     end
-    if (cand_alloc) begin
+    if (candidate_alloc) begin
       live_hull_valid[alloc_tag] <= shadow_hull_valid;
       live_hull_lo[alloc_tag]    <= shadow_hull_lo;
       live_hull_hi[alloc_tag]    <= shadow_hull_hi;
@@ -111,26 +111,29 @@ module qn_cmd_sb_formal_chk (
 
   // program order, each command once
   a_take_after_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_take && shadow_valid |-> cand_retire);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_take && shadow_valid |-> candidate_retire);
 
   a_retire_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cand_retire |-> shadow_valid && cand_valid && shadow_seq == next_retire)
+      candidate_retire |-> shadow_valid && candidate_valid && shadow_seq == next_retire)
   else $error("qn_cmd_sb: candidate retired out of program order");
 
   // hazards, barriers and free tags
   a_no_overlap :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_alloc |-> !overlap_live)
+  assert property (@(posedge clk) disable iff (!rst_n) candidate_alloc |-> !overlap_live)
   else $error("qn_cmd_sb: dispatch overlaps an unfinished older command");
 
   a_no_pass_barrier :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_alloc |-> !(|(live & live_barrier)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      candidate_alloc |-> !(|(live & live_barrier)));
 
   a_free_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_alloc |-> !held[alloc_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) candidate_alloc |-> !held[alloc_tag]);
 
   a_barrier_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_alloc && shadow_barrier |-> held == 8'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      candidate_alloc && shadow_barrier |-> held == 8'd0);
 
   // an entry lives from dispatch until the cycle after its completion
   a_release_once :

@@ -73,92 +73,92 @@ module qn_cmd (
 );
 
   `include "qn_params.vh"
-
-  localparam integer IDX_W = QN_RING_IDX_W;
-  localparam integer ENTRY_W = QN_CMD_W + QN_RING_IDX_W + 2;
+  `include "qn_isa.vh"
+  `include "qn_causes.vh"
+  `include "qn_cmd.vh"
 
   // soft reset sequence, one-hot
-  localparam integer SR_IDLE = 0;
-  localparam integer SR_FLUSH = 1;
-  localparam integer SR_DRAIN = 2;
-  localparam integer SR_LOAD = 3;
-  localparam integer SR_DONE = 4;
-  localparam integer SR_STATES = 5;
-  localparam [SR_STATES-1:0] SR_IDLE_STATE = 1 << SR_IDLE;
+  localparam integer RESET_IDLE = 0;
+  localparam integer RESET_FLUSH = 1;
+  localparam integer RESET_DRAIN = 2;
+  localparam integer RESET_LOAD = 3;
+  localparam integer RESET_DONE = 4;
+  localparam integer RESET_STATES = 5;
+  localparam [RESET_STATES-1:0] RESET_IDLE_STATE = 1 << RESET_IDLE;
 
-  reg  [SR_STATES-1:0] sr_state;
-  wire                 stop;
-  wire                 flush;
-  wire                 drained;
+  reg  [   RESET_STATES-1:0] reset_state;
+  wire                       stop;
+  wire                       flush;
+  wire                       drained;
 
   // fetch and queue
-  wire                 fetch_idle;
-  wire                 ring_pending;
-  wire [          5:0] queue_count;
-  wire [          1:0] push_count;
-  wire [  ENTRY_W-1:0] push_first;
-  wire [  ENTRY_W-1:0] push_second;
-  wire                 queue_valid;
-  wire                 queue_pop;
-  wire [  ENTRY_W-1:0] queue_data;
+  wire                       fetch_idle;
+  wire                       ring_pending;
+  wire [QN_CMDQ_COUNT_W-1:0] queue_count;
+  wire [ QN_CMDQ_PUSH_W-1:0] push_count;
+  wire [QN_CMDQ_ENTRY_W-1:0] push_first;
+  wire [QN_CMDQ_ENTRY_W-1:0] push_second;
+  wire                       queue_valid;
+  wire                       queue_pop;
+  wire [QN_CMDQ_ENTRY_W-1:0] queue_data;
 
   // decode
-  wire                 dec_valid;
-  wire                 dec_take;
-  wire [ QN_CMD_W-1:0] dec_cmd;
-  wire [    IDX_W-1:0] dec_index;
-  wire                 dec_marker;
-  wire                 dec_decerr;
-  wire [QN_UNIT_W-1:0] dec_unit;
-  wire                 dec_nop;
-  wire                 dec_step;
-  wire                 dec_commit;
-  wire                 dec_master_load;
-  wire [          7:0] dec_cause;
-  wire [          3:0] dec_hull_valid;
-  wire [         51:0] dec_hull_lo;
-  wire [         51:0] dec_hull_hi;
-  wire                 dec_front_valid;
-  wire [    IDX_W-1:0] dec_front_index;
+  wire                       decode_valid;
+  wire                       decode_take;
+  wire [       QN_CMD_W-1:0] decode_cmd;
+  wire [  QN_RING_IDX_W-1:0] decode_index;
+  wire                       decode_marker;
+  wire                       decode_decerr;
+  wire [      QN_UNIT_W-1:0] decode_unit;
+  wire                       decode_nop;
+  wire                       decode_step;
+  wire                       decode_commit;
+  wire                       decode_master_load;
+  wire [     QN_CAUSE_W-1:0] decode_cause;
+  wire [       QN_HULLS-1:0] decode_hull_valid;
+  wire [     QN_HULLS_W-1:0] decode_hull_lo;
+  wire [     QN_HULLS_W-1:0] decode_hull_hi;
+  wire                       decode_front_valid;
+  wire [  QN_RING_IDX_W-1:0] decode_front_index;
 
   // candidate and scoreboard
-  wire                 cand_valid;
-  wire [ QN_CMD_W-1:0] cand_cmd;
-  wire [    IDX_W-1:0] cand_index;
-  wire                 cand_marker;
-  wire                 cand_decerr;
-  wire [QN_UNIT_W-1:0] cand_unit;
-  wire                 cand_nop;
-  wire                 cand_step;
-  wire                 cand_commit;
-  wire                 cand_master_load;
-  wire [          7:0] cand_cause;
-  wire                 cand_hazard;
-  wire                 cand_retire;
-  wire                 cand_alloc;
-  wire [ QN_TAG_W-1:0] alloc_tag;
-  wire                 sb_empty;
-  wire                 sb_full;
-  wire                 sb_barrier;
-  wire                 fault_valid;
-  wire [    IDX_W-1:0] fault_index;
-  wire [          7:0] fault_cause;
-  wire                 fault_in_step;
+  wire                       candidate_valid;
+  wire [       QN_CMD_W-1:0] candidate_cmd;
+  wire [  QN_RING_IDX_W-1:0] candidate_index;
+  wire                       candidate_marker;
+  wire                       candidate_decerr;
+  wire [      QN_UNIT_W-1:0] candidate_unit;
+  wire                       candidate_nop;
+  wire                       candidate_step;
+  wire                       candidate_commit;
+  wire                       candidate_master_load;
+  wire [     QN_CAUSE_W-1:0] candidate_cause;
+  wire                       candidate_hazard;
+  wire                       candidate_retire;
+  wire                       candidate_alloc;
+  wire [       QN_TAG_W-1:0] alloc_tag;
+  wire                       sb_empty;
+  wire                       sb_full;
+  wire                       sb_barrier;
+  wire                       fault_valid;
+  wire [  QN_RING_IDX_W-1:0] fault_index;
+  wire [     QN_CAUSE_W-1:0] fault_cause;
+  wire                       fault_in_step;
 
   // dispatch
-  wire                 in_step;
-  wire                 front_valid;
-  wire [    IDX_W-1:0] front_index;
-  wire [    IDX_W-1:0] abort_index;
+  wire                       in_step;
+  wire                       front_valid;
+  wire [  QN_RING_IDX_W-1:0] front_index;
+  wire [  QN_RING_IDX_W-1:0] abort_index;
 
-  assign stop = !sr_state[SR_IDLE];
-  assign flush = sr_state[SR_FLUSH];
+  assign stop = !reset_state[RESET_IDLE];
+  assign flush = reset_state[RESET_FLUSH];
   // A command offered to the update unit counts as work here, so upd_idle needs no path from
   // cmd_upd_valid back out of the update unit.
   assign drained = sb_empty && fetch_idle && dma_idle && upd_idle && !cmd_upd_valid;
 
-  assign front_valid = cand_valid || dec_front_valid;
-  assign front_index = cand_valid ? cand_index : dec_front_index;
+  assign front_valid = candidate_valid || decode_front_valid;
+  assign front_index = candidate_valid ? candidate_index : decode_front_index;
   assign abort_index = front_valid ? front_index : cmd_regs_tail;
 
   qn_cmd_fetch u_fetch (
@@ -207,157 +207,157 @@ module qn_cmd (
   );
 
   qn_cmd_decode u_decode (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (flush),
-      .queue_valid    (queue_valid),
-      .queue_pop      (queue_pop),
-      .queue_data     (queue_data),
-      .dec_valid      (dec_valid),
-      .dec_take       (dec_take),
-      .dec_cmd        (dec_cmd),
-      .dec_index      (dec_index),
-      .dec_marker     (dec_marker),
-      .dec_decerr     (dec_decerr),
-      .dec_unit       (dec_unit),
-      .dec_nop        (dec_nop),
-      .dec_step       (dec_step),
-      .dec_commit     (dec_commit),
-      .dec_master_load(dec_master_load),
-      .dec_cause      (dec_cause),
-      .dec_hull_valid (dec_hull_valid),
-      .dec_hull_lo    (dec_hull_lo),
-      .dec_hull_hi    (dec_hull_hi),
-      .front_valid    (dec_front_valid),
-      .front_index    (dec_front_index)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .flush             (flush),
+      .queue_valid       (queue_valid),
+      .queue_pop         (queue_pop),
+      .queue_data        (queue_data),
+      .decode_valid      (decode_valid),
+      .decode_take       (decode_take),
+      .decode_cmd        (decode_cmd),
+      .decode_index      (decode_index),
+      .decode_marker     (decode_marker),
+      .decode_decerr     (decode_decerr),
+      .decode_unit       (decode_unit),
+      .decode_nop        (decode_nop),
+      .decode_step       (decode_step),
+      .decode_commit     (decode_commit),
+      .decode_master_load(decode_master_load),
+      .decode_cause      (decode_cause),
+      .decode_hull_valid (decode_hull_valid),
+      .decode_hull_lo    (decode_hull_lo),
+      .decode_hull_hi    (decode_hull_hi),
+      .front_valid       (decode_front_valid),
+      .front_index       (decode_front_index)
   );
 
   qn_cmd_sb u_sb (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .flush           (flush),
-      .dec_valid       (dec_valid),
-      .dec_take        (dec_take),
-      .dec_cmd         (dec_cmd),
-      .dec_index       (dec_index),
-      .dec_marker      (dec_marker),
-      .dec_decerr      (dec_decerr),
-      .dec_unit        (dec_unit),
-      .dec_nop         (dec_nop),
-      .dec_step        (dec_step),
-      .dec_commit      (dec_commit),
-      .dec_master_load (dec_master_load),
-      .dec_cause       (dec_cause),
-      .dec_hull_valid  (dec_hull_valid),
-      .dec_hull_lo     (dec_hull_lo),
-      .dec_hull_hi     (dec_hull_hi),
-      .cand_valid      (cand_valid),
-      .cand_cmd        (cand_cmd),
-      .cand_index      (cand_index),
-      .cand_marker     (cand_marker),
-      .cand_decerr     (cand_decerr),
-      .cand_unit       (cand_unit),
-      .cand_nop        (cand_nop),
-      .cand_step       (cand_step),
-      .cand_commit     (cand_commit),
-      .cand_master_load(cand_master_load),
-      .cand_cause      (cand_cause),
-      .cand_hazard     (cand_hazard),
-      .cand_retire     (cand_retire),
-      .cand_alloc      (cand_alloc),
-      .alloc_in_step   (in_step),
-      .alloc_tag       (alloc_tag),
-      .sb_empty        (sb_empty),
-      .sb_full         (sb_full),
-      .sb_barrier      (sb_barrier),
-      .dma_cmd_rd_done (dma_cmd_rd_done),
-      .dma_cmd_rd_tag  (dma_cmd_rd_tag),
-      .dma_cmd_rd_err  (dma_cmd_rd_err),
-      .dma_cmd_wr_done (dma_cmd_wr_done),
-      .dma_cmd_wr_tag  (dma_cmd_wr_tag),
-      .dma_cmd_wr_err  (dma_cmd_wr_err),
-      .wb_cmd_arr_done (wb_cmd_arr_done),
-      .wb_cmd_arr_tag  (wb_cmd_arr_tag),
-      .wb_cmd_vec_done (wb_cmd_vec_done),
-      .wb_cmd_vec_tag  (wb_cmd_vec_tag),
-      .upd_cmd_done    (upd_cmd_done),
-      .upd_cmd_tag     (upd_cmd_tag),
-      .fault_valid     (fault_valid),
-      .fault_index     (fault_index),
-      .fault_cause     (fault_cause),
-      .fault_in_step   (fault_in_step)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .flush                (flush),
+      .decode_valid         (decode_valid),
+      .decode_take          (decode_take),
+      .decode_cmd           (decode_cmd),
+      .decode_index         (decode_index),
+      .decode_marker        (decode_marker),
+      .decode_decerr        (decode_decerr),
+      .decode_unit          (decode_unit),
+      .decode_nop           (decode_nop),
+      .decode_step          (decode_step),
+      .decode_commit        (decode_commit),
+      .decode_master_load   (decode_master_load),
+      .decode_cause         (decode_cause),
+      .decode_hull_valid    (decode_hull_valid),
+      .decode_hull_lo       (decode_hull_lo),
+      .decode_hull_hi       (decode_hull_hi),
+      .candidate_valid      (candidate_valid),
+      .candidate_cmd        (candidate_cmd),
+      .candidate_index      (candidate_index),
+      .candidate_marker     (candidate_marker),
+      .candidate_decerr     (candidate_decerr),
+      .candidate_unit       (candidate_unit),
+      .candidate_nop        (candidate_nop),
+      .candidate_step       (candidate_step),
+      .candidate_commit     (candidate_commit),
+      .candidate_master_load(candidate_master_load),
+      .candidate_cause      (candidate_cause),
+      .candidate_hazard     (candidate_hazard),
+      .candidate_retire     (candidate_retire),
+      .candidate_alloc      (candidate_alloc),
+      .alloc_in_step        (in_step),
+      .alloc_tag            (alloc_tag),
+      .sb_empty             (sb_empty),
+      .sb_full              (sb_full),
+      .sb_barrier           (sb_barrier),
+      .dma_cmd_rd_done      (dma_cmd_rd_done),
+      .dma_cmd_rd_tag       (dma_cmd_rd_tag),
+      .dma_cmd_rd_err       (dma_cmd_rd_err),
+      .dma_cmd_wr_done      (dma_cmd_wr_done),
+      .dma_cmd_wr_tag       (dma_cmd_wr_tag),
+      .dma_cmd_wr_err       (dma_cmd_wr_err),
+      .wb_cmd_arr_done      (wb_cmd_arr_done),
+      .wb_cmd_arr_tag       (wb_cmd_arr_tag),
+      .wb_cmd_vec_done      (wb_cmd_vec_done),
+      .wb_cmd_vec_tag       (wb_cmd_vec_tag),
+      .upd_cmd_done         (upd_cmd_done),
+      .upd_cmd_tag          (upd_cmd_tag),
+      .fault_valid          (fault_valid),
+      .fault_index          (fault_index),
+      .fault_cause          (fault_cause),
+      .fault_in_step        (fault_in_step)
   );
 
   qn_cmd_dispatch u_dispatch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .stop            (stop),
-      .cand_valid      (cand_valid),
-      .cand_cmd        (cand_cmd),
-      .cand_index      (cand_index),
-      .cand_marker     (cand_marker),
-      .cand_decerr     (cand_decerr),
-      .cand_unit       (cand_unit),
-      .cand_nop        (cand_nop),
-      .cand_step       (cand_step),
-      .cand_commit     (cand_commit),
-      .cand_master_load(cand_master_load),
-      .cand_cause      (cand_cause),
-      .cand_hazard     (cand_hazard),
-      .cand_retire     (cand_retire),
-      .cand_alloc      (cand_alloc),
-      .in_step         (in_step),
-      .alloc_tag       (alloc_tag),
-      .sb_empty        (sb_empty),
-      .sb_full         (sb_full),
-      .sb_barrier      (sb_barrier),
-      .fault_valid     (fault_valid),
-      .fault_index     (fault_index),
-      .fault_cause     (fault_cause),
-      .fault_in_step   (fault_in_step),
-      .abort           (regs_cmd_abort),
-      .abort_index     (abort_index),
-      .cmd_dma_valid   (cmd_dma_valid),
-      .dma_cmd_ready   (dma_cmd_ready),
-      .cmd_dma_cmd     (cmd_dma_cmd),
-      .cmd_dma_tag     (cmd_dma_tag),
-      .cmd_dist_valid  (cmd_dist_valid),
-      .dist_cmd_ready  (dist_cmd_ready),
-      .cmd_dist_cmd    (cmd_dist_cmd),
-      .cmd_dist_tag    (cmd_dist_tag),
-      .cmd_vseq_valid  (cmd_vseq_valid),
-      .vseq_cmd_ready  (vseq_cmd_ready),
-      .cmd_vseq_cmd    (cmd_vseq_cmd),
-      .cmd_vseq_tag    (cmd_vseq_tag),
-      .cmd_upd_valid   (cmd_upd_valid),
-      .upd_cmd_ready   (upd_cmd_ready),
-      .cmd_upd_cmd     (cmd_upd_cmd),
-      .cmd_upd_tag     (cmd_upd_tag),
-      .cmd_upd_skip    (cmd_upd_skip),
-      .cmd_upd_index   (cmd_upd_index),
-      .err_valid       (cmd_regs_err_valid),
-      .err_index       (cmd_regs_err_index),
-      .err_cause       (cmd_regs_err_cause),
-      .cmd_upd_fault   (cmd_upd_fault)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .stop                 (stop),
+      .candidate_valid      (candidate_valid),
+      .candidate_cmd        (candidate_cmd),
+      .candidate_index      (candidate_index),
+      .candidate_marker     (candidate_marker),
+      .candidate_decerr     (candidate_decerr),
+      .candidate_unit       (candidate_unit),
+      .candidate_nop        (candidate_nop),
+      .candidate_step       (candidate_step),
+      .candidate_commit     (candidate_commit),
+      .candidate_master_load(candidate_master_load),
+      .candidate_cause      (candidate_cause),
+      .candidate_hazard     (candidate_hazard),
+      .candidate_retire     (candidate_retire),
+      .candidate_alloc      (candidate_alloc),
+      .in_step              (in_step),
+      .alloc_tag            (alloc_tag),
+      .sb_empty             (sb_empty),
+      .sb_full              (sb_full),
+      .sb_barrier           (sb_barrier),
+      .fault_valid          (fault_valid),
+      .fault_index          (fault_index),
+      .fault_cause          (fault_cause),
+      .fault_in_step        (fault_in_step),
+      .abort                (regs_cmd_abort),
+      .abort_index          (abort_index),
+      .cmd_dma_valid        (cmd_dma_valid),
+      .dma_cmd_ready        (dma_cmd_ready),
+      .cmd_dma_cmd          (cmd_dma_cmd),
+      .cmd_dma_tag          (cmd_dma_tag),
+      .cmd_dist_valid       (cmd_dist_valid),
+      .dist_cmd_ready       (dist_cmd_ready),
+      .cmd_dist_cmd         (cmd_dist_cmd),
+      .cmd_dist_tag         (cmd_dist_tag),
+      .cmd_vseq_valid       (cmd_vseq_valid),
+      .vseq_cmd_ready       (vseq_cmd_ready),
+      .cmd_vseq_cmd         (cmd_vseq_cmd),
+      .cmd_vseq_tag         (cmd_vseq_tag),
+      .cmd_upd_valid        (cmd_upd_valid),
+      .upd_cmd_ready        (upd_cmd_ready),
+      .cmd_upd_cmd          (cmd_upd_cmd),
+      .cmd_upd_tag          (cmd_upd_tag),
+      .cmd_upd_skip         (cmd_upd_skip),
+      .cmd_upd_index        (cmd_upd_index),
+      .err_valid            (cmd_regs_err_valid),
+      .err_index            (cmd_regs_err_index),
+      .err_cause            (cmd_regs_err_cause),
+      .cmd_upd_fault        (cmd_upd_fault)
   );
 
   // soft reset sequence
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sr_state <= SR_IDLE_STATE;
+      reset_state <= RESET_IDLE_STATE;
     end else begin
-      sr_state <= {SR_STATES{1'b0}};
-      if (sr_state[SR_IDLE]) begin
-        sr_state[SR_FLUSH] <= regs_cmd_soft_reset;
-        sr_state[SR_IDLE]  <= !regs_cmd_soft_reset;
+      reset_state <= {RESET_STATES{1'b0}};
+      if (reset_state[RESET_IDLE]) begin
+        reset_state[RESET_FLUSH] <= regs_cmd_soft_reset;
+        reset_state[RESET_IDLE]  <= !regs_cmd_soft_reset;
       end
-      if (sr_state[SR_FLUSH]) sr_state[SR_DRAIN] <= 1'b1;
-      if (sr_state[SR_DRAIN]) begin
-        sr_state[SR_LOAD]  <= drained;
-        sr_state[SR_DRAIN] <= !drained;
+      if (reset_state[RESET_FLUSH]) reset_state[RESET_DRAIN] <= 1'b1;
+      if (reset_state[RESET_DRAIN]) begin
+        reset_state[RESET_LOAD]  <= drained;
+        reset_state[RESET_DRAIN] <= !drained;
       end
-      if (sr_state[SR_LOAD]) sr_state[SR_DONE] <= 1'b1;
-      if (sr_state[SR_DONE]) sr_state[SR_IDLE] <= 1'b1;
+      if (reset_state[RESET_LOAD]) reset_state[RESET_DONE] <= 1'b1;
+      if (reset_state[RESET_DONE]) reset_state[RESET_IDLE] <= 1'b1;
     end
   end
 
@@ -365,14 +365,14 @@ module qn_cmd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) set_pending_q <= 1'b0;
-    else set_pending_q <= sr_state[SR_DRAIN] && drained && in_step;
+    else set_pending_q <= reset_state[RESET_DRAIN] && drained && in_step;
   end
 
   assign cmd_regs_soft_reset_busy = stop;
-  assign cmd_regs_enable_clear = sr_state[SR_FLUSH];
-  assign cmd_regs_tail_load = sr_state[SR_LOAD];
+  assign cmd_regs_enable_clear = reset_state[RESET_FLUSH];
+  assign cmd_regs_tail_load = reset_state[RESET_LOAD];
   assign cmd_regs_tail_value = cmd_regs_tail;
-  assign cmd_regs_soft_reset_done = sr_state[SR_DONE];
+  assign cmd_regs_soft_reset_done = reset_state[RESET_DONE];
   assign cmd_upd_set_pending = set_pending_q;
 
   // busy as STATUS.BUSY

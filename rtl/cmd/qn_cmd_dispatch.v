@@ -8,20 +8,20 @@ module qn_cmd_dispatch (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         stop,
-    input  wire         cand_valid,
-    input  wire [127:0] cand_cmd,
-    input  wire [ 15:0] cand_index,
-    input  wire         cand_marker,
-    input  wire         cand_decerr,
-    input  wire [  1:0] cand_unit,
-    input  wire         cand_nop,
-    input  wire         cand_step,
-    input  wire         cand_commit,
-    input  wire         cand_master_load,
-    input  wire [  7:0] cand_cause,
-    input  wire         cand_hazard,
-    output wire         cand_retire,
-    output wire         cand_alloc,
+    input  wire         candidate_valid,
+    input  wire [127:0] candidate_cmd,
+    input  wire [ 15:0] candidate_index,
+    input  wire         candidate_marker,
+    input  wire         candidate_decerr,
+    input  wire [  1:0] candidate_unit,
+    input  wire         candidate_nop,
+    input  wire         candidate_step,
+    input  wire         candidate_commit,
+    input  wire         candidate_master_load,
+    input  wire [  7:0] candidate_cause,
+    input  wire         candidate_hazard,
+    output wire         candidate_retire,
+    output wire         candidate_alloc,
     output reg          in_step,
     input  wire [  2:0] alloc_tag,
     input  wire         sb_empty,
@@ -60,58 +60,59 @@ module qn_cmd_dispatch (
   `include "qn_params.vh"
   `include "qn_causes.vh"
 
-  reg        abort_pending;
-  reg        discard;
-  wire       abort_go;
-  wire       hold;
-  wire       static_low;
-  wire [7:0] cause;
-  wire       silent;
-  wire       fault_cmd;
-  wire       need_dispatch;
-  wire       skip;
-  wire       barrier;
-  wire       unit_busy;
-  wire       dispatch_ok;
-  wire [7:0] fetch_cause;
-  wire       load_dma;
-  wire       load_dist;
-  wire       load_vseq;
-  wire       load_upd;
+  reg                   abort_pending;
+  reg                   discard;
+  wire                  abort_now;
+  wire                  hold;
+  wire                  static_first;
+  wire [QN_CAUSE_W-1:0] cause;
+  wire                  silent;
+  wire                  faulting;
+  wire                  need_dispatch;
+  wire                  skip;
+  wire                  barrier;
+  wire                  unit_busy;
+  wire                  dispatch_ready;
+  wire [QN_CAUSE_W-1:0] fetch_cause;
+  wire                  load_dma;
+  wire                  load_dist;
+  wire                  load_vseq;
+  wire                  load_upd;
 
-  assign abort_go = abort_pending && !sb_barrier && !fault_valid;
-  assign hold = stop || sb_barrier || fault_valid || abort_go;
+  assign abort_now = abort_pending && !sb_barrier && !fault_valid;
+  assign hold = stop || sb_barrier || fault_valid || abort_now;
 
   // lowest cause wins, step rules after the static ones below MASTER_WRITE
-  assign static_low = (cand_cause != QN_CAUSE_NONE) && (cand_cause < QN_CAUSE_MASTER_WRITE);
-  assign cause = static_low ? cand_cause :
-      (cand_master_load && in_step) ? QN_CAUSE_MASTER_WRITE :
-      (cand_cause != QN_CAUSE_NONE) ? cand_cause :
-      (cand_step && in_step) ? QN_CAUSE_STEP_NESTED :
-      (cand_commit && !in_step) ? QN_CAUSE_COMMIT_NOSTEP : QN_CAUSE_NONE;
-  assign fetch_cause = cand_decerr ? QN_CAUSE_FETCH_DECERR : QN_CAUSE_FETCH_SLVERR;
+  assign static_first = (candidate_cause != QN_CAUSE_NONE) &&
+      (candidate_cause < QN_CAUSE_MASTER_WRITE);
+  assign cause = static_first ? candidate_cause :
+      (candidate_master_load && in_step) ? QN_CAUSE_MASTER_WRITE :
+      (candidate_cause != QN_CAUSE_NONE) ? candidate_cause :
+      (candidate_step && in_step) ? QN_CAUSE_STEP_NESTED :
+      (candidate_commit && !in_step) ? QN_CAUSE_COMMIT_NOSTEP : QN_CAUSE_NONE;
+  assign fetch_cause = candidate_decerr ? QN_CAUSE_FETCH_DECERR : QN_CAUSE_FETCH_SLVERR;
 
   // what the candidate does
-  assign silent = !cand_marker && (cand_nop || (discard && !cand_commit));
-  assign fault_cmd = cand_marker || (!silent && !discard && (cause != QN_CAUSE_NONE));
-  assign need_dispatch = !cand_marker && !cand_nop &&
-      (cand_commit ? (discard || in_step || (cause == QN_CAUSE_NONE)) :
+  assign silent = !candidate_marker && (candidate_nop || (discard && !candidate_commit));
+  assign faulting = candidate_marker || (!silent && !discard && (cause != QN_CAUSE_NONE));
+  assign need_dispatch = !candidate_marker && !candidate_nop &&
+      (candidate_commit ? (discard || in_step || (cause == QN_CAUSE_NONE)) :
       (!discard && (cause == QN_CAUSE_NONE)));
-  assign skip = cand_commit && (discard || (cause != QN_CAUSE_NONE));
-  assign barrier = cand_step || cand_commit;
+  assign skip = candidate_commit && (discard || (cause != QN_CAUSE_NONE));
+  assign barrier = candidate_step || candidate_commit;
 
-  assign unit_busy = (cand_unit == QN_UNIT_DMA) ? cmd_dma_valid :
-      (cand_unit == QN_UNIT_ARR) ? cmd_dist_valid :
-      (cand_unit == QN_UNIT_VEC) ? cmd_vseq_valid : cmd_upd_valid;
-  assign dispatch_ok = !unit_busy && !sb_full && (barrier ? sb_empty : !cand_hazard);
+  assign unit_busy = (candidate_unit == QN_UNIT_DMA) ? cmd_dma_valid :
+      (candidate_unit == QN_UNIT_ARR) ? cmd_dist_valid :
+      (candidate_unit == QN_UNIT_VEC) ? cmd_vseq_valid : cmd_upd_valid;
+  assign dispatch_ready = !unit_busy && !sb_full && (barrier ? sb_empty : !candidate_hazard);
 
-  assign cand_retire = cand_valid && !hold && (!need_dispatch || dispatch_ok);
-  assign cand_alloc = cand_retire && need_dispatch;
+  assign candidate_retire = candidate_valid && !hold && (!need_dispatch || dispatch_ready);
+  assign candidate_alloc = candidate_retire && need_dispatch;
 
-  assign load_dma = cand_alloc && (cand_unit == QN_UNIT_DMA);
-  assign load_dist = cand_alloc && (cand_unit == QN_UNIT_ARR);
-  assign load_vseq = cand_alloc && (cand_unit == QN_UNIT_VEC);
-  assign load_upd = cand_alloc && (cand_unit == QN_UNIT_UPD);
+  assign load_dma = candidate_alloc && (candidate_unit == QN_UNIT_DMA);
+  assign load_dist = candidate_alloc && (candidate_unit == QN_UNIT_ARR);
+  assign load_vseq = candidate_alloc && (candidate_unit == QN_UNIT_VEC);
+  assign load_upd = candidate_alloc && (candidate_unit == QN_UNIT_UPD);
 
   // step and discard state
   always @(posedge clk or negedge rst_n) begin
@@ -121,15 +122,15 @@ module qn_cmd_dispatch (
       abort_pending <= 1'b0;
     end else begin
       if (abort) abort_pending <= 1'b1;
-      else if (abort_go) abort_pending <= 1'b0;
+      else if (abort_now) abort_pending <= 1'b0;
 
-      if (cand_alloc && cand_step) begin
+      if (candidate_alloc && candidate_step) begin
         in_step <= 1'b1;
-      end else if (cand_alloc && cand_commit) begin
+      end else if (candidate_alloc && candidate_commit) begin
         in_step <= 1'b0;
         discard <= 1'b0;
-      end else if (in_step && ((fault_valid && fault_in_step) || abort_go ||
-                               (cand_retire && fault_cmd))) begin
+      end else if (in_step && ((fault_valid && fault_in_step) || abort_now ||
+                               (candidate_retire && faulting))) begin
         discard <= 1'b1;
       end
     end
@@ -143,17 +144,17 @@ module qn_cmd_dispatch (
       err_cause     <= QN_CAUSE_NONE;
       cmd_upd_fault <= 1'b0;
     end else begin
-      err_valid     <= fault_valid || abort_go || (cand_retire && fault_cmd);
-      cmd_upd_fault <= fault_valid || abort_go || (cand_retire && fault_cmd);
+      err_valid     <= fault_valid || abort_now || (candidate_retire && faulting);
+      cmd_upd_fault <= fault_valid || abort_now || (candidate_retire && faulting);
       if (fault_valid) begin
         err_index <= fault_index;
         err_cause <= fault_cause;
-      end else if (abort_go) begin
+      end else if (abort_now) begin
         err_index <= abort_index;
         err_cause <= QN_CAUSE_ABORT;
-      end else if (cand_retire && fault_cmd) begin
-        err_index <= cand_index;
-        err_cause <= cand_marker ? fetch_cause : cause;
+      end else if (candidate_retire && faulting) begin
+        err_index <= candidate_index;
+        err_cause <= candidate_marker ? fetch_cause : cause;
       end
     end
   end
@@ -179,22 +180,22 @@ module qn_cmd_dispatch (
 
   always @(posedge clk) begin
     if (load_dma) begin
-      cmd_dma_cmd <= cand_cmd;
+      cmd_dma_cmd <= candidate_cmd;
       cmd_dma_tag <= alloc_tag;
     end
     if (load_dist) begin
-      cmd_dist_cmd <= cand_cmd;
+      cmd_dist_cmd <= candidate_cmd;
       cmd_dist_tag <= alloc_tag;
     end
     if (load_vseq) begin
-      cmd_vseq_cmd <= cand_cmd;
+      cmd_vseq_cmd <= candidate_cmd;
       cmd_vseq_tag <= alloc_tag;
     end
     if (load_upd) begin
-      cmd_upd_cmd   <= cand_cmd;
+      cmd_upd_cmd   <= candidate_cmd;
       cmd_upd_tag   <= alloc_tag;
       cmd_upd_skip  <= skip;
-      cmd_upd_index <= cand_index;
+      cmd_upd_index <= candidate_index;
     end
   end
 

@@ -38,155 +38,178 @@ module qn_cmd_fetch (
 );
 
   `include "qn_params.vh"
+  `include "qn_isa.vh"
+  `include "qn_cmd.vh"
 
-  localparam integer IDX_W = QN_RING_IDX_W;
-  localparam integer SIZE_W = 5;
-  localparam integer DESC_DEPTH = 4;
-  localparam integer DESC_PTR_W = 2;
-  localparam [31:0] BURST_CMDS_U = 2 * QN_AXI_MAX_BEATS;
+  localparam integer INDEX_W = QN_RING_IDX_W;
+  localparam integer COUNT_W = QN_CMDQ_COUNT_W;
+  localparam integer CMDS_PER_BEAT = QN_AXI_DW / QN_CMD_W;
+  localparam integer BEAT_INDEX_LSB = $clog2(CMDS_PER_BEAT);
+  localparam integer BEAT_BYTES_LOG2 = $clog2(QN_AXI_DW / 8);
+  localparam integer RING_BASE_LSB = 8;
+  localparam integer BURST_CMDS_INT = CMDS_PER_BEAT * QN_AXI_MAX_BEATS;
+  localparam integer BLOCK_INDEX_W = $clog2(BURST_CMDS_INT);
+  localparam integer SIZE_W = $clog2(BURST_CMDS_INT + 1);
+  localparam integer BEATS_W = SIZE_W - BEAT_INDEX_LSB;
+  localparam integer BURST_SLOTS = 4;
+  localparam integer BURST_PTR_W = $clog2(BURST_SLOTS);
+  localparam integer RESP_ERROR = 1;
+  localparam integer RESP_DECERR = 0;
+
+  localparam [31:0] BURST_CMDS_U = BURST_CMDS_INT;
   localparam [31:0] QUEUE_DEPTH_U = QN_CMDQ_DEPTH;
-  localparam [31:0] DESC_DEPTH_U = DESC_DEPTH;
+  localparam [31:0] BURST_SLOTS_U = BURST_SLOTS;
   localparam [SIZE_W-1:0] BURST_CMDS = BURST_CMDS_U[SIZE_W-1:0];
-  localparam [5:0] QUEUE_DEPTH = QUEUE_DEPTH_U[5:0];
-  localparam [DESC_PTR_W:0] DESC_FULL = DESC_DEPTH_U[DESC_PTR_W:0];
-  localparam [DESC_PTR_W-1:0] DESC_PTR_ONE = 1;
-  localparam integer HALF_W = QN_CMD_W;
+  localparam [SIZE_W-1:0] SIZE_TWO = 2;
+  localparam [COUNT_W-1:0] QUEUE_DEPTH = QUEUE_DEPTH_U[COUNT_W-1:0];
+  localparam [BURST_PTR_W:0] BURSTS_FULL = BURST_SLOTS_U[BURST_PTR_W:0];
+  localparam [BURST_PTR_W-1:0] BURST_PTR_ONE = 1;
+  localparam [QN_CMDQ_PUSH_W-1:0] PUSH_NONE = 2'd0;
+  localparam [QN_CMDQ_PUSH_W-1:0] PUSH_ONE = 2'd1;
 
-  wire [     IDX_W-1:0] ring_mask;
-  reg  [     IDX_W-1:0] plan_mask;
-  reg  [     IDX_W-1:0] head_masked;
+  wire [       INDEX_W-1:0] ring_mask;
+  reg  [       INDEX_W-1:0] plan_mask;
+  reg  [       INDEX_W-1:0] head_masked;
 
-  reg  [     IDX_W-1:0] fetch_ptr;
-  reg  [           5:0] reserved;
-  reg                   dropping;
+  reg  [       INDEX_W-1:0] fetch_ptr;
+  reg  [       COUNT_W-1:0] reserved;
+  reg                       dropping;
 
-  reg                   plan_valid;
-  reg                   plan_gap;
-  reg  [     IDX_W-1:0] start_q;
-  reg  [    SIZE_W-1:0] avail_q;
-  reg  [    SIZE_W-1:0] boundary_q;
-  reg  [     IDX_W-1:0] plan_start;
-  reg  [    SIZE_W-1:0] plan_size;
+  reg                       plan_valid;
+  reg                       plan_gap;
+  reg  [       INDEX_W-1:0] start_q;
+  reg  [        SIZE_W-1:0] available_q;
+  reg  [        SIZE_W-1:0] boundary_q;
+  reg  [       INDEX_W-1:0] plan_start;
+  reg  [        SIZE_W-1:0] plan_size;
 
-  reg  [     IDX_W-1:0] desc_start     [0:DESC_DEPTH-1];
-  reg  [    SIZE_W-1:0] desc_size      [0:DESC_DEPTH-1];
-  reg  [DESC_PTR_W-1:0] desc_write_ptr;
-  reg  [DESC_PTR_W-1:0] desc_read_ptr;
-  reg  [  DESC_PTR_W:0] desc_count;
+  reg  [       INDEX_W-1:0] burst_start       [0:BURST_SLOTS-1];
+  reg  [        SIZE_W-1:0] burst_size        [0:BURST_SLOTS-1];
+  reg  [   BURST_PTR_W-1:0] burst_write_ptr;
+  reg  [   BURST_PTR_W-1:0] burst_read_ptr;
+  reg  [     BURST_PTR_W:0] burst_count;
 
-  reg                   arrive_first;
-  reg  [     IDX_W-1:0] arrive_index;
-  reg  [    SIZE_W-1:0] arrive_remain;
+  reg                       arrival_first;
+  reg  [       INDEX_W-1:0] arrival_index;
+  reg  [        SIZE_W-1:0] arrival_remaining;
 
-  wire [     IDX_W-1:0] next_start;
-  wire [     IDX_W-1:0] avail;
-  wire [           5:0] room;
-  wire [    SIZE_W-1:0] to_boundary;
-  wire [    SIZE_W-1:0] avail_clamped;
-  wire [    SIZE_W-1:0] room_clamped;
-  wire [    SIZE_W-1:0] size_first;
-  wire [    SIZE_W-1:0] next_size;
-  wire                  plan_fire;
-  wire                  request_load;
+  wire [       INDEX_W-1:0] next_start;
+  wire [       INDEX_W-1:0] available;
+  wire [       COUNT_W-1:0] room;
+  wire [        SIZE_W-1:0] to_boundary;
+  wire [        SIZE_W-1:0] available_clamped;
+  wire [        SIZE_W-1:0] room_clamped;
+  wire [        SIZE_W-1:0] size_limit;
+  wire [        SIZE_W-1:0] next_size;
+  wire                      plan_fire;
+  wire                      request_load;
+  wire [     QN_AXI_AW-1:0] ring_offset;
 
-  wire [     IDX_W-1:0] beat_index;
-  wire [    SIZE_W-1:0] beat_remain;
-  wire                  beat_odd_start;
-  wire                  want_low;
-  wire                  want_high;
-  wire [           1:0] want;
-  wire                  beat_accept;
-  wire                  beat_ok;
-  wire [     IDX_W-1:0] high_index;
+  wire [       INDEX_W-1:0] beat_index;
+  wire [        SIZE_W-1:0] beat_remaining;
+  wire                      beat_odd_start;
+  wire                      take_low;
+  wire                      take_high;
+  wire [QN_CMDQ_PUSH_W-1:0] take_count;
+  wire                      beat_accept;
+  wire                      beat_ok;
+  wire [       INDEX_W-1:0] high_index;
   // bit 0 and the top bit are the rounding and carry of halving the command span
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      SIZE_W:0] beat_span;
+  wire [          SIZE_W:0] beat_span;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ring_mask = ~({IDX_W{1'b1}} << ring_log2);
-  assign idle = (desc_count == {(DESC_PTR_W + 1) {1'b0}});
+  assign ring_mask = ~({INDEX_W{1'b1}} << ring_log2);
+  assign idle = (burst_count == {(BURST_PTR_W + 1) {1'b0}});
   assign ring_pending = (head_masked != tail);
 
   // next burst
   assign next_start = idle ? tail : fetch_ptr;
-  assign avail = (head_masked - next_start) & plan_mask;
+  assign available = (head_masked - next_start) & plan_mask;
   assign room = QUEUE_DEPTH - queue_count - reserved;
-  assign to_boundary = BURST_CMDS - {1'b0, next_start[3:0]};
-  assign avail_clamped = (avail >= {{(IDX_W - SIZE_W) {1'b0}}, BURST_CMDS}) ? BURST_CMDS :
-      avail[SIZE_W-1:0];
-  assign room_clamped = (room >= {1'b0, BURST_CMDS}) ? BURST_CMDS : room[SIZE_W-1:0];
-  assign size_first = (avail_q < room_clamped) ? avail_q : room_clamped;
-  assign next_size = (size_first < boundary_q) ? size_first : boundary_q;
+  assign to_boundary = BURST_CMDS - {1'b0, next_start[BLOCK_INDEX_W-1:0]};
+  assign available_clamped = (available >= {{(INDEX_W - SIZE_W) {1'b0}}, BURST_CMDS}) ?
+      BURST_CMDS : available[SIZE_W-1:0];
+  assign room_clamped = (room >= {{(COUNT_W - SIZE_W) {1'b0}}, BURST_CMDS}) ? BURST_CMDS :
+      room[SIZE_W-1:0];
+  assign size_limit = (available_q < room_clamped) ? available_q : room_clamped;
+  assign next_size = (size_limit < boundary_q) ? size_limit : boundary_q;
 
   // Start, commands available and distance to the block end are registered from the cycle
   // before, so a plan waits one more cycle after the last one has updated the fetch pointer.
   // Room can only have grown since, because arrivals move reserved entries into the queue.
   assign plan_fire = enable && !stop && !halted && !dropping && !plan_valid && !plan_gap &&
-      (desc_count != DESC_FULL) && (avail_q != {SIZE_W{1'b0}}) && (room != 6'd0);
+      (burst_count != BURSTS_FULL) && (available_q != {SIZE_W{1'b0}}) &&
+      (room != {COUNT_W{1'b0}});
   assign request_load = plan_valid && !fetch_valid;
   assign beat_span = {1'b0, plan_size} + {{SIZE_W{1'b0}}, plan_start[0]} + {{SIZE_W{1'b0}}, 1'b1};
+  assign ring_offset = {
+    {(QN_AXI_AW - INDEX_W + BEAT_INDEX_LSB - BEAT_BYTES_LOG2) {1'b0}},
+    plan_start[INDEX_W-1:BEAT_INDEX_LSB],
+    {BEAT_BYTES_LOG2{1'b0}}
+  };
 
   // returning beat
-  assign beat_index = arrive_first ? desc_start[desc_read_ptr] : arrive_index;
-  assign beat_remain = arrive_first ? desc_size[desc_read_ptr] : arrive_remain;
-  assign beat_odd_start = arrive_first && desc_start[desc_read_ptr][0];
-  assign want_low = !beat_odd_start;
-  assign want_high = beat_odd_start ? (beat_remain != {SIZE_W{1'b0}}) :
-      (beat_remain >= {{(SIZE_W - 2) {1'b0}}, 2'd2});
-  assign want = {1'b0, want_low} + {1'b0, want_high};
+  assign beat_index = arrival_first ? burst_start[burst_read_ptr] : arrival_index;
+  assign beat_remaining = arrival_first ? burst_size[burst_read_ptr] : arrival_remaining;
+  assign beat_odd_start = arrival_first && burst_start[burst_read_ptr][0];
+  assign take_low = !beat_odd_start;
+  assign take_high = beat_odd_start ? (beat_remaining != {SIZE_W{1'b0}}) :
+      (beat_remaining >= SIZE_TWO);
+  assign take_count = {1'b0, take_low} + {1'b0, take_high};
   assign beat_accept = enable && !stop && !dropping && !halted;
-  assign beat_ok = !beat_resp[1];
-  assign high_index = (beat_index + {{(IDX_W - 1) {1'b0}}, want_low}) & ring_mask;
+  assign beat_ok = !beat_resp[RESP_ERROR];
+  assign high_index = (beat_index + {{(INDEX_W - 1) {1'b0}}, take_low}) & ring_mask;
 
-  assign push_count = !(beat_valid && beat_accept) ? 2'd0 : beat_ok ? want : 2'd1;
-  assign push_data_first = !beat_ok ? {{HALF_W{1'b0}}, beat_index, 1'b1, beat_resp[0]} :
-      want_low ? {beat_data[HALF_W-1:0], beat_index, 2'b00} :
-      {beat_data[2*HALF_W-1:HALF_W], high_index, 2'b00};
-  assign push_data_second = {beat_data[2*HALF_W-1:HALF_W], high_index, 2'b00};
+  assign push_count = !(beat_valid && beat_accept) ? PUSH_NONE : beat_ok ? take_count : PUSH_ONE;
+  assign push_data_first = !beat_ok ? {{QN_CMD_W{1'b0}}, beat_index, 1'b1, beat_resp[RESP_DECERR]} :
+      take_low ? {beat_data[QN_CMD_W-1:0], beat_index, 2'b00} :
+      {beat_data[2*QN_CMD_W-1:QN_CMD_W], high_index, 2'b00};
+  assign push_data_second = {beat_data[2*QN_CMD_W-1:QN_CMD_W], high_index, 2'b00};
 
-  // burst descriptors
+  // burst records
   always @(posedge clk) begin
     if (plan_fire) begin
-      desc_start[desc_write_ptr] <= start_q;
-      desc_size[desc_write_ptr]  <= next_size;
+      burst_start[burst_write_ptr] <= start_q;
+      burst_size[burst_write_ptr]  <= next_size;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_write_ptr <= {DESC_PTR_W{1'b0}};
-      desc_read_ptr  <= {DESC_PTR_W{1'b0}};
-      desc_count     <= {(DESC_PTR_W + 1) {1'b0}};
+      burst_write_ptr <= {BURST_PTR_W{1'b0}};
+      burst_read_ptr  <= {BURST_PTR_W{1'b0}};
+      burst_count     <= {(BURST_PTR_W + 1) {1'b0}};
     end else begin
-      if (plan_fire) desc_write_ptr <= desc_write_ptr + DESC_PTR_ONE;
-      if (beat_valid && beat_last) desc_read_ptr <= desc_read_ptr + DESC_PTR_ONE;
-      desc_count <= desc_count + {{DESC_PTR_W{1'b0}}, plan_fire} -
-          {{DESC_PTR_W{1'b0}}, beat_valid && beat_last};
+      if (plan_fire) burst_write_ptr <= burst_write_ptr + BURST_PTR_ONE;
+      if (beat_valid && beat_last) burst_read_ptr <= burst_read_ptr + BURST_PTR_ONE;
+      burst_count <= burst_count + {{BURST_PTR_W{1'b0}}, plan_fire} -
+          {{BURST_PTR_W{1'b0}}, beat_valid && beat_last};
     end
   end
 
   // plan, then request
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plan_mask   <= {IDX_W{1'b0}};
-      head_masked <= {IDX_W{1'b0}};
+      plan_mask   <= {INDEX_W{1'b0}};
+      head_masked <= {INDEX_W{1'b0}};
       plan_gap    <= 1'b0;
-      start_q     <= {IDX_W{1'b0}};
-      avail_q     <= {SIZE_W{1'b0}};
+      start_q     <= {INDEX_W{1'b0}};
+      available_q <= {SIZE_W{1'b0}};
       boundary_q  <= {SIZE_W{1'b0}};
       plan_valid  <= 1'b0;
-      plan_start  <= {IDX_W{1'b0}};
+      plan_start  <= {INDEX_W{1'b0}};
       plan_size   <= {SIZE_W{1'b0}};
-      fetch_ptr   <= {IDX_W{1'b0}};
+      fetch_ptr   <= {INDEX_W{1'b0}};
       fetch_valid <= 1'b0;
       fetch_addr  <= {QN_AXI_AW{1'b0}};
-      fetch_beats <= 4'd0;
+      fetch_beats <= {BEATS_W{1'b0}};
     end else begin
       plan_mask   <= ring_mask;
       head_masked <= head & ring_mask;
       plan_gap    <= plan_valid;
       start_q     <= next_start;
-      avail_q     <= avail_clamped;
+      available_q <= available_clamped;
       boundary_q  <= to_boundary;
 
       if (plan_fire) begin
@@ -199,11 +222,11 @@ module qn_cmd_fetch (
 
       // a plan never fires in the cycle after another, so the pointer can follow a cycle late
       if (plan_valid)
-        fetch_ptr <= (plan_start + {{(IDX_W - SIZE_W) {1'b0}}, plan_size}) & ring_mask;
+        fetch_ptr <= (plan_start + {{(INDEX_W - SIZE_W) {1'b0}}, plan_size}) & ring_mask;
 
       if (request_load) begin
         fetch_valid <= 1'b1;
-        fetch_addr  <= {ring_base, 8'd0} + {19'd0, plan_start[IDX_W-1:1], 5'd0};
+        fetch_addr  <= {ring_base, {RING_BASE_LSB{1'b0}}} + ring_offset;
         fetch_beats <= beat_span[SIZE_W-1:1];
       end else if (fetch_valid && fetch_ready) begin
         fetch_valid <= 1'b0;
@@ -214,26 +237,28 @@ module qn_cmd_fetch (
   // arrivals, tail and halt
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrive_first  <= 1'b1;
-      arrive_index  <= {IDX_W{1'b0}};
-      arrive_remain <= {SIZE_W{1'b0}};
-      reserved      <= 6'd0;
-      dropping      <= 1'b0;
-      halted        <= 1'b0;
-      halt_pulse    <= 1'b0;
-      tail          <= {IDX_W{1'b0}};
+      arrival_first     <= 1'b1;
+      arrival_index     <= {INDEX_W{1'b0}};
+      arrival_remaining <= {SIZE_W{1'b0}};
+      reserved          <= {COUNT_W{1'b0}};
+      dropping          <= 1'b0;
+      halted            <= 1'b0;
+      halt_pulse        <= 1'b0;
+      tail              <= {INDEX_W{1'b0}};
     end else begin
       halt_pulse <= beat_valid && beat_accept && !beat_ok;
 
       if (beat_valid) begin
-        arrive_first  <= beat_last;
-        arrive_index  <= (beat_index + {{(IDX_W - 2) {1'b0}}, want}) & ring_mask;
-        arrive_remain <= beat_remain - {{(SIZE_W - 2) {1'b0}}, want};
+        arrival_first <= beat_last;
+        arrival_index     <= (beat_index + {{(INDEX_W - QN_CMDQ_PUSH_W) {1'b0}}, take_count}) &
+            ring_mask;
+        arrival_remaining <= beat_remaining - {{(SIZE_W - QN_CMDQ_PUSH_W) {1'b0}}, take_count};
       end
 
       // the burst is reserved as its request is loaded, before it can be issued
-      reserved <= reserved + (request_load ? {1'b0, plan_size} : 6'd0) -
-          (beat_valid ? {4'd0, want} : 6'd0);
+      reserved <= reserved +
+          (request_load ? {{(COUNT_W - SIZE_W) {1'b0}}, plan_size} : {COUNT_W{1'b0}}) -
+          (beat_valid ? {{(COUNT_W - QN_CMDQ_PUSH_W) {1'b0}}, take_count} : {COUNT_W{1'b0}});
 
       if (beat_valid && (!beat_accept || !beat_ok)) dropping <= 1'b1;
       else if (idle) dropping <= 1'b0;
@@ -244,7 +269,7 @@ module qn_cmd_fetch (
       if (tail_load) tail <= tail_load_data;
       else if (tail_write) tail <= tail_write_data & ring_mask;
       else if (beat_valid && beat_accept && beat_ok)
-        tail <= (tail + {{(IDX_W - 2) {1'b0}}, want}) & ring_mask;
+        tail <= (tail + {{(INDEX_W - QN_CMDQ_PUSH_W) {1'b0}}, take_count}) & ring_mask;
     end
   end
 

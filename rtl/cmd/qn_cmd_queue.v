@@ -13,31 +13,34 @@ module qn_cmd_queue (
 );
 
   `include "qn_params.vh"
+  `include "qn_isa.vh"
+  `include "qn_cmd.vh"
 
-  localparam integer ENTRY_W = QN_CMD_W + QN_RING_IDX_W + 2;
   localparam integer PTR_W = $clog2(QN_CMDQ_DEPTH);
   localparam [PTR_W-1:0] PTR_ONE = 1;
+  localparam [QN_CMDQ_PUSH_W-1:0] PUSH_NONE = 2'd0;
+  localparam [QN_CMDQ_PUSH_W-1:0] PUSH_BOTH = 2'd2;
 
-  reg     [ENTRY_W-1:0] storage        [0:QN_CMDQ_DEPTH-1];
-  reg     [  PTR_W-1:0] write_ptr;
-  reg     [  PTR_W-1:0] read_ptr;
+  reg     [QN_CMDQ_ENTRY_W-1:0] storage        [0:QN_CMDQ_DEPTH-1];
+  reg     [          PTR_W-1:0] write_ptr;
+  reg     [          PTR_W-1:0] read_ptr;
 
-  wire    [  PTR_W-1:0] write_ptr_next;
-  wire                  pop_fire;
+  wire    [          PTR_W-1:0] write_ptr_next;
+  wire                          pop_fire;
 
-  integer               i;
+  integer                       i;
 
   assign write_ptr_next = write_ptr + PTR_ONE;
-  assign pop_valid = (count != 6'd0);
+  assign pop_valid = (count != {QN_CMDQ_COUNT_W{1'b0}});
   assign pop_data = storage[read_ptr];
   assign pop_fire = pop_valid && pop_ready && !flush;
 
   // storage
   always @(posedge clk) begin
     for (i = 0; i < QN_CMDQ_DEPTH; i = i + 1) begin
-      if (!flush && (push_count != 2'd0) && (write_ptr == i[PTR_W-1:0]))
+      if (!flush && (push_count != PUSH_NONE) && (write_ptr == i[PTR_W-1:0]))
         storage[i] <= push_data_first;
-      else if (!flush && (push_count == 2'd2) && (write_ptr_next == i[PTR_W-1:0]))
+      else if (!flush && (push_count == PUSH_BOTH) && (write_ptr_next == i[PTR_W-1:0]))
         storage[i] <= push_data_second;
     end
   end
@@ -47,14 +50,15 @@ module qn_cmd_queue (
     if (!rst_n) begin
       write_ptr <= {PTR_W{1'b0}};
       read_ptr  <= {PTR_W{1'b0}};
-      count     <= 6'd0;
+      count     <= {QN_CMDQ_COUNT_W{1'b0}};
     end else if (flush) begin
       read_ptr <= write_ptr;
-      count    <= 6'd0;
+      count    <= {QN_CMDQ_COUNT_W{1'b0}};
     end else begin
-      write_ptr <= write_ptr + {{(PTR_W - 2) {1'b0}}, push_count};
+      write_ptr <= write_ptr + {{(PTR_W - QN_CMDQ_PUSH_W) {1'b0}}, push_count};
       if (pop_fire) read_ptr <= read_ptr + PTR_ONE;
-      count <= count + {4'd0, push_count} - {5'd0, pop_fire};
+      count <= count + {{(QN_CMDQ_COUNT_W - QN_CMDQ_PUSH_W) {1'b0}}, push_count} -
+          {{(QN_CMDQ_COUNT_W - 1) {1'b0}}, pop_fire};
     end
   end
 

@@ -9,35 +9,35 @@ module qn_cmd_sb (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         flush,
-    input  wire         dec_valid,
-    output wire         dec_take,
-    input  wire [127:0] dec_cmd,
-    input  wire [ 15:0] dec_index,
-    input  wire         dec_marker,
-    input  wire         dec_decerr,
-    input  wire [  1:0] dec_unit,
-    input  wire         dec_nop,
-    input  wire         dec_step,
-    input  wire         dec_commit,
-    input  wire         dec_master_load,
-    input  wire [  7:0] dec_cause,
-    input  wire [  3:0] dec_hull_valid,
-    input  wire [ 51:0] dec_hull_lo,
-    input  wire [ 51:0] dec_hull_hi,
-    output reg          cand_valid,
-    output reg  [127:0] cand_cmd,
-    output reg  [ 15:0] cand_index,
-    output reg          cand_marker,
-    output reg          cand_decerr,
-    output reg  [  1:0] cand_unit,
-    output reg          cand_nop,
-    output reg          cand_step,
-    output reg          cand_commit,
-    output reg          cand_master_load,
-    output reg  [  7:0] cand_cause,
-    output wire         cand_hazard,
-    input  wire         cand_retire,
-    input  wire         cand_alloc,
+    input  wire         decode_valid,
+    output wire         decode_take,
+    input  wire [127:0] decode_cmd,
+    input  wire [ 15:0] decode_index,
+    input  wire         decode_marker,
+    input  wire         decode_decerr,
+    input  wire [  1:0] decode_unit,
+    input  wire         decode_nop,
+    input  wire         decode_step,
+    input  wire         decode_commit,
+    input  wire         decode_master_load,
+    input  wire [  7:0] decode_cause,
+    input  wire [  3:0] decode_hull_valid,
+    input  wire [ 51:0] decode_hull_lo,
+    input  wire [ 51:0] decode_hull_hi,
+    output reg          candidate_valid,
+    output reg  [127:0] candidate_cmd,
+    output reg  [ 15:0] candidate_index,
+    output reg          candidate_marker,
+    output reg          candidate_decerr,
+    output reg  [  1:0] candidate_unit,
+    output reg          candidate_nop,
+    output reg          candidate_step,
+    output reg          candidate_commit,
+    output reg          candidate_master_load,
+    output reg  [  7:0] candidate_cause,
+    output wire         candidate_hazard,
+    input  wire         candidate_retire,
+    input  wire         candidate_alloc,
     input  wire         alloc_in_step,
     output wire [  2:0] alloc_tag,
     output wire         sb_empty,
@@ -62,45 +62,48 @@ module qn_cmd_sb (
 );
 
   `include "qn_params.vh"
+  `include "qn_isa.vh"
   `include "qn_causes.vh"
+  `include "qn_cmd.vh"
 
   localparam integer ENTRIES = QN_SB_ENTRIES;
   localparam integer TAG_W = QN_TAG_W;
   localparam integer AW = QN_SPAD_AW;
-  localparam integer HULLS = 4;
-  localparam integer HULL_W = HULLS * AW;
-  localparam integer SEQ_W = TAG_W + 1;
-  localparam [SEQ_W-1:0] SEQ_ONE = 1;
+  localparam integer SEQUENCE_W = TAG_W + 1;
+  localparam integer RESP_W = 2;
+  localparam integer RESP_ERROR = 1;
+  localparam integer RESP_DECERR = 0;
+  localparam [SEQUENCE_W-1:0] SEQUENCE_ONE = 1;
 
   reg     [      ENTRIES-1:0] entry_valid;
   reg     [      ENTRIES-1:0] entry_barrier;
   reg     [      ENTRIES-1:0] entry_in_step;
-  reg     [    QN_UNIT_W-1:0] entry_unit      [0:ENTRIES-1];
-  reg     [QN_RING_IDX_W-1:0] entry_index     [0:ENTRIES-1];
-  reg     [        SEQ_W-1:0] entry_seq       [0:ENTRIES-1];
-  reg     [        HULLS-1:0] entry_hull_valid[0:ENTRIES-1];
-  reg     [       HULL_W-1:0] entry_hull_lo   [0:ENTRIES-1];
-  reg     [       HULL_W-1:0] entry_hull_hi   [0:ENTRIES-1];
-  reg     [        SEQ_W-1:0] seq_next;
+  reg     [    QN_UNIT_W-1:0] entry_unit           [0:ENTRIES-1];
+  reg     [QN_RING_IDX_W-1:0] entry_index          [0:ENTRIES-1];
+  reg     [   SEQUENCE_W-1:0] entry_sequence       [0:ENTRIES-1];
+  reg     [     QN_HULLS-1:0] entry_hull_valid     [0:ENTRIES-1];
+  reg     [   QN_HULLS_W-1:0] entry_hull_lo        [0:ENTRIES-1];
+  reg     [   QN_HULLS_W-1:0] entry_hull_hi        [0:ENTRIES-1];
+  reg     [   SEQUENCE_W-1:0] sequence_next;
 
-  reg     [        HULLS-1:0] cand_hull_valid;
-  reg     [       HULL_W-1:0] cand_hull_lo;
-  reg     [       HULL_W-1:0] cand_hull_hi;
-  reg     [      ENTRIES-1:0] cand_hits;
+  reg     [     QN_HULLS-1:0] candidate_hull_valid;
+  reg     [   QN_HULLS_W-1:0] candidate_hull_lo;
+  reg     [   QN_HULLS_W-1:0] candidate_hull_hi;
+  reg     [      ENTRIES-1:0] candidate_hits;
 
   reg     [      ENTRIES-1:0] hit_entry;
-  reg                         hit_cand;
+  reg                         hit_candidate;
   reg     [      ENTRIES-1:0] alloc_onehot;
-  reg     [        TAG_W-1:0] alloc_tag_comb;
+  reg     [        TAG_W-1:0] alloc_entry;
   wire    [      ENTRIES-1:0] free_mask;
 
   // registered completions
   reg                         rd_done_q;
   reg     [        TAG_W-1:0] rd_tag_q;
-  reg     [              1:0] rd_err_q;
+  reg     [       RESP_W-1:0] rd_err_q;
   reg                         wr_done_q;
   reg     [        TAG_W-1:0] wr_tag_q;
-  reg     [              1:0] wr_err_q;
+  reg     [       RESP_W-1:0] wr_err_q;
   reg                         arr_done_q;
   reg     [        TAG_W-1:0] arr_tag_q;
   reg                         vec_done_q;
@@ -112,8 +115,8 @@ module qn_cmd_sb (
   wire                        rd_fault;
   wire                        wr_fault;
   wire                        rd_older;
-  wire                        pick_rd;
-  wire    [        SEQ_W-1:0] seq_diff;
+  wire                        rd_wins;
+  wire    [   SEQUENCE_W-1:0] sequence_difference;
   wire    [        TAG_W-1:0] fault_tag;
   wire                        fault_decerr;
 
@@ -132,21 +135,22 @@ module qn_cmd_sb (
     end
   endfunction
 
-  // RAW, WAR or WAW between a younger and an older command; hulls 0 and 1 are read, 2 and 3 written
+  // RAW, WAR or WAW between a younger and an older command
   function conflict;
-    input [HULLS-1:0] young_valid;
-    input [HULL_W-1:0] young_lo;
-    input [HULL_W-1:0] young_hi;
-    input [HULLS-1:0] old_valid;
-    input [HULL_W-1:0] old_lo;
-    input [HULL_W-1:0] old_hi;
+    input [QN_HULLS-1:0] young_valid;
+    input [QN_HULLS_W-1:0] young_lo;
+    input [QN_HULLS_W-1:0] young_hi;
+    input [QN_HULLS-1:0] old_valid;
+    input [QN_HULLS_W-1:0] old_lo;
+    input [QN_HULLS_W-1:0] old_hi;
     integer a;
     integer b;
     begin
       conflict = 1'b0;
-      for (a = 0; a < HULLS; a = a + 1) begin
-        for (b = 0; b < HULLS; b = b + 1) begin
-          if (((a >= 2) || (b >= 2)) && young_valid[a] && old_valid[b] && overlap(
+      for (a = 0; a < QN_HULLS; a = a + 1) begin
+        for (b = 0; b < QN_HULLS; b = b + 1) begin
+          if (((a >= QN_HULL_FIRST_WRITE) || (b >= QN_HULL_FIRST_WRITE)) && young_valid[a] &&
+              old_valid[b] && overlap(
                   young_lo[a*AW+:AW], young_hi[a*AW+:AW], old_lo[b*AW+:AW], old_hi[b*AW+:AW]
               ))
             conflict = 1'b1;
@@ -159,68 +163,75 @@ module qn_cmd_sb (
   always @* begin
     for (e = 0; e < ENTRIES; e = e + 1)
     hit_entry[e] = entry_valid[e] && conflict(
-      dec_hull_valid,
-      dec_hull_lo,
-      dec_hull_hi,
+      decode_hull_valid,
+      decode_hull_lo,
+      decode_hull_hi,
       entry_hull_valid[e],
       entry_hull_lo[e],
       entry_hull_hi[e]
     );
-    hit_cand = cand_valid && conflict(dec_hull_valid, dec_hull_lo, dec_hull_hi, cand_hull_valid,
-                                      cand_hull_lo, cand_hull_hi);
+    hit_candidate = candidate_valid && conflict(
+      decode_hull_valid,
+      decode_hull_lo,
+      decode_hull_hi,
+      candidate_hull_valid,
+      candidate_hull_lo,
+      candidate_hull_hi
+    );
   end
 
   // lowest free entry
   assign free_mask = ~entry_valid;
 
   always @* begin
-    alloc_onehot   = {ENTRIES{1'b0}};
-    alloc_tag_comb = {TAG_W{1'b0}};
+    alloc_onehot = {ENTRIES{1'b0}};
+    alloc_entry  = {TAG_W{1'b0}};
     for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
       if (free_mask[i]) begin
         alloc_onehot = {ENTRIES{1'b0}};
         alloc_onehot[i] = 1'b1;
-        alloc_tag_comb = i[TAG_W-1:0];
+        alloc_entry = i[TAG_W-1:0];
       end
     end
   end
 
-  assign alloc_tag   = alloc_tag_comb;
-  assign sb_empty    = ~|entry_valid;
-  assign sb_full     = &entry_valid;
-  assign sb_barrier  = |(entry_valid & entry_barrier);
-  assign cand_hazard = |(cand_hits & entry_valid);
-  assign dec_take    = dec_valid && (!cand_valid || cand_retire) && !flush;
+  assign alloc_tag        = alloc_entry;
+  assign sb_empty         = ~|entry_valid;
+  assign sb_full          = &entry_valid;
+  assign sb_barrier       = |(entry_valid & entry_barrier);
+  assign candidate_hazard = |(candidate_hits & entry_valid);
+  assign decode_take      = decode_valid && (!candidate_valid || candidate_retire) && !flush;
 
   // candidate
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid <= 1'b0;
+      candidate_valid <= 1'b0;
     end else if (flush) begin
-      cand_valid <= 1'b0;
-    end else if (dec_take) begin
-      cand_valid <= 1'b1;
-    end else if (cand_retire) begin
-      cand_valid <= 1'b0;
+      candidate_valid <= 1'b0;
+    end else if (decode_take) begin
+      candidate_valid <= 1'b1;
+    end else if (candidate_retire) begin
+      candidate_valid <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (dec_take) begin
-      cand_cmd         <= dec_cmd;
-      cand_index       <= dec_index;
-      cand_marker      <= dec_marker;
-      cand_decerr      <= dec_decerr;
-      cand_unit        <= dec_unit;
-      cand_nop         <= dec_nop;
-      cand_step        <= dec_step;
-      cand_commit      <= dec_commit;
-      cand_master_load <= dec_master_load;
-      cand_cause       <= dec_cause;
-      cand_hull_valid  <= dec_hull_valid;
-      cand_hull_lo     <= dec_hull_lo;
-      cand_hull_hi     <= dec_hull_hi;
-      cand_hits        <= hit_entry | ((cand_alloc && hit_cand) ? alloc_onehot : {ENTRIES{1'b0}});
+    if (decode_take) begin
+      candidate_cmd <= decode_cmd;
+      candidate_index <= decode_index;
+      candidate_marker <= decode_marker;
+      candidate_decerr <= decode_decerr;
+      candidate_unit <= decode_unit;
+      candidate_nop <= decode_nop;
+      candidate_step <= decode_step;
+      candidate_commit <= decode_commit;
+      candidate_master_load <= decode_master_load;
+      candidate_cause <= decode_cause;
+      candidate_hull_valid <= decode_hull_valid;
+      candidate_hull_lo <= decode_hull_lo;
+      candidate_hull_hi <= decode_hull_hi;
+      candidate_hits        <= hit_entry |
+          ((candidate_alloc && hit_candidate) ? alloc_onehot : {ENTRIES{1'b0}});
     end
   end
 
@@ -237,8 +248,8 @@ module qn_cmd_sb (
       arr_tag_q  <= {TAG_W{1'b0}};
       vec_tag_q  <= {TAG_W{1'b0}};
       upd_tag_q  <= {TAG_W{1'b0}};
-      rd_err_q   <= 2'd0;
-      wr_err_q   <= 2'd0;
+      rd_err_q   <= {RESP_W{1'b0}};
+      wr_err_q   <= {RESP_W{1'b0}};
     end else begin
       rd_done_q  <= dma_cmd_rd_done;
       wr_done_q  <= dma_cmd_wr_done;
@@ -270,13 +281,13 @@ module qn_cmd_sb (
   end
 
   // error completions, the older one wins when both arrive together
-  assign rd_fault = rd_done_q && rd_err_q[1];
-  assign wr_fault = wr_done_q && wr_err_q[1];
-  assign seq_diff = entry_seq[rd_tag_q] - entry_seq[wr_tag_q];
-  assign rd_older = seq_diff[SEQ_W-1];
-  assign pick_rd = rd_fault && (!wr_fault || rd_older);
-  assign fault_tag = pick_rd ? rd_tag_q : wr_tag_q;
-  assign fault_decerr = pick_rd ? rd_err_q[0] : wr_err_q[0];
+  assign rd_fault = rd_done_q && rd_err_q[RESP_ERROR];
+  assign wr_fault = wr_done_q && wr_err_q[RESP_ERROR];
+  assign sequence_difference = entry_sequence[rd_tag_q] - entry_sequence[wr_tag_q];
+  assign rd_older = sequence_difference[SEQUENCE_W-1];
+  assign rd_wins = rd_fault && (!wr_fault || rd_older);
+  assign fault_tag = rd_wins ? rd_tag_q : wr_tag_q;
+  assign fault_decerr = rd_wins ? rd_err_q[RESP_DECERR] : wr_err_q[RESP_DECERR];
   assign fault_valid = rd_fault || wr_fault;
   assign fault_index = entry_index[fault_tag];
   assign fault_cause = fault_decerr ? QN_CAUSE_AXI_DECERR : QN_CAUSE_AXI_SLVERR;
@@ -289,25 +300,26 @@ module qn_cmd_sb (
       entry_valid   <= {ENTRIES{1'b0}};
       entry_barrier <= {ENTRIES{1'b0}};
       entry_in_step <= {ENTRIES{1'b0}};
-      seq_next      <= {SEQ_W{1'b0}};
+      sequence_next <= {SEQUENCE_W{1'b0}};
     end else begin
-      entry_valid <= (entry_valid & ~release_mask) | (cand_alloc ? alloc_onehot : {ENTRIES{1'b0}});
-      if (cand_alloc) begin
-        entry_barrier[alloc_tag_comb] <= cand_step || cand_commit;
-        entry_in_step[alloc_tag_comb] <= alloc_in_step;
-        seq_next <= seq_next + SEQ_ONE;
+      entry_valid <= (entry_valid & ~release_mask) |
+          (candidate_alloc ? alloc_onehot : {ENTRIES{1'b0}});
+      if (candidate_alloc) begin
+        entry_barrier[alloc_entry] <= candidate_step || candidate_commit;
+        entry_in_step[alloc_entry] <= alloc_in_step;
+        sequence_next <= sequence_next + SEQUENCE_ONE;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (cand_alloc) begin
-      entry_unit[alloc_tag_comb]       <= cand_unit;
-      entry_index[alloc_tag_comb]      <= cand_index;
-      entry_seq[alloc_tag_comb]        <= seq_next;
-      entry_hull_valid[alloc_tag_comb] <= cand_hull_valid;
-      entry_hull_lo[alloc_tag_comb]    <= cand_hull_lo;
-      entry_hull_hi[alloc_tag_comb]    <= cand_hull_hi;
+    if (candidate_alloc) begin
+      entry_unit[alloc_entry]       <= candidate_unit;
+      entry_index[alloc_entry]      <= candidate_index;
+      entry_sequence[alloc_entry]   <= sequence_next;
+      entry_hull_valid[alloc_entry] <= candidate_hull_valid;
+      entry_hull_lo[alloc_entry]    <= candidate_hull_lo;
+      entry_hull_hi[alloc_entry]    <= candidate_hull_hi;
     end
   end
 

@@ -3,6 +3,8 @@
 // Every unit includes the whole file and uses a few constants of it
 /* verilator lint_off UNUSEDPARAM */
 
+localparam integer QN_CAUSE_W           = 8;
+
 localparam [7:0] QN_CAUSE_NONE          = 8'h00;
 localparam [7:0] QN_CAUSE_OPCODE        = 8'h01;
 localparam [7:0] QN_CAUSE_SPAD_EXTENT   = 8'h02;
