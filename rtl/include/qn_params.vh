@@ -85,7 +85,6 @@ localparam integer QN_LS_EXP_W      = 8;
 localparam integer QN_LS_CLEAN_W    = 16;
 localparam integer QN_STEP_W        = 32;
 localparam integer QN_NONFINITE_W   = 32;
-localparam integer QN_CAUSE_W       = 8;
 localparam integer QN_REC_LOG2_W    = 4;
 localparam integer QN_REC_SLOT_W    = 12;
 localparam integer QN_REC_ERR_W     = 2;
