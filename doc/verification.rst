@@ -55,6 +55,29 @@ need internal timing. dv/tb/qn_tb.vlt makes the write ports of qn_spad (wr_req, 
 public, so the skip latency tests take the cycle of the scratchpad write that first sets a health
 flag straight from the port.
 
+Random command streams
+~~~~~~~~~~~~~~~~~~~~~~
+
+The stream tests (dv/tb/tests_stream.cpp) write a legal mixed command stream from a seed. Every
+command kind appears: loads and stores with row and plane strides and with conversion, the three
+convolutions with random shapes, padding and ACC, FC_FWD, FC_BWD, OUTER, every vector operation,
+steps with random commit tables, and array commands of different modes back to back. The generator
+keeps a tag per scratchpad word (BF16, FP32, mask, table) so that inputs hold sensible data, and it
+places half of the outputs on recently used words, so loads, stores and compute commands meet
+on overlapping hulls and the scoreboard order decides the result. Stores go back to memory that
+later loads read. The AXI latencies, stalls and interleaving change between segments.
+
+A stream runs in segments of 30 commands. At the end of a segment the whole scratchpad arena and the
+masters are stored, the engine goes idle and we compare memory, the registers, the health records
+and irq with the model, so a wrong word is found in the segment that wrote it. Twelve array results
+per test are also stored and checked against dv/numpy/qn_ref.py. The fault streams add malformed
+commands, loads of non-finite and oversized values, MSE_GRAD with a scale that trips the overflow
+check, bad commit table entries, a failing record slot, and SLVERR and DECERR on loads and stores.
+
+The AXI memory of the testbench lets two overlapping writes land in either order, although AXI
+orders writes with the same ID. A stream therefore never stores twice to one beat within a
+segment, and write-after-write order in memory is not checked.
+
 Targets
 -------
 

@@ -8,6 +8,7 @@
 #include <random>
 #include <string>
 #include <unordered_map>
+#include <unordered_set>
 #include <vector>
 
 #include "qn_step.h"
@@ -95,6 +96,7 @@ class Stream {
   Profile profile_;
   std::vector<uint8_t> tag_;
   std::unordered_map<uint64_t, uint8_t> beat_tag_;
+  std::unordered_set<uint64_t> segment_beats_;
   std::vector<int> recent_;
   std::vector<Sample> samples_;
   int segment_ = 0;
@@ -125,6 +127,12 @@ class Stream {
   void set_tags(const Span& span, uint8_t tag);
   int find_input(uint8_t tag, int words);
   int place_output(int words, const std::vector<Span>& inputs);
+  bool claim_beats(const std::vector<uint64_t>& beats);
+  bool claim_span(uint64_t mem, int words) {
+    std::vector<uint64_t> beats;
+    for (int w = 0; w < words; w++) beats.push_back(mem + 32ull * w);
+    return claim_beats(beats);
+  }
   void remember(int addr) {
     recent_.push_back(addr);
     if (recent_.size() > 12) recent_.erase(recent_.begin());
@@ -195,8 +203,8 @@ void Stream::prepare_memory() {
 
   if (!profile_.faults) return;
 
-  // Reads of the poison block and writes of the first half of its store block answer with
-  // errors for the whole stream, because the model runs ahead of the DUT.
+  // The poison blocks answer with errors for the whole stream, because the model runs ahead of
+  // the DUT and cannot follow a range that changes.
   auto error = [&](uint64_t base, uint64_t bytes, uint8_t resp, bool reads, bool writes) {
     tb_.mem->add_error(base, bytes, resp, reads, writes);
     tb_.model->add_error_range(base, base + bytes - 1, resp, reads, writes);
@@ -210,6 +218,7 @@ void Stream::prepare_memory() {
 
 void Stream::configure_axi() {
   auto& config = tb_.mem->config;
+  config.verbose = std::string(Verilated::commandArgsPlusMatch("axi_verbose")) == "+axi_verbose";
   config.read_latency = chance(30) ? pick(4, 30) : pick(60, 300);
   config.write_latency = chance(30) ? pick(4, 30) : pick(60, 300);
   config.latency_jitter = pick(0, 40);
@@ -367,7 +376,9 @@ void Stream::reload() {
   int words = cvt ? beats / 2 : beats;
   int first = place_output(words, {});
   if (first < 0 || tag == kUnknown) return;
-  uint32_t fmt = tag == kFp32 && !cvt ? QN_FMT_FP32 : tag == kBf16 || cvt ? QN_FMT_BF16 : QN_FMT_RAW;
+  uint32_t fmt = QN_FMT_RAW;
+  if (tag == kFp32 && !cvt) fmt = QN_FMT_FP32;
+  if (tag == kBf16 || cvt) fmt = QN_FMT_BF16;
   QnCmd cmd = cvt ? qn_load_cvt(uint32_t(first), start, uint32_t(words))
                   : qn_load(fmt, uint32_t(first), start, uint32_t(words));
   if (!emit(cmd, "reload")) return;
@@ -399,24 +410,46 @@ void Stream::store() {
 
   uint64_t bytes = mem_extent(s, beats);
   if (bytes > kArenaBytes) return;
-  uint64_t mem = kArena + 64 * (rng_() % ((kArenaBytes - bytes) / 64 + 1));
-  if (!emit(dma_command(cvt ? QN_OP_STORE_CVT : QN_OP_STORE, 0, first, mem, s),
-            cvt ? "STORE_CVT" : "STORE"))
-    return;
-  for (int p = 0; p < s.len2; p++)
-    for (int r = 0; r < s.len1; r++)
-      for (int w = 0; w < s.len0; w++) {
-        uint8_t tag = tag_[first + s.spad_word(p, r, w)];
-        uint64_t beat = mem + 32ull * (uint64_t(p) * s.mstr2 + uint64_t(r) * s.mstr1) +
-                        32ull * beats * w;
-        if (cvt) {
-          uint8_t wide = tag == kBf16 ? kFp32 : kDirty;
-          beat_tag_[beat] = wide;
-          beat_tag_[beat + 32] = wide;
-        } else {
-          beat_tag_[beat] = tag == kMaster ? uint8_t(kFp32) : tag;
+  auto beat_of = [&](uint64_t mem, int p, int r, int w) {
+    return mem + 32ull * (uint64_t(p) * s.mstr2 + uint64_t(r) * s.mstr1) + 32ull * beats * w;
+  };
+  for (int attempt = 0; attempt < 10; attempt++) {
+    uint64_t mem = kArena + 64 * (rng_() % ((kArenaBytes - bytes) / 64 + 1));
+    std::vector<uint64_t> written;
+    for (int p = 0; p < s.len2; p++)
+      for (int r = 0; r < s.len1; r++)
+        for (int w = 0; w < s.len0; w++)
+          for (int b = 0; b < beats; b++) written.push_back(beat_of(mem, p, r, w) + 32ull * b);
+    if (!claim_beats(written)) continue;
+
+    if (!emit(dma_command(cvt ? QN_OP_STORE_CVT : QN_OP_STORE, 0, first, mem, s),
+              cvt ? "STORE_CVT" : "STORE"))
+      return;
+    for (int p = 0; p < s.len2; p++)
+      for (int r = 0; r < s.len1; r++)
+        for (int w = 0; w < s.len0; w++) {
+          uint8_t tag = tag_[first + s.spad_word(p, r, w)];
+          uint64_t beat = beat_of(mem, p, r, w);
+          if (cvt) {
+            uint8_t wide = tag == kBf16 ? kFp32 : kDirty;
+            beat_tag_[beat] = wide;
+            beat_tag_[beat + 32] = wide;
+          } else {
+            beat_tag_[beat] = tag == kMaster ? uint8_t(kFp32) : tag;
+          }
         }
-      }
+    return;
+  }
+}
+
+// The AXI memory of the testbench lets two overlapping writes land in either order, although
+// every write carries ID 0 and AXI orders them. A store therefore writes no beat that an earlier
+// store of the same segment wrote, and the engine is idle between segments.
+bool Stream::claim_beats(const std::vector<uint64_t>& beats) {
+  for (uint64_t beat : beats)
+    if (segment_beats_.count(beat)) return false;
+  segment_beats_.insert(beats.begin(), beats.end());
+  return true;
 }
 
 // array commands
@@ -539,16 +572,20 @@ void Stream::fc(uint32_t op) {
 // vector commands
 
 void Stream::vector() {
-  static const uint32_t ops[] = {QN_OP_BIAS_ADD,    QN_OP_BIAS_GRAD, QN_OP_RELU,    QN_OP_RELU_BWD,
-                                 QN_OP_SIGMOID,     QN_OP_SIGMOID_BWD, QN_OP_MAXPOOL, QN_OP_MAXPOOL_BWD,
-                                 QN_OP_AVGPOOL,     QN_OP_AVGPOOL_BWD, QN_OP_MSE_GRAD, QN_OP_SCALE,
-                                 QN_OP_CVT,         QN_OP_ADD};
-  static const char* const names[] = {"BIAS_ADD", "BIAS_GRAD",   "RELU",    "RELU_BWD",
-                                      "SIGMOID",  "SIGMOID_BWD", "MAXPOOL", "MAXPOOL_BWD",
-                                      "AVGPOOL",  "AVGPOOL_BWD", "MSE_GRAD", "SCALE",
-                                      "CVT",      "ADD"};
-  int which = pick(0, 13);
-  uint32_t op = ops[which];
+  static const struct {
+    uint32_t op;
+    const char* name;
+  } kinds[] = {
+      {QN_OP_BIAS_ADD, "BIAS_ADD"},       {QN_OP_BIAS_GRAD, "BIAS_GRAD"},
+      {QN_OP_RELU, "RELU"},               {QN_OP_RELU_BWD, "RELU_BWD"},
+      {QN_OP_SIGMOID, "SIGMOID"},         {QN_OP_SIGMOID_BWD, "SIGMOID_BWD"},
+      {QN_OP_MAXPOOL, "MAXPOOL"},         {QN_OP_MAXPOOL_BWD, "MAXPOOL_BWD"},
+      {QN_OP_AVGPOOL, "AVGPOOL"},         {QN_OP_AVGPOOL_BWD, "AVGPOOL_BWD"},
+      {QN_OP_MSE_GRAD, "MSE_GRAD"},       {QN_OP_SCALE, "SCALE"},
+      {QN_OP_CVT, "CVT"},                 {QN_OP_ADD, "ADD"},
+  };
+  const auto& kind = kinds[pick(0, 13)];
+  uint32_t op = kind.op;
   bool pooling = op >= QN_OP_MAXPOOL && op <= QN_OP_AVGPOOL_BWD;
   int ch = chance(70) ? pick(1, 4) : pick(5, 20);
   int h = pooling ? 2 * pick(1, 4) : pick(1, 8);
@@ -557,7 +594,9 @@ void Stream::vector() {
   if (op == QN_OP_MAXPOOL || op == QN_OP_MAXPOOL_BWD) b32 = false;
   if (op == QN_OP_BIAS_GRAD) b32 = c32 = chance(80);
 
-  auto map_words = [&](int rows, int cols, bool fp32) { return ch * rows * ceil_div(cols, fp32 ? 8 : 16); };
+  auto map_words = [&](int rows, int cols, bool fp32) {
+    return ch * rows * ceil_div(cols, fp32 ? 8 : 16);
+  };
   auto vector_words = [&](bool fp32) { return ceil_div(ch, fp32 ? 8 : 16); };
   int full_a = map_words(h, w, a32), pooled_a = map_words(h / 2, w / 2, a32);
   int full_b = map_words(h, w, b32), mask_words = map_words(h / 2, w / 2, false);
@@ -630,7 +669,7 @@ void Stream::vector() {
 
   QnCmd cmd = qn_vec(op, a32, b32, c32, uint32_t(a), uint32_t(b), uint32_t(c), uint32_t(ch),
                      uint32_t(h), uint32_t(w), imm);
-  if (!emit(cmd, names[which])) return;
+  if (!emit(cmd, kind.name)) return;
   set_tags({c, c_words}, c32 ? kFp32 : kBf16);
   if (b_output) set_tags({b, b_words}, kMask);
   remember(a);
@@ -742,12 +781,14 @@ void Stream::commit() {
   if (chance(50)) {
     for (const auto& span : copies) {
       uint64_t dest = kArena + 32 * (rng_() % (kArenaBytes / 32 - uint64_t(span.words)));
-      if (emit(qn_store(uint32_t(span.first), dest, uint32_t(span.words)), "STORE"))
+      if (claim_span(dest, span.words) &&
+          emit(qn_store(uint32_t(span.first), dest, uint32_t(span.words)), "STORE"))
         for (int w = 0; w < span.words; w++) beat_tag_[dest + 32ull * w] = tag_[span.first + w];
     }
     for (const auto& span : masters) {
       uint64_t dest = kArena + 32 * (rng_() % (kArenaBytes / 32 - uint64_t(span.words)));
-      if (emit(qn_store(uint32_t(span.first), dest, uint32_t(span.words)), "STORE"))
+      if (claim_span(dest, span.words) &&
+          emit(qn_store(uint32_t(span.first), dest, uint32_t(span.words)), "STORE"))
         for (int w = 0; w < span.words; w++) beat_tag_[dest + 32ull * w] = kFp32;
     }
   }
@@ -874,7 +915,8 @@ void Stream::sample_array(const QnCmd& cmd, const Span& out) {
       int row_words = ceil_div(ow, lanes);
       for (int ch = 0; ch < out_channels; ch++)
         for (int y = 0; y < oh; y++)
-          for (int x = 0; x < ow; x++) s.places.push_back({(ch * oh + y) * row_words + x / lanes, x % lanes});
+          for (int x = 0; x < ow; x++)
+            s.places.push_back({(ch * oh + y) * row_words + x / lanes, x % lanes});
     }
   } else {
     int images = int(cmd.get(QN_F_FC_IMG)) + 1, in = int(cmd.get(QN_F_FC_IN)) + 1;
@@ -963,9 +1005,10 @@ void Stream::check_numpy() {
     }
     std::string a = numpy.save(name + "_a", "<u2", s.a_shape, s.a.data(), s.a.size() * 2);
     std::string b = numpy.save(name + "_b", "<u2", s.b_shape, s.b.data(), s.b.size() * 2);
-    std::string out = s.fp32_out
-                          ? numpy.save(name + "_y", "<u4", s.out_shape, result.data(), result.size() * 4)
-                          : numpy.save(name + "_y", "<u2", s.out_shape, narrow.data(), narrow.size() * 2);
+    std::string out =
+        s.fp32_out
+            ? numpy.save(name + "_y", "<u4", s.out_shape, result.data(), result.size() * 4)
+            : numpy.save(name + "_y", "<u2", s.out_shape, narrow.data(), narrow.size() * 2);
     std::string options = "--pad " + std::to_string(s.pads[0]) + " " + std::to_string(s.pads[1]) +
                           " " + std::to_string(s.pads[2]) + " " + std::to_string(s.pads[3]);
     if (!s.fp32_out) options += " --bf16-out";
@@ -981,6 +1024,7 @@ void Stream::check_numpy() {
 
 void Stream::settle() {
   audit();
+  segment_beats_.clear();
   std::string what = std::string("segment ") + std::to_string(segment_) + " of " + profile_.name;
   tb_.wait_idle_or_fail(2000000, what);
   tb_.run_model();
@@ -1006,7 +1050,8 @@ void Stream::housekeeping() {
     tb_.write_reg(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_PEND_CLEAR);
   if (chance(30)) tb_.write_reg(QN_REG_LS_EXP, uint32_t(pick(-4, 30)) & 0xFF);
   if (chance(20)) tb_.write_reg(QN_REG_LS_INTERVAL, uint32_t(pick(1, 3)));
-  if (chance(20)) tb_.write_reg(QN_REG_CLIP, chance(50) ? 0x7F800000u : qn_f32_bits(0.05f * pick(1, 40)));
+  if (chance(20))
+    tb_.write_reg(QN_REG_CLIP, chance(50) ? 0x7F800000u : qn_f32_bits(0.05f * pick(1, 40)));
   if (chance(40)) configure_axi();
 }
 
@@ -1075,7 +1120,8 @@ void Stream::run() {
                         " products:";
   std::vector<std::pair<std::string, int>> sorted(counts_.begin(), counts_.end());
   std::sort(sorted.begin(), sorted.end());
-  for (const auto& entry : sorted) summary += " " + entry.first + " " + std::to_string(entry.second);
+  for (const auto& entry : sorted)
+    summary += " " + entry.first + " " + std::to_string(entry.second);
   tb_.note(summary);
   tb_.check_all();
   check_numpy();
@@ -1117,7 +1163,9 @@ QN_TEST(stream_faults_c) { run_stream(tb, 6, {"faults_c", 6, 30, true, false, 60
 QN_TEST(stream_faults_d) { run_stream(tb, 7, {"faults_d", 6, 30, true, false, 6000000}); }
 
 QN_TEST(stream_soak) { run_stream(tb, 8, {"soak", 60, 40, true, false, 80000000}); }
-QN_TEST(stream_soak_step_errors) { run_stream(tb, 9, {"soak_step_errors", 60, 40, true, true, 80000000}); }
+QN_TEST(stream_soak_step_errors) {
+  run_stream(tb, 9, {"soak_step_errors", 60, 40, true, true, 80000000});
+}
 
 // Short cases taken from failing streams
 

@@ -54,6 +54,12 @@ CONV_FWD, 17 for CONV_BWD) and `+keep_going` to list every failing case, for exa
 `make run TEST=conv_random ARGS="+shape=16,1,1,1,5,1,0,0,1"`. Every case is also checked by
 dv/numpy/qn_ref.py, and a test fails when the script cannot be read.
 
+The stream tests generate a legal mixed command stream from +seed and check it segment by
+segment. `+trace_stream` prints every command with the ring index and what the model did with it,
+`+serial_stream` waits for idle after every command, and with it `+overlap_from=I +overlap_to=J`
+lets only commands I to J-1 overlap, which narrows a failure down to the commands that must run
+together. `+axi_verbose` prints every AW and AR the memory accepts.
+
 The skip latency tests read the write ports of the scratchpad through the public signals listed
 in qn_tb.vlt. `make modelcheck` also runs the train200 stream on the model and compares its loss
 curve with dv/numpy/qn_train.py.
@@ -102,6 +108,11 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | corner_slverr_weight_wb | SLVERR inside a burst of the master store after COMMIT, the pending flag, work and steps afterwards |
 | corner_reset_commit | rst_n halfway through a COMMIT of 16384 elements, masters reloaded, a clean step afterwards |
 | corner_commit_table | Every bad commit table entry (non-finite eta, COUNT, ranges) and a COMMIT with a bad table address, masters kept |
+| stream_mixed_a, stream_mixed_b, stream_mixed_c | Random mixed streams of about 250 commands (loads and stores with 2-D and 3-D strides and conversion, every array and vector command, steps with commit tables) on overlapping scratchpad regions, random AXI stalls and latencies, model, scratchpad audit and NumPy checks |
+| stream_faults_c, stream_faults_d | The same with malformed commands, non-finite and oversized gradients, bad commit table entries, failed record writes, and SLVERR and DECERR on loads and stores outside steps |
+| stream_faults_a, stream_faults_b | The same with SLVERR and DECERR inside steps too (outside the default list, they fail on the discard of younger commands) |
+| stream_case_load_error_in_step, stream_case_store_error_in_step | A RELU and a STORE behind a load or store that fails inside a step must be discarded (outside the default list, they fail) |
+| stream_soak, stream_soak_step_errors | 60 segments of 40 commands, without and with transfer errors inside steps (outside the default list) |
 | corner_loss_scale_limits | Loss-scale exponent down to -126 and up to 127, subnormal gradients and scale factors |
 
 Each layer step loads the input band with its halo rows, runs CONV_FWD, BIAS_ADD, RELU,
