@@ -646,11 +646,17 @@ void Stream::vector() {
   bool elementwise = op == QN_OP_BIAS_ADD || op == QN_OP_RELU || op == QN_OP_RELU_BWD ||
                      op == QN_OP_SIGMOID || op == QN_OP_SIGMOID_BWD || op == QN_OP_MSE_GRAD ||
                      op == QN_OP_SCALE || op == QN_OP_CVT || op == QN_OP_ADD;
+  // The other input must miss the overwritten one or match it exactly, because a partial
+  // overlap leaves output words unspecified.
+  bool two_maps = op == QN_OP_RELU_BWD || op == QN_OP_SIGMOID_BWD || op == QN_OP_MSE_GRAD ||
+                  op == QN_OP_ADD;
+  auto disjoint = [&](int x, int y) {
+    return !overlaps({x, a_words}, {y, b_words}) || (x == y && a_words == b_words && a32 == b32);
+  };
   int c = -1;
-  if (elementwise && chance(25) && a32 == c32)
+  if (elementwise && chance(25) && a32 == c32 && (inputs.size() < 2 || disjoint(a, b)))
     c = a;
-  else if ((op == QN_OP_RELU_BWD || op == QN_OP_SIGMOID_BWD || op == QN_OP_MSE_GRAD ||
-            op == QN_OP_ADD) && chance(15) && b32 == c32)
+  else if (two_maps && chance(15) && b32 == c32 && disjoint(a, b))
     c = b;
   if (c < 0) {
     if (b_output) {
@@ -1187,6 +1193,21 @@ QnCmd commit_table_load(uint32_t where, uint64_t mem, Harness& tb, uint32_t grad
 // discarded even though neither depends on it.
 QN_TEST(stream_case_load_error_in_step) {
   run_case(tb, {qn_step_begin(), qn_load(QN_FMT_BF16, 100, kPoisonLoad, 16),
+                qn_relu({0, false}, {200, false}, 1, 1, 16), qn_store(300, kArena + 0x1000, 1),
+                commit_table_load(310, kTables, tb, 1100, 320), qn_commit(310, 1)});
+}
+
+// C starts 40 words above A. Output words 180 to 203 overlap no input, but they are computed from
+// A words 140 to 163, which the first output words overwrite.
+QN_TEST(stream_case_partial_overlap) {
+  run_case(tb, {qn_add({100, false}, {300, false}, {140, false}, 1, 64, 16)});
+}
+
+// The opcode 0x05 outside a step sets the pending-fault flag, so the step starts faulted, and the
+// malformed convolution inside it must still discard the RELU and the STORE behind it.
+QN_TEST(stream_case_fault_in_pending_step) {
+  run_case(tb, {qn_load(QN_FMT_BF16, 0, kSourceBf16, 4).set(QN_F_OP, 0x05), qn_step_begin(),
+                qn_conv_fwd(0, 0, false, 0, 64, 512, 1, 1, 2, 8, 3),
                 qn_relu({0, false}, {200, false}, 1, 1, 16), qn_store(300, kArena + 0x1000, 1),
                 commit_table_load(310, kTables, tb, 1100, 320), qn_commit(310, 1)});
 }
