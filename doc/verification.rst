@@ -78,6 +78,16 @@ The AXI memory of the testbench lets two overlapping writes land in either order
 orders writes with the same ID. A stream therefore never stores twice to one beat within a
 segment, and write-after-write order in memory is not checked.
 
+Behind a load or store that fails inside a step, the engine still runs younger commands that were
+dispatched before the error response came back, while the specification discards every command up
+to the COMMIT. stream_faults_a, stream_faults_b, stream_soak_step_errors and the two short cases
+stream_case_load_error_in_step and stream_case_store_error_in_step fail on it and stay outside the
+default list. stream_faults_c and stream_faults_d inject transfer errors only outside steps, so the
+other faults keep being checked. stream_case_partial_overlap shows that a vector command whose
+output starts above an input it partly overlaps gets wrong values in output words that overlap
+nothing, which the specification leaves defined. Either the specification or the vector unit has
+to change.
+
 Targets
 -------
 
