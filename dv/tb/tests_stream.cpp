@@ -109,6 +109,7 @@ class Stream {
     return match.empty() ? fallback : atoi(match.c_str() + strlen(name) + 1);
   }
   int table_slot_ = 0;
+  bool record_error_ = false;
   int emitted_ = 0;
   uint64_t macs_ = 0;
   uint64_t mac_budget_ = 1500ull * QN_ARRAY_DIM * QN_ARRAY_DIM;
@@ -140,6 +141,9 @@ class Stream {
 
   // setup and checks
   void prepare_memory();
+  void static_errors();
+  void add_error(uint64_t base, uint64_t bytes, uint8_t resp, bool reads, bool writes);
+  void fetch_fault();
   void configure_axi();
   void settle();
   void audit();
@@ -202,18 +206,45 @@ void Stream::prepare_memory() {
   tb_.store_region(kAudit, 32ull * (kSpadArena + kMasterWords));
 
   if (!profile_.faults) return;
+  record_error_ = chance(50);
+  static_errors();
+}
 
-  // The poison blocks answer with errors for the whole stream, because the model runs ahead of
-  // the DUT and cannot follow a range that changes.
-  auto error = [&](uint64_t base, uint64_t bytes, uint8_t resp, bool reads, bool writes) {
-    tb_.mem->add_error(base, bytes, resp, reads, writes);
-    tb_.model->add_error_range(base, base + bytes - 1, resp, reads, writes);
-  };
-  error(kPoisonLoad, kPoisonBytes / 2, QnAxiMem::SLVERR, true, false);
-  error(kPoisonLoad + kPoisonBytes / 2, kPoisonBytes / 2, QnAxiMem::DECERR, true, false);
-  error(kPoisonStore, 0x2000, QnAxiMem::SLVERR, false, true);
-  error(kPoisonStore + 0x2000, 0x2000, QnAxiMem::DECERR, false, true);
-  if (chance(50)) error(kRecords + 32 * 5, 32, QnAxiMem::SLVERR, false, true);
+// The poison blocks answer with errors for the whole stream, because the model runs ahead of the
+// DUT and cannot follow a range that changes while commands are in flight.
+void Stream::static_errors() {
+  add_error(kPoisonLoad, kPoisonBytes / 2, QnAxiMem::SLVERR, true, false);
+  add_error(kPoisonLoad + kPoisonBytes / 2, kPoisonBytes / 2, QnAxiMem::DECERR, true, false);
+  add_error(kPoisonStore, 0x2000, QnAxiMem::SLVERR, false, true);
+  add_error(kPoisonStore + 0x2000, 0x2000, QnAxiMem::DECERR, false, true);
+  if (record_error_) add_error(kRecords + 32 * 5, 32, QnAxiMem::SLVERR, false, true);
+}
+
+void Stream::add_error(uint64_t base, uint64_t bytes, uint8_t resp, bool reads, bool writes) {
+  tb_.mem->add_error(base, bytes, resp, reads, writes);
+  tb_.model->add_error_range(base, base + bytes - 1, resp, reads, writes);
+}
+
+// A ring fetch error a few commands ahead while the engine is idle. Only NOPs follow, because
+// the model runs nothing until HALT_CLEAR and the tags would fall behind.
+void Stream::fetch_fault() {
+  uint32_t head = tb_.ring->head();
+  uint32_t lost = (head + 2 + uint32_t(pick(0, 3))) & ~1u;
+  add_error(tb_.ring->slot_addr(lost), 32, chance(50) ? QnAxiMem::SLVERR : QnAxiMem::DECERR, true,
+            false);
+  for (uint32_t i = head; i != lost + 3; i++) emit(qn_nop(), "NOP");
+  std::string what = "fetch error at ring index " + std::to_string(lost & (tb_.ring->size() - 1));
+  tb_.wait_idle_or_fail(200000, what);
+  tb_.run_model();
+  tb_.check_regs();
+  tb_.check(tb_.apb->read(QN_REG_STATUS) & QN_STAT_HALTED, what + ": fetching not halted");
+
+  tb_.mem->clear_errors();
+  tb_.model->clear_error_ranges();
+  static_errors();
+  tb_.write_reg(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_HALT_CLEAR);
+  tb_.run_model();
+  settle();
 }
 
 void Stream::configure_axi() {
@@ -1110,6 +1141,10 @@ void Stream::run() {
     if (in_step() && chance(70)) commit();
     settle();
     housekeeping();
+    if (profile_.faults && !in_step() && chance(30)) {
+      fetch_fault();
+      housekeeping();
+    }
   }
   if (in_step()) commit();
   settle();
