@@ -69,10 +69,11 @@ later loads read. The AXI latencies, stalls and interleaving change between segm
 
 A stream runs in segments of 30 commands. At the end of a segment the whole scratchpad arena and the
 masters are stored, the engine goes idle and we compare memory, the registers, the health records
-and irq with the model, so a wrong word is found in the segment that wrote it. Twelve array results
-per test are also stored and checked against dv/numpy/qn_ref.py. The fault streams add malformed
+and irq with the model, so a wrong word is found in the segment that wrote it. About a third of the
+array results, up to twelve a test, are also stored and checked against dv/numpy/qn_ref.py. The fault streams add malformed
 commands, loads of non-finite and oversized values, MSE_GRAD with a scale that trips the overflow
-check, bad commit table entries, a failing record slot, and SLVERR and DECERR on loads and stores.
+check, bad commit table entries, a failing record slot, SLVERR and DECERR on loads and stores, and
+ring fetch errors between segments, which are cleared with HALT_CLEAR.
 
 The AXI memory of the testbench lets two overlapping writes land in either order, although AXI
 orders writes with the same ID. A stream therefore never stores twice to one beat within a
