@@ -110,6 +110,7 @@ class Stream {
   }
   int table_slot_ = 0;
   bool record_error_ = false;
+  bool transfer_error_open_ = false;
   int emitted_ = 0;
   uint64_t macs_ = 0;
   uint64_t mac_budget_ = 1500ull * QN_ARRAY_DIM * QN_ARRAY_DIM;
@@ -735,6 +736,7 @@ void Stream::mode_burst() {
 
 void Stream::step_begin() {
   emit(qn_step_begin(), "STEP_BEGIN");
+  transfer_error_open_ = false;
 }
 
 // Gradient buffers, masters and copies are disjoint, and the table is loaded right before
@@ -804,6 +806,7 @@ void Stream::commit() {
     set_tags({where, table_words}, kRaw);
   size_t before = tb_.model->events().size();
   emit(qn_commit(uint32_t(where), uint32_t(table_words)), "COMMIT");
+  transfer_error_open_ = false;
 
   // The model knows whether the masters moved, and the copies are BF16 only then.
   bool committed = false;
@@ -866,10 +869,12 @@ void Stream::poison() {
   if (choice == 0) {
     // a load that faults leaves its words unspecified
     bool dispatched = live();
+    transfer_error_open_ = !in_step();
     uint64_t mem = kPoisonLoad + 32 * (rng_() % (kPoisonBytes / 32 - uint64_t(words)));
     emit(qn_load(QN_FMT_BF16, uint32_t(first), mem, uint32_t(words)), "poisoned LOAD");
     if (dispatched) set_tags({first, words}, kUnknown);
   } else if (choice == 1) {
+    transfer_error_open_ = !in_step();
     uint64_t mem = kPoisonStore + 32 * (rng_() % (0x4000 / 32 - uint64_t(words)));
     emit(qn_store(uint32_t(first), mem, uint32_t(words)), "poisoned STORE");
   } else {
@@ -1062,6 +1067,7 @@ void Stream::check_numpy() {
 void Stream::settle() {
   audit();
   segment_beats_.clear();
+  transfer_error_open_ = false;
   std::string what = std::string("segment ") + std::to_string(segment_) + " of " + profile_.name;
   tb_.wait_idle_or_fail(2000000, what);
   tb_.run_model();
@@ -1092,11 +1098,14 @@ void Stream::housekeeping() {
   if (chance(40)) configure_axi();
 }
 
+// A transfer error outside a step is recorded when its response arrives, so ERR_INDEX takes
+// whichever fault comes last in time. No other fault follows it before the next barrier.
 void Stream::action() {
   int roll = pick(0, 99);
-  if (profile_.faults && roll < 4)
+  bool faults = profile_.faults && !transfer_error_open_;
+  if (faults && roll < 4)
     malformed();
-  else if (profile_.faults && roll < 9)
+  else if (faults && roll < 9)
     poison();
   else if (roll < 22)
     load();
