@@ -77,7 +77,10 @@ ring fetch errors between segments, which are cleared with HALT_CLEAR.
 
 The AXI memory of the testbench lets two overlapping writes land in either order, although AXI
 orders writes with the same ID. A stream therefore never stores twice to one beat within a
-segment, and write-after-write order in memory is not checked.
+segment, and write-after-write order in memory is not checked. A load or store that fails outside a
+step is recorded in ERR_INDEX when its response arrives, so a younger malformed command can be
+recorded before it, while the model records faults in ring order. After such a transfer error the
+streams start no other fault until the next STEP_BEGIN, COMMIT or the end of the segment.
 
 Behind a load or store that fails inside a step, the engine still runs younger commands that were
 dispatched before the error response came back, while the specification discards every command up
