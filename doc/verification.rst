@@ -70,10 +70,11 @@ later loads read. The AXI latencies, stalls and interleaving change between segm
 A stream runs in segments of 30 commands. At the end of a segment the whole scratchpad arena and the
 masters are stored, the engine goes idle and we compare memory, the registers, the health records
 and irq with the model, so a wrong word is found in the segment that wrote it. About a third of the
-array results, up to twelve a test, are also stored and checked against dv/numpy/qn_ref.py. The fault streams add malformed
-commands, loads of non-finite and oversized values, MSE_GRAD with a scale that trips the overflow
-check, bad commit table entries, a failing record slot, SLVERR and DECERR on loads and stores, and
-ring fetch errors between segments, which are cleared with HALT_CLEAR.
+array results, up to twelve a test, are also stored and checked against dv/numpy/qn_ref.py. The
+fault streams add malformed commands, loads of non-finite and oversized values, MSE_GRAD with a
+scale that trips the overflow check, bad commit table entries, a failing record slot, SLVERR and
+DECERR on loads and stores, and ring fetch errors between segments, which are cleared with
+HALT_CLEAR.
 
 The AXI memory of the testbench lets two overlapping writes land in either order, although AXI
 orders writes with the same ID. A stream therefore never stores twice to one beat within a
@@ -91,6 +92,47 @@ other faults keep being checked. stream_case_partial_overlap shows that a vector
 output starts above an input it partly overlaps gets wrong values in output words that overlap
 nothing, which the specification leaves defined. Either the specification or the vector unit has
 to change.
+
+These runs were made with the final generator. The times are wall-clock seconds on the shared
+development machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - N
+     - Seeds
+     - Result
+   * - stream_mixed_a, stream_mixed_b, stream_mixed_c, stream_faults_c, stream_faults_d
+     - 4
+     - 1 to 8
+     - 40 of 40 pass, 24 to 43 s each
+   * - the same five tests
+     - 16
+     - 1 to 3
+     - 15 of 15 pass, 26 to 59 s each
+   * - stream_soak
+     - 4
+     - 1
+     - Pass, 970,370 cycles, 73 s
+   * - stream_case_fault_in_pending_step
+     - 4 and 16
+     - 1
+     - Pass
+   * - stream_faults_a, stream_faults_b
+     - 4 and 16
+     - 1
+     - stream_faults_a fails at both sizes. stream_faults_b fails at N = 16 and passes at N = 4,
+       where no younger command overtook a failing transfer.
+   * - stream_case_load_error_in_step, stream_case_store_error_in_step,
+       stream_case_partial_overlap
+     - 4 and 16
+     - 1
+     - Fail, as described above
+   * - stream_soak_step_errors
+     - 4
+     - 1
+     - Fail, a STORE that should have been discarded wrote memory
 
 Targets
 -------
