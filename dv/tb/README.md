@@ -108,6 +108,7 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | corner_slverr_weight_wb | SLVERR inside a burst of the master store after COMMIT, the pending flag, work and steps afterwards |
 | corner_reset_commit | rst_n halfway through a COMMIT of 16384 elements, masters reloaded, a clean step afterwards |
 | corner_commit_table | Every bad commit table entry (non-finite eta, COUNT, ranges) and a COMMIT with a bad table address, masters kept |
+| corner_loss_scale_limits | Loss-scale exponent down to -126 and up to 127, subnormal gradients and scale factors |
 | stream_mixed_a, stream_mixed_b, stream_mixed_c | Random mixed streams of about 250 commands (loads and stores with 2-D and 3-D strides and conversion, every array and vector command, steps with commit tables) on overlapping scratchpad regions, random AXI stalls and latencies, model, scratchpad audit and NumPy checks |
 | stream_faults_c, stream_faults_d | The same with malformed commands, non-finite and oversized gradients, bad commit table entries, failed record writes, ring fetch errors between segments, and SLVERR and DECERR on loads and stores outside steps |
 | stream_faults_a, stream_faults_b | The same with SLVERR and DECERR inside steps too (outside the default list, they fail on the discard of younger commands) |
@@ -115,7 +116,6 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | stream_case_fault_in_pending_step | A malformed command inside a step that the pending-fault flag already faulted still discards the commands behind it |
 | stream_case_partial_overlap | ADD with C 40 words above A, where output words outside the overlap read overwritten inputs (outside the default list, it fails) |
 | stream_soak, stream_soak_step_errors | 60 segments of 40 commands, without and with transfer errors inside steps (outside the default list) |
-| corner_loss_scale_limits | Loss-scale exponent down to -126 and up to 127, subnormal gradients and scale factors |
 
 Each layer step loads the input band with its halo rows, runs CONV_FWD, BIAS_ADD, RELU,
 MSE_GRAD, RELU_BWD and BIAS_GRAD (into alternating FP32 buffers), and stores every result. The
