@@ -56,6 +56,85 @@ need internal timing. dv/tb/qn_tb.vlt makes the write ports of qn_spad (wr_req, 
 public, so the skip latency tests take the cycle of the scratchpad write that first sets a health
 flag straight from the port.
 
+Random command streams
+~~~~~~~~~~~~~~~~~~~~~~
+
+The stream tests (dv/tb/tests_stream.cpp) write a legal mixed command stream from a seed. Every
+command kind appears: loads and stores with row and plane strides and with conversion, the three
+convolutions with random shapes, padding and ACC, FC_FWD, FC_BWD, OUTER, every vector operation,
+steps with random commit tables, and array commands of different modes back to back. The generator
+keeps a tag per scratchpad word (BF16, FP32, mask, table) so that inputs hold sensible data, and it
+places half of the outputs on recently used words, so loads, stores and compute commands meet
+on overlapping hulls and the scoreboard order decides the result. Stores go back to memory that
+later loads read. The AXI latencies, stalls and interleaving change between segments.
+
+A stream runs in segments of 30 commands. At the end of a segment the whole scratchpad arena and the
+masters are stored, the engine goes idle and we compare memory, the registers, the health records
+and irq with the model, so a wrong word is found in the segment that wrote it. About a third of the
+array results, up to twelve a test, are also stored and checked against dv/numpy/qn_ref.py. The
+fault streams add malformed commands, loads of non-finite and oversized values, MSE_GRAD with a
+scale that trips the overflow check, bad commit table entries, a failing record slot, SLVERR and
+DECERR on loads and stores, and ring fetch errors between segments, which are cleared with
+HALT_CLEAR.
+
+The AXI memory of the testbench lets two overlapping writes land in either order, although AXI
+orders writes with the same ID. A stream therefore never stores twice to one beat within a
+segment, and write-after-write order in memory is not checked. A load or store that fails outside a
+step is recorded in ERR_INDEX when its response arrives, so a younger malformed command can be
+recorded before it, while the model records faults in ring order. After such a transfer error the
+streams start no other fault until the next STEP_BEGIN, COMMIT or the end of the segment.
+
+Behind a load or store that fails inside a step, the engine still runs younger commands that were
+dispatched before the error response came back, while the specification discards every command up
+to the COMMIT. stream_faults_a, stream_faults_b, stream_soak_step_errors and the two short cases
+stream_case_load_error_in_step and stream_case_store_error_in_step fail on it and stay outside the
+default list. stream_faults_c and stream_faults_d inject transfer errors only outside steps, so the
+other faults keep being checked. stream_case_partial_overlap shows that a vector command whose
+output starts above an input it partly overlaps gets wrong values in output words that overlap
+nothing, which the specification leaves defined. Either the specification or the vector unit has
+to change.
+
+These runs were made with the final generator. The times are wall-clock seconds on the shared
+development machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - N
+     - Seeds
+     - Result
+   * - stream_mixed_a, stream_mixed_b, stream_mixed_c, stream_faults_c, stream_faults_d
+     - 4
+     - 1 to 8
+     - 40 of 40 pass, 24 to 43 s each
+   * - the same five tests
+     - 16
+     - 1 to 3
+     - 15 of 15 pass, 26 to 59 s each
+   * - stream_soak
+     - 4
+     - 1
+     - Pass, 970,370 cycles, 73 s
+   * - stream_case_fault_in_pending_step
+     - 4 and 16
+     - 1
+     - Pass
+   * - stream_faults_a, stream_faults_b
+     - 4 and 16
+     - 1
+     - stream_faults_a fails at both sizes. stream_faults_b fails at N = 16 and passes at N = 4,
+       where no younger command overtook a failing transfer.
+   * - stream_case_load_error_in_step, stream_case_store_error_in_step,
+       stream_case_partial_overlap
+     - 4 and 16
+     - 1
+     - Fail, as described above
+   * - stream_soak_step_errors
+     - 4
+     - 1
+     - Fail, a STORE that should have been discarded wrote memory
+
 Targets
 -------
 
