@@ -11,4 +11,5 @@ rtl/vec/qn_vec_lane.v
 rtl/vec/qn_vec_sigmoid.v
 rtl/vec/qn_vec_pool.v
 rtl/vec/qn_vec_tree.v
+rtl/vec/qn_vec_out.v
 rtl/vec/qn_vec.v

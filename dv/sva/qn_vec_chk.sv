@@ -25,11 +25,6 @@ module qn_vec_chk #(
     input logic         vec_wb_last,
     input logic [  2:0] vec_wb_tag,
     input logic         half,
-    input logic         out_push,
-    input logic         out_push_ready,
-    input logic         main_push,
-    input logic         mask_push,
-    input logic         tree_word_valid,
     input logic [  4:0] out_reserved,
     input logic         direct_pass,
     input logic         pool_pass,
@@ -121,17 +116,6 @@ module qn_vec_chk #(
 
   a_wb_fmt :
   assert property (@(posedge clk) disable iff (!rst_n) vec_wb_valid |-> vec_wb_fmt != 2'd3);
-
-  // output FIFO
-  a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_push_ready)
-  else $error("qn_vec: output FIFO overflow");
-
-  a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {main_push, mask_push, tree_word_valid}
-  ))
-  else $error("qn_vec: two output words in one cycle");
 
   // lane chain and sigmoid loop
   a_one_pass :

@@ -24,14 +24,14 @@ module qn_vec (
     input  wire         vseq_vec_group_last,
     input  wire         vseq_vec_cmd_last,
     input  wire [  7:0] upd_vec_ls_exp,
-    output reg          vec_wb_valid,
+    output wire         vec_wb_valid,
     input  wire         wb_vec_ready,
-    output reg  [ 12:0] vec_wb_addr,
-    output reg  [255:0] vec_wb_data,
-    output reg  [  1:0] vec_wb_fmt,
-    output reg          vec_wb_grad,
-    output reg          vec_wb_last,
-    output reg  [  2:0] vec_wb_tag
+    output wire [ 12:0] vec_wb_addr,
+    output wire [255:0] vec_wb_data,
+    output wire [  1:0] vec_wb_fmt,
+    output wire         vec_wb_grad,
+    output wire         vec_wb_last,
+    output wire [  2:0] vec_wb_tag
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -43,7 +43,6 @@ module qn_vec (
   localparam integer WW = QN_WORD_W;
   localparam integer LANES = 8;
   localparam integer FP32_W = 32;
-  localparam integer BF16_W = 16;
   localparam integer QUADS = 4;
 
   // cycle after a chain pass at which a lane sees each step
@@ -266,7 +265,7 @@ module qn_vec (
   reg [FP32_W-1:0] mul1_operand;
   reg [FP32_W-1:0] mul2_operand;
   reg [FP32_W-1:0] pow2_exp;
-  wire [FP32_W-1:0] lane_result[0:LANES-1];
+  wire [LANES*FP32_W-1:0] lane_results;
   wire [QUADS*FP32_W-1:0] lane_sums[0:LANES-1];
   wire [2*LANES-1:0] pool_index;
 
@@ -333,7 +332,7 @@ module qn_vec (
           .front_mul2(sig_factor),
           .mul1_operand(mul1_operand),
           .mul2_operand(mul2_operand),
-          .out_result(lane_result[lane]),
+          .out_result(lane_results[lane*FP32_W+:FP32_W]),
           .out_sums(lane_sums[lane])
       );
     end
@@ -456,9 +455,9 @@ module qn_vec (
     pow2_exp <= {1'b0, upd_vec_ls_exp + EXP_BIAS, 23'd0};
   end
 
-  // Output words
+  // Finished passes
   wire [CD_W-1:0] done_desc = pipe_desc[DONE_AT];
-  wire done_out = pipe_out[DONE_AT];
+  wire done_valid = pipe_out[DONE_AT];
   wire done_half = done_desc[CD_HALF];
   wire done_wide = done_desc[CD_WIDE];
   wire done_fp32 = done_desc[CD_FP32];
@@ -473,72 +472,6 @@ module qn_vec (
   wire [AW-1:0] done_mask_addr = done_desc[CD_MASK_ADDR+:AW];
   wire [QN_TAG_W-1:0] done_tag = done_desc[CD_TAG+:QN_TAG_W];
   wire [2*LANES-1:0] done_index = done_desc[2*LANES-1:0];
-
-  reg [LANES*BF16_W-1:0] bf16_low;
-  reg [LANES*BF16_W-1:0] mask_low;
-  reg [LANES*FP32_W-1:0] fp32_word;
-  reg [LANES*BF16_W-1:0] mask_half;
-  wire [LANES*BF16_W-1:0] bf16_half;
-
-  integer lane_index;
-  always @(*) begin
-    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
-      fp32_word[lane_index*FP32_W+:FP32_W] =
-          done_act[lane_index] ? lane_result[lane_index] : {FP32_W{1'b0}};
-      mask_half[lane_index*BF16_W+:BF16_W] =
-          done_act[lane_index] ? {14'd0, done_index[2*lane_index+:2]} : {BF16_W{1'b0}};
-    end
-  end
-
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_round
-      qn_f32_to_bf16 u_round (
-          .in_value (fp32_word[lane*FP32_W+:FP32_W]),
-          .out_value(bf16_half[lane*BF16_W+:BF16_W])
-      );
-    end
-  endgenerate
-
-  wire low_store = done_out && (done_pool ? !done_upper : !done_half);
-
-  always @(posedge clk) begin
-    if (low_store) bf16_low <= bf16_half;
-    if (low_store && done_mask) mask_low <= mask_half;
-  end
-
-  // element-wise and sigmoid words
-  wire ew_push = done_out && !done_pool && (done_fp32 ? (!done_half || done_wide) : done_half);
-  wire ew_last = done_last && (done_fp32 ? (done_half || !done_wide) : done_half);
-  wire [AW-1:0] ew_addr = done_addr + {{(AW - 1) {1'b0}}, done_fp32 && done_half};
-  wire [WW-1:0] ew_data = done_fp32 ? fp32_word : {bf16_half, bf16_low};
-
-  // pooled words, the mask word one cycle after its output word
-  wire pool_push = done_out && done_pool && (done_fp32 || done_complete);
-  wire [WW-1:0] pool_data = done_fp32 ? fp32_word :
-      (done_upper ? {bf16_half, bf16_low} : {{(WW / 2) {1'b0}}, bf16_half});
-
-  reg mask_push;
-  reg [AW-1:0] mask_addr;
-  reg [WW-1:0] mask_data;
-  reg mask_last;
-  reg [QN_TAG_W-1:0] mask_tag;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mask_push <= 1'b0;
-    else mask_push <= done_out && done_pool && done_mask && done_complete;
-  end
-
-  always @(posedge clk) begin
-    mask_addr <= done_mask_addr;
-    mask_data <= done_upper ? {mask_half, mask_low} : {{(WW / 2) {1'b0}}, mask_half};
-    mask_last <= done_last;
-    mask_tag  <= done_tag;
-  end
-
-  wire main_push = ew_push || pool_push;
-  wire [AW-1:0] main_addr = done_pool ? done_addr : ew_addr;
-  wire [WW-1:0] main_data = done_pool ? pool_data : ew_data;
-  wire main_last = done_pool ? (done_last && !done_mask) : ew_last;
 
   // Channel reduction
   reg [FP32_W-1:0] wait_bias;
@@ -558,7 +491,7 @@ module qn_vec (
   wire [WW-1:0] tree_word_data;
   wire tree_word_fp32;
   wire tree_word_last;
-  wire [2:0] tree_word_tag;
+  wire [QN_TAG_W-1:0] tree_word_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) tree_wait <= 1'b0;
@@ -609,65 +542,43 @@ module qn_vec (
       .word_tag  (tree_word_tag)
   );
 
-  // Output FIFO
-  localparam integer OUT_W = AW + WW + 2 + 1 + 1 + QN_TAG_W;
-
-  wire out_push = main_push || mask_push || tree_word_valid;
-  reg [OUT_W-1:0] out_push_data;
-  always @(*) begin
-    if (tree_word_valid)
-      out_push_data = {
-        tree_word_addr,
-        tree_word_data,
-        tree_word_fp32 ? QN_FMT_FP32 : QN_FMT_BF16,
-        1'b1,
-        tree_word_last,
-        tree_word_tag
-      };
-    else if (mask_push)
-      out_push_data = {mask_addr, mask_data, QN_FMT_RAW, 1'b0, mask_last, mask_tag};
-    else
-      out_push_data = {
-        main_addr, main_data, done_fp32 ? QN_FMT_FP32 : QN_FMT_BF16, done_grad, main_last, done_tag
-      };
-  end
-  // Only the bound checker looks at this, because the reservations keep the FIFO from filling.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire out_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire out_head_valid;
-  wire [OUT_W-1:0] out_head;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The reservation counter replaces the fill count.
-  qn_fifo #(
-      .WIDTH(OUT_W),
+  // Output queue
+  qn_vec_out #(
       .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(out_push),
-      .push_ready(out_push_ready),
-      .push_data (out_push_data),
-      .pop_valid (out_head_valid),
-      .pop_ready (out_pop),
-      .pop_data  (out_head),
-      .count     ()
+  ) u_out (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .done_valid     (done_valid),
+      .done_half      (done_half),
+      .done_wide      (done_wide),
+      .done_fp32      (done_fp32),
+      .done_last      (done_last),
+      .done_grad      (done_grad),
+      .done_pool      (done_pool),
+      .done_mask      (done_mask),
+      .done_upper     (done_upper),
+      .done_complete  (done_complete),
+      .done_act       (done_act),
+      .done_addr      (done_addr),
+      .done_mask_addr (done_mask_addr),
+      .done_tag       (done_tag),
+      .done_index     (done_index),
+      .lane_results   (lane_results),
+      .tree_word_valid(tree_word_valid),
+      .tree_word_addr (tree_word_addr),
+      .tree_word_data (tree_word_data),
+      .tree_word_fp32 (tree_word_fp32),
+      .tree_word_last (tree_word_last),
+      .tree_word_tag  (tree_word_tag),
+      .out_pop        (out_pop),
+      .vec_wb_valid   (vec_wb_valid),
+      .wb_vec_ready   (wb_vec_ready),
+      .vec_wb_addr    (vec_wb_addr),
+      .vec_wb_data    (vec_wb_data),
+      .vec_wb_fmt     (vec_wb_fmt),
+      .vec_wb_grad    (vec_wb_grad),
+      .vec_wb_last    (vec_wb_last),
+      .vec_wb_tag     (vec_wb_tag)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  assign out_pop = out_head_valid && (!vec_wb_valid || wb_vec_ready);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) vec_wb_valid <= 1'b0;
-    else if (out_pop) vec_wb_valid <= 1'b1;
-    else if (wb_vec_ready) vec_wb_valid <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (out_pop) begin
-      {vec_wb_addr, vec_wb_data, vec_wb_fmt, vec_wb_grad, vec_wb_last, vec_wb_tag} <= out_head;
-    end
-  end
 
 endmodule

@@ -8,6 +8,7 @@ SOURCES = $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/rtl/ve
   $(ROOT)/dv/sva/qn_vseq_chk.sv \
   $(ROOT)/dv/sva/qn_vseq_port_chk.sv \
   $(ROOT)/dv/sva/qn_vec_chk.sv \
+  $(ROOT)/dv/sva/qn_vec_out_chk.sv \
   $(ROOT)/dv/unit/vec/qn_vec_unit_top.sv
 
 .PHONY: build run
