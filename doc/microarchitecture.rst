@@ -482,6 +482,38 @@ that has nothing to do gets an identity operand (x + −0 or x × 1), which is e
 only after it has reserved room in the output FIFO for every word it will write, so the arithmetic
 never stalls. The sigmoid makes six trips through a separate multiply-add loop per element.
 
+qn_vec keeps the issue logic, the sigmoid loop slots, the pooling delay line and the control
+pipeline that follows every chain pass to its end. The rest sits in submodules of rtl/vec.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Contents
+   * - qn_vec_lane
+     - 8
+     - Adder and two multipliers of one FP32 lane, and the lane's four BIAS_GRAD partial sums.
+   * - qn_vec_pool
+     - 8
+     - Pre-adder and window compare of 2×2 pooling for one lane.
+   * - qn_vec_sigmoid
+     - 8
+     - Multiply-add loop of the sigmoid for one lane.
+   * - qn_vec_tree
+     - 1
+     - Reduction of the 32 partial sums of a finished BIAS_GRAD channel.
+   * - qn_vec_out
+     - 1
+     - Rounding to BF16, word assembly, the MAXPOOL mask word, the output FIFO and the register
+       that drives vec_wb_*.
+
+qn_vec_out gets each finished pass as separate done_* fields with the eight lane results, and the
+channel words of qn_vec_tree on tree_word_*. It returns out_pop in every cycle that a word leaves
+the FIFO, and qn_vec releases one reservation for it. We size the FIFO in qn_vec (OUT_DEPTH) and
+pass it down as the DEPTH parameter, because the reservation limit is computed from the same
+number.
+
 Writeback (qn_wb)
 -----------------
 
