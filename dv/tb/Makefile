@@ -40,6 +40,17 @@ VFLAGS := --cc --exe --assert $(VLINT) $(EXTRA_VFLAGS) -O2 -j $(JOBS) \
   --top-module qn_top -GARRAY_DIM=$(ARRAY_DIM) --x-initial unique --x-assign unique \
   -Mdir $(OBJ) -o Vqn_top -CFLAGS "$(CXXFLAGS_TB)"
 
+# COVERAGE=1 builds a model of its own with line, branch and cover-point counts, and every test
+# writes its counts to COV_DIR/TEST.dat. Asserts and bound checkers stay in.
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+OBJ := $(BUILD)/obj_n$(ARRAY_DIM)_cov
+BIN := $(OBJ)/Vqn_top
+COV_DIR ?= $(BUILD)/cov_n$(ARRAY_DIM)
+VFLAGS += --coverage-line --coverage-user -Mdir $(OBJ)
+RUN_ARGS += +coverage_dir=$(COV_DIR)
+endif
+
 DEFAULT_TESTS := regs checker_sanity conv_random conv_random_bwd_wide conv_layer conv_fwd_fp32 conv_wgrad \
   malformed axi_errors hard_reset soft_reset speed review_step_order review_soft_reset_queue \
   review_skip_latency review_cvt_align review_fetch_room review_commit_late_fault \

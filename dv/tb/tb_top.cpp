@@ -5,9 +5,13 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <filesystem>
 #include <string>
 
 #include "qn_tb.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 std::vector<TestEntry>& test_table() {
   static std::vector<TestEntry> table;
@@ -337,6 +341,19 @@ int main(int argc, char** argv) {
     tb.mem->report(stdout);
     printf("  %" PRIu64 " cycles\n", tb.cycles);
   }
+
+#if VM_COVERAGE
+  // counts are written after final(), one file a test
+  std::string coverage_dir = context->commandArgsPlusMatch("coverage_dir=");
+  if (!coverage_dir.empty()) {
+    coverage_dir = coverage_dir.substr(std::string("+coverage_dir=").size());
+    std::filesystem::create_directories(coverage_dir);
+    context->coveragep()->write((coverage_dir + "/" + entry->name + ".dat").c_str());
+  } else if (passed) {
+    passed = false;
+    reason = "coverage build run without +coverage_dir=";
+  }
+#endif
 
   if (passed) {
     printf("PASS %s\n", entry->name);
