@@ -20,3 +20,4 @@ dv/sva/qn_vseq_chk.sv
 dv/sva/qn_vseq_port_chk.sv
 dv/sva/qn_wb_chk.sv
 dv/sva/qn_wb_transpose_chk.sv
+dv/sva/qn_cover_chk.sv
