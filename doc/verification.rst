@@ -268,6 +268,138 @@ Mutants and formal proofs
 
 The mutation table and its rules are in doc/mutants.rst, the proofs in doc/formal.rst.
 
+Coverage
+--------
+
+``make -C dv/cov coverage TESTS="..."`` builds the N = 4 model a second time with Verilator's
+``--coverage-line --coverage-user`` (``COVERAGE=1`` of dv/tb/Makefile, into obj_n4_cov), runs the
+given top-level tests and the tests of dv/tb/tests_cov.cpp on it, merges the counts of every test
+with verilator_coverage and reports line and branch coverage of rtl/ per file and in total. The
+instrumented model keeps ``--assert`` and every bound checker, so a test that passes on it has
+passed every check of the plain build. In CI the list is TOP_N4_TESTS of the top Makefile.
+
+Line coverage counts every source line that Verilator places in a statement block, and branch
+coverage counts every if, else and case arm, with the instances of one module merged. The checkers
+of dv/sva and the testbench are left out. The flow fails when a tool, a counts file or a report
+section is missing, when a line of the counts or of dv/cov/exclusions.txt cannot be parsed, when a
+test fails, when a cover point of the table below is never hit, or when line or branch coverage of
+rtl/ is under 90%. Each line of dv/cov/exclusions.txt names a file and a line range, repeats the
+text of the first line (so an entry fails once its code moves) and gives the reason. An entry that
+excludes nothing fails as well. The uncovered lines and branches go to uncovered.txt in the build
+folder.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in dv/sva/qn_cover_chk.sv, bound to the unit
+named in the table. Verilator counts a cover point once for every clock edge at which its property
+matches, and a point of a unit with several instances (every FIFO, every scratchpad bank) counts
+when any instance hits it. The report lists every count, and the flow fails when a point is zero
+or when this table and the checker file disagree on the names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Unit
+     - Condition
+   * - ``c_cause_opcode``
+     - qn_regs
+     - An error with cause OPCODE
+   * - ``c_cause_spad_extent``
+     - qn_regs
+     - An error with cause SPAD_EXTENT
+   * - ``c_cause_mem_extent``
+     - qn_regs
+     - An error with cause MEM_EXTENT
+   * - ``c_cause_kernel``
+     - qn_regs
+     - An error with cause KERNEL
+   * - ``c_cause_align``
+     - qn_regs
+     - An error with cause ALIGN
+   * - ``c_cause_master_write``
+     - qn_regs
+     - An error with cause MASTER_WRITE
+   * - ``c_cause_field``
+     - qn_regs
+     - An error with cause FIELD
+   * - ``c_cause_step_nested``
+     - qn_regs
+     - An error with cause STEP_NESTED
+   * - ``c_cause_commit_nostep``
+     - qn_regs
+     - An error with cause COMMIT_NOSTEP
+   * - ``c_cause_commit_table``
+     - qn_regs
+     - An error with cause COMMIT_TABLE
+   * - ``c_cause_axi_slverr``
+     - qn_regs
+     - An error with cause AXI_SLVERR
+   * - ``c_cause_axi_decerr``
+     - qn_regs
+     - An error with cause AXI_DECERR
+   * - ``c_cause_fetch_slverr``
+     - qn_regs
+     - An error with cause FETCH_SLVERR
+   * - ``c_cause_fetch_decerr``
+     - qn_regs
+     - An error with cause FETCH_DECERR
+   * - ``c_cause_rec_write``
+     - qn_regs
+     - An error with cause REC_WRITE
+   * - ``c_cause_abort``
+     - qn_regs
+     - An error with cause ABORT
+   * - ``c_step_skipped``
+     - qn_regs
+     - A step ends skipped
+   * - ``c_step_done``
+     - qn_regs
+     - A step ends with its update applied
+   * - ``c_soft_reset_dma_busy``
+     - qn_top
+     - CTRL.SOFT_RESET while the DMA has transfers open
+   * - ``c_soft_reset_array_busy``
+     - qn_top
+     - CTRL.SOFT_RESET while the distributor is busy
+   * - ``c_read_error_mid_burst``
+     - qn_top
+     - An R beat with SLVERR or DECERR that is not the last of its burst
+   * - ``c_cmd_queue_full``
+     - qn_cmd_queue
+     - All 32 command queue entries in use
+   * - ``c_reads_all_slots``
+     - qn_dma_rd
+     - All 32 read slots outstanding
+   * - ``c_writes_all_outstanding``
+     - qn_dma_wr
+     - 16 write bursts outstanding
+   * - ``c_write_slverr_mid_store``
+     - qn_dma_wr
+     - A B response with SLVERR while later bursts of the store are still open
+   * - ``c_mode_a_to_b_results_queued``
+     - qn_array
+     - The first mode B slot while mode A results wait at the writeback
+   * - ``c_mode_b_to_a_results_queued``
+     - qn_array
+     - The first mode A slot while a mode B result waits at the writeback
+   * - ``c_nonfinite_last_lane_fence``
+     - qn_wb_wport
+     - A NaN or infinity in the top lane of the last word of a command
+   * - ``c_bank_conflict``
+     - qn_spad_bank
+     - Two ports request one bank in the same cycle
+   * - ``c_bank_read_write_conflict``
+     - qn_spad_bank
+     - A read port and a write port request one bank in the same cycle
+   * - ``c_bank_three_way``
+     - qn_spad_bank
+     - Three or more ports request one bank in the same cycle
+   * - ``c_fifo_full``
+     - qn_fifo
+     - A FIFO holds its full depth
+
 Continuous integration
 ----------------------
 
