@@ -9,7 +9,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 # TESTS is the N = 4 top-level list of the caller. The error, reset and cover tests are added.
 TESTS ?=
-COV_TESTS := cov_queue_full malformed axi_errors soft_reset hard_reset
+COV_TESTS := cov_queue_full cov_record_error malformed axi_errors soft_reset hard_reset regs
 ALL_TESTS := $(TESTS) $(COV_TESTS)
 
 DAT_DIR := $(BUILD)/tb/cov_n4
