@@ -44,6 +44,17 @@ VFLAGS := --cc --exe --assert $(VLINT) $(EXTRA_VFLAGS) -O2 -j $(JOBS) \
   -Mdir $(OBJ) -o Vqn_top -CFLAGS "$(filter-out -O2,$(CXXFLAGS_TB))"
 OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 
+# COVERAGE=1 builds a model of its own with line, branch and cover-point counts, and every test
+# writes its counts to COV_DIR/TEST.dat. Asserts and bound checkers stay in.
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+OBJ := $(BUILD)/obj_n$(ARRAY_DIM)_cov
+BIN := $(OBJ)/Vqn_top
+COV_DIR ?= $(BUILD)/cov_n$(ARRAY_DIM)
+VFLAGS += --coverage-line --coverage-user -Mdir $(OBJ)
+RUN_ARGS += +coverage_dir=$(COV_DIR)
+endif
+
 # Longest first, so the short tests fill the cores behind them. NAME/N runs a test as N
 # processes, each taking every Nth case of its list (+shard=K/N).
 DEFAULT_TESTS := conv_layer review_commit_late_fault step_conv conv_random/3 conv_random_bwd_wide/3 \
