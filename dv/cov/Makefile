@@ -11,6 +11,9 @@ VERILATOR_COVERAGE ?= verilator_coverage
 TESTS ?=
 COV_TESTS := cov_queue_full cov_record_error malformed axi_errors soft_reset hard_reset regs
 ALL_TESTS := $(TESTS) $(COV_TESTS)
+# conv_random/2 leaves conv_random.1of2.dat and conv_random.2of2.dat
+count_stems = $(foreach test,$(1),$(if $(findstring /,$(test)),$(foreach k,$(shell seq 1 $(lastword $(subst /, ,$(test)))),$(firstword $(subst /, ,$(test))).$(k)of$(lastword $(subst /, ,$(test)))),$(test)))
+ALL_STEMS := $(call count_stems,$(ALL_TESTS))
 
 DAT_DIR := $(BUILD)/tb/cov_n4
 MERGED := $(BUILD)/merged.dat
@@ -29,10 +32,10 @@ coverage:
 
 # A test that passed but left no counts is a failure as well.
 report:
-	@for test in $(ALL_TESTS); do \
+	@for test in $(ALL_STEMS); do \
 	  test -s $(DAT_DIR)/$$test.dat || { echo "coverage: no counts from $$test"; exit 1; }; \
 	done
-	@$(VERILATOR_COVERAGE) --write $(MERGED) $(addprefix $(DAT_DIR)/,$(addsuffix .dat,$(ALL_TESTS)))
+	@$(VERILATOR_COVERAGE) --write $(MERGED) $(addprefix $(DAT_DIR)/,$(addsuffix .dat,$(ALL_STEMS)))
 	@python3 $(ROOT)/dv/cov/cov_report.py $(MERGED) --root $(ROOT) \
 	  --exclusions $(ROOT)/dv/cov/exclusions.txt --doc $(ROOT)/doc/verification.rst \
 	  --details $(BUILD)/uncovered.txt --minimum $(MINIMUM)

@@ -380,7 +380,9 @@ int main(int argc, char** argv) {
   if (!coverage_dir.empty()) {
     coverage_dir = coverage_dir.substr(std::string("+coverage_dir=").size());
     std::filesystem::create_directories(coverage_dir);
-    context->coveragep()->write((coverage_dir + "/" + entry->name + ".dat").c_str());
+    std::string stem = entry->name;
+    if (shard_given) stem += "." + std::to_string(shard) + "of" + std::to_string(shards);
+    context->coveragep()->write((coverage_dir + "/" + stem + ".dat").c_str());
   } else if (passed) {
     passed = false;
     reason = "coverage build run without +coverage_dir=";
