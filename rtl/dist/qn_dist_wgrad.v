@@ -65,31 +65,33 @@ module qn_dist_wgrad #(
   `include "qn_isa.vh"
   `include "qn_dist_wgrad_rec.vh"
 
-  localparam integer NW = $clog2(N);
+  localparam integer LOGN = $clog2(N);
   localparam integer SLOTS = 4 * N;
   localparam integer FEEDS = SLOTS + 1;
+  localparam integer FETCH_QUEUE_DEPTH = 2;
+  localparam integer LAG_QUEUE_DEPTH = 4;
 
   // block walk
-  wire [4:0] cst_k;
-  wire [6:0] cst_h;
-  wire [6:0] cst_w;
-  wire cst_acc;
-  wire [TAG_W-1:0] cst_tag;
-  wire [2:0] cst_pl;
-  wire [2:0] cst_pr;
-  wire [6:0] cst_oh;
-  wire [6:0] cst_ow;
-  wire [2:0] cst_r;
-  wire [2:0] cst_ro;
-  wire [AW-1:0] cst_wrap;
-  wire [AW-1:0] cst_ohro;
-  wire [R_WIDTH-1:0] rec;
-  wire feed_rec_ready;
-  wire err_rec_ready;
-  wire pre_rec_ready;
-  wire iss_rec_ready;
+  wire [WG_KERNEL_W-1:0] cmd_kernel;
+  wire [WG_DIM_W-1:0] cmd_height;
+  wire [WG_DIM_W-1:0] cmd_width;
+  wire cmd_accumulate;
+  wire [TAG_W-1:0] cmd_tag;
+  wire [WG_PAD_W-1:0] cmd_pad_left;
+  wire [WG_PAD_W-1:0] cmd_pad_right;
+  wire [WG_DIM_W-1:0] cmd_out_height;
+  wire [WG_DIM_W-1:0] cmd_out_width;
+  wire [WG_WORD_W-1:0] cmd_row_words;
+  wire [WG_WORD_W-1:0] cmd_error_words;
+  wire [AW-1:0] cmd_channel_step;
+  wire [AW-1:0] cmd_error_plane;
+  wire [WG_WIDTH-1:0] record;
+  wire feed_record_ready;
+  wire error_record_ready;
+  wire preload_record_ready;
+  wire issue_record_ready;
   wire fetch_push;
-  wire pre_push;
+  wire preload_push;
   wire issue_push;
   wire restart;
   wire walk_busy;
@@ -99,229 +101,232 @@ module qn_dist_wgrad #(
       .AW   (AW),
       .CMD_W(CMD_W),
       .TAG_W(TAG_W),
-      .REC_W(R_WIDTH)
+      .REC_W(WG_WIDTH)
   ) u_walk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (start),
-      .start_cmd  (start_cmd),
-      .start_tag  (start_tag),
-      .port_idle  (port_idle),
-      .cst_k      (cst_k),
-      .cst_h      (cst_h),
-      .cst_w      (cst_w),
-      .cst_acc    (cst_acc),
-      .cst_tag    (cst_tag),
-      .cst_pl     (cst_pl),
-      .cst_pr     (cst_pr),
-      .cst_oh     (cst_oh),
-      .cst_ow     (cst_ow),
-      .cst_r      (cst_r),
-      .cst_ro     (cst_ro),
-      .cst_wrap   (cst_wrap),
-      .cst_ohro   (cst_ohro),
-      .rec        (rec),
-      .fetch_ready(feed_rec_ready && err_rec_ready),
-      .pre_ready  (pre_rec_ready),
-      .issue_ready(iss_rec_ready),
-      .fetch_push (fetch_push),
-      .pre_push   (pre_push),
-      .issue_push (issue_push),
-      .restart    (restart),
-      .busy       (walk_busy)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (start),
+      .start_cmd       (start_cmd),
+      .start_tag       (start_tag),
+      .port_idle       (port_idle),
+      .cmd_kernel      (cmd_kernel),
+      .cmd_height      (cmd_height),
+      .cmd_width       (cmd_width),
+      .cmd_accumulate  (cmd_accumulate),
+      .cmd_tag         (cmd_tag),
+      .cmd_pad_left    (cmd_pad_left),
+      .cmd_pad_right   (cmd_pad_right),
+      .cmd_out_height  (cmd_out_height),
+      .cmd_out_width   (cmd_out_width),
+      .cmd_row_words   (cmd_row_words),
+      .cmd_error_words (cmd_error_words),
+      .cmd_channel_step(cmd_channel_step),
+      .cmd_error_plane (cmd_error_plane),
+      .record          (record),
+      .fetch_ready     (feed_record_ready && error_record_ready),
+      .preload_ready   (preload_record_ready),
+      .issue_ready     (issue_record_ready),
+      .fetch_push      (fetch_push),
+      .preload_push    (preload_push),
+      .issue_push      (issue_push),
+      .restart         (restart),
+      .busy            (walk_busy)
   );
 
   // record queues
-  wire [R_WIDTH-1:0] feed_rec;
-  wire [R_WIDTH-1:0] err_rec;
-  wire [R_WIDTH-1:0] pre_rec;
-  wire [R_WIDTH-1:0] iss_rec;
-  wire feed_rec_valid;
-  wire err_rec_valid;
-  wire pre_rec_valid;
-  wire iss_rec_valid;
-  wire feed_rec_pop;
-  wire err_rec_pop;
-  wire pre_rec_pop;
-  wire iss_rec_pop;
+  wire [WG_WIDTH-1:0] feed_record;
+  wire [WG_WIDTH-1:0] error_record;
+  wire [WG_WIDTH-1:0] preload_record;
+  wire [WG_WIDTH-1:0] issue_record;
+  wire feed_record_valid;
+  wire error_record_valid;
+  wire preload_record_valid;
+  wire issue_record_valid;
+  wire feed_record_pop;
+  wire error_record_pop;
+  wire preload_record_pop;
+  wire issue_record_pop;
   // verilator lint_off UNUSEDSIGNAL
   // the record queues are never pushed without room
-  wire [1:0] feed_rec_count;
-  wire [1:0] err_rec_count;
-  wire [2:0] pre_rec_count;
-  wire [2:0] iss_rec_count;
+  wire [$clog2(FETCH_QUEUE_DEPTH+1)-1:0] feed_record_count;
+  wire [$clog2(FETCH_QUEUE_DEPTH+1)-1:0] error_record_count;
+  wire [$clog2(LAG_QUEUE_DEPTH+1)-1:0] preload_record_count;
+  wire [$clog2(LAG_QUEUE_DEPTH+1)-1:0] issue_record_count;
   // verilator lint_on UNUSEDSIGNAL
 
   qn_fifo #(
-      .WIDTH(R_WIDTH),
-      .DEPTH(2)
-  ) u_feed_rec (
+      .WIDTH(WG_WIDTH),
+      .DEPTH(FETCH_QUEUE_DEPTH)
+  ) u_feed_record (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(fetch_push),
-      .push_ready(feed_rec_ready),
-      .push_data (rec),
-      .pop_valid (feed_rec_valid),
-      .pop_ready (feed_rec_pop),
-      .pop_data  (feed_rec),
-      .count     (feed_rec_count)
+      .push_ready(feed_record_ready),
+      .push_data (record),
+      .pop_valid (feed_record_valid),
+      .pop_ready (feed_record_pop),
+      .pop_data  (feed_record),
+      .count     (feed_record_count)
   );
 
   qn_fifo #(
-      .WIDTH(R_WIDTH),
-      .DEPTH(2)
-  ) u_err_rec (
+      .WIDTH(WG_WIDTH),
+      .DEPTH(FETCH_QUEUE_DEPTH)
+  ) u_error_record (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(fetch_push),
-      .push_ready(err_rec_ready),
-      .push_data (rec),
-      .pop_valid (err_rec_valid),
-      .pop_ready (err_rec_pop),
-      .pop_data  (err_rec),
-      .count     (err_rec_count)
+      .push_ready(error_record_ready),
+      .push_data (record),
+      .pop_valid (error_record_valid),
+      .pop_ready (error_record_pop),
+      .pop_data  (error_record),
+      .count     (error_record_count)
   );
 
   // The slot issue and the preloads lag the fetchers by a block and a zero block, and the record
   // that ends the stream of a block must reach the fetchers first, so their queues are deeper.
   qn_fifo #(
-      .WIDTH(R_WIDTH),
-      .DEPTH(4)
-  ) u_pre_rec (
+      .WIDTH(WG_WIDTH),
+      .DEPTH(LAG_QUEUE_DEPTH)
+  ) u_preload_record (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(pre_push),
-      .push_ready(pre_rec_ready),
-      .push_data (rec),
-      .pop_valid (pre_rec_valid),
-      .pop_ready (pre_rec_pop),
-      .pop_data  (pre_rec),
-      .count     (pre_rec_count)
+      .push_valid(preload_push),
+      .push_ready(preload_record_ready),
+      .push_data (record),
+      .pop_valid (preload_record_valid),
+      .pop_ready (preload_record_pop),
+      .pop_data  (preload_record),
+      .count     (preload_record_count)
   );
 
   qn_fifo #(
-      .WIDTH(R_WIDTH),
-      .DEPTH(4)
-  ) u_iss_rec (
+      .WIDTH(WG_WIDTH),
+      .DEPTH(LAG_QUEUE_DEPTH)
+  ) u_issue_record (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(issue_push),
-      .push_ready(iss_rec_ready),
-      .push_data (rec),
-      .pop_valid (iss_rec_valid),
-      .pop_ready (iss_rec_pop),
-      .pop_data  (iss_rec),
-      .count     (iss_rec_count)
+      .push_ready(issue_record_ready),
+      .push_data (record),
+      .pop_valid (issue_record_valid),
+      .pop_ready (issue_record_pop),
+      .pop_data  (issue_record),
+      .count     (issue_record_count)
   );
 
   // fetchers
-  wire feed_adv;
-  wire err_adv;
+  wire feed_moved;
+  wire error_moved;
   wire feed_item_valid;
   wire feed_item_ready;
   wire [AW-1:0] feed_item_addr;
-  wire [6:0] feed_item_index;
+  wire [WG_DIM_W-1:0] feed_item_index;
   wire feed_item_read;
   wire feed_item_iter_last;
-  wire err_item_valid;
-  wire err_item_ready;
-  wire [AW-1:0] err_item_addr;
-  wire [6:0] err_item_index;
-  wire err_item_iter_last;
-  wire pre_item_valid;
-  wire pre_item_ready;
-  wire [AW-1:0] pre_item_addr;
-  wire [6:0] pre_item_index;
-  wire pre_item_read;
+  wire error_item_valid;
+  wire error_item_ready;
+  wire [AW-1:0] error_item_addr;
+  wire [WG_DIM_W-1:0] error_item_index;
+  wire error_item_iter_last;
+  wire preload_item_valid;
+  wire preload_item_ready;
+  wire [AW-1:0] preload_item_addr;
+  wire [WG_DIM_W-1:0] preload_item_index;
+  wire preload_item_read;
 
   qn_dist_wgrad_feed #(
       .N    (N),
       .AW   (AW),
-      .REC_W(R_WIDTH)
+      .REC_W(WG_WIDTH)
   ) u_feed (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cst_k         (cst_k),
-      .cst_r         (cst_r),
-      .cst_h         (cst_h),
-      .cst_oh        (cst_oh),
-      .cst_wrap      (cst_wrap),
-      .rec_valid     (feed_rec_valid),
-      .rec           (feed_rec),
-      .rec_pop       (feed_rec_pop),
-      .ahead_clear   (feed_adv),
-      .item_valid    (feed_item_valid),
-      .item_ready    (feed_item_ready),
-      .item_addr     (feed_item_addr),
-      .item_index    (feed_item_index),
-      .item_read     (feed_item_read),
-      .item_iter_last(feed_item_iter_last)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cmd_kernel      (cmd_kernel),
+      .cmd_row_words   (cmd_row_words),
+      .cmd_height      (cmd_height),
+      .cmd_out_height  (cmd_out_height),
+      .cmd_channel_step(cmd_channel_step),
+      .record_valid    (feed_record_valid),
+      .record          (feed_record),
+      .record_pop      (feed_record_pop),
+      .ahead_clear     (feed_moved),
+      .item_valid      (feed_item_valid),
+      .item_ready      (feed_item_ready),
+      .item_addr       (feed_item_addr),
+      .item_index      (feed_item_index),
+      .item_read       (feed_item_read),
+      .item_iter_last  (feed_item_iter_last)
   );
 
   qn_dist_wgrad_err #(
       .N    (N),
       .AW   (AW),
-      .REC_W(R_WIDTH)
-  ) u_err (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cst_ro        (cst_ro),
-      .cst_oh        (cst_oh),
-      .cst_ohro      (cst_ohro),
-      .rec_valid     (err_rec_valid),
-      .rec           (err_rec),
-      .rec_pop       (err_rec_pop),
-      .ahead_clear   (err_adv),
-      .item_valid    (err_item_valid),
-      .item_ready    (err_item_ready),
-      .item_addr     (err_item_addr),
-      .item_index    (err_item_index),
-      .item_iter_last(err_item_iter_last)
+      .REC_W(WG_WIDTH)
+  ) u_error (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cmd_error_words(cmd_error_words),
+      .cmd_out_height (cmd_out_height),
+      .cmd_error_plane(cmd_error_plane),
+      .record_valid   (error_record_valid),
+      .record         (error_record),
+      .record_pop     (error_record_pop),
+      .ahead_clear    (error_moved),
+      .item_valid     (error_item_valid),
+      .item_ready     (error_item_ready),
+      .item_addr      (error_item_addr),
+      .item_index     (error_item_index),
+      .item_iter_last (error_item_iter_last)
   );
 
   // Read ports. A port register holds one item, a read until its grant or an empty-word marker for
   // one cycle, so returns and markers leave the delay line in item order.
-  localparam integer K_ERR = 1;
-  localparam integer K_PRE = 2;
-  localparam integer T_INDEX = 0;
-  localparam integer T_READ = 7;
-  localparam integer T_LAST = 8;
-  localparam integer T_KIND = 9;
-  localparam integer TAG_BITS = 11;
+  localparam integer PORTS = 2;
+  localparam [WG_KIND_W-1:0] KIND_FEED = 2'd0;
+  localparam [WG_KIND_W-1:0] KIND_ERROR = 2'd1;
+  localparam [WG_KIND_W-1:0] KIND_PRELOAD = 2'd2;
+  localparam integer TAG_INDEX = 0;
+  localparam integer TAG_READ = TAG_INDEX + WG_DIM_W;
+  localparam integer TAG_LAST = TAG_READ + 1;
+  localparam integer TAG_KIND = TAG_LAST + 1;
+  localparam integer PORT_TAG_W = TAG_KIND + WG_KIND_W;
 
-  reg [1:0] port_pend;
-  reg [TAG_BITS-1:0] port_tag[0:1];
-  reg pick_pre;
-  wire [1:0] port_fire;
-  wire [1:0] port_load;
+  reg [PORTS-1:0] port_pending;
+  reg [PORT_TAG_W-1:0] port_tag[0:1];
+  reg prefer_preload;
+  wire [PORTS-1:0] port_fire;
+  wire [PORTS-1:0] port_load;
 
-  genvar gp;
+  genvar port;
   generate
-    for (gp = 0; gp < 2; gp = gp + 1) begin : g_port
-      assign port_fire[gp] = port_pend[gp] && (port_tag[gp][T_READ] ? spad_dist_rd_gnt[gp] : 1'b1);
-      assign port_load[gp] = !port_pend[gp] || port_fire[gp];
+    for (port = 0; port < PORTS; port = port + 1) begin : g_port
+      assign port_fire[port] = port_pending[port] &&
+          (port_tag[port][TAG_READ] ? spad_dist_rd_gnt[port] : 1'b1);
+      assign port_load[port] = !port_pending[port] || port_fire[port];
     end
   endgenerate
 
-  wire take_pre = pre_item_valid && (!err_item_valid || pick_pre);
+  wire take_preload = preload_item_valid && (!error_item_valid || prefer_preload);
   assign feed_item_ready = port_load[0];
-  assign err_item_ready  = port_load[1] && !take_pre;
-  assign pre_item_ready  = port_load[1] && take_pre;
+  assign error_item_ready = port_load[1] && !take_preload;
+  assign preload_item_ready = port_load[1] && take_preload;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_pend <= 2'b00;
+      port_pending <= 2'b00;
       dist_spad_rd_req <= 2'b00;
-      pick_pre <= 1'b0;
+      prefer_preload <= 1'b0;
     end else begin
       if (port_load[0]) begin
-        port_pend[0] <= feed_item_valid;
+        port_pending[0] <= feed_item_valid;
         dist_spad_rd_req[0] <= feed_item_valid && feed_item_read;
       end
       if (port_load[1]) begin
-        port_pend[1] <= err_item_valid || pre_item_valid;
-        dist_spad_rd_req[1] <= take_pre ? pre_item_read : err_item_valid;
-        if (err_item_valid && pre_item_valid) pick_pre <= !take_pre;
+        port_pending[1] <= error_item_valid || preload_item_valid;
+        dist_spad_rd_req[1] <= take_preload ? preload_item_read : error_item_valid;
+        if (error_item_valid && preload_item_valid) prefer_preload <= !take_preload;
       end
     end
   end
@@ -329,55 +334,57 @@ module qn_dist_wgrad #(
   always @(posedge clk) begin
     if (port_load[0]) begin
       dist_spad_rd_addr[0+:AW] <= feed_item_addr;
-      port_tag[0] <= {2'd0, feed_item_iter_last, feed_item_read, feed_item_index};
+      port_tag[0] <= {KIND_FEED, feed_item_iter_last, feed_item_read, feed_item_index};
     end
     if (port_load[1]) begin
-      dist_spad_rd_addr[AW+:AW] <= take_pre ? pre_item_addr : err_item_addr;
-      port_tag[1] <= take_pre ? {2'd2, 1'b0, pre_item_read, pre_item_index} :
-          {2'd1, err_item_iter_last, 1'b1, err_item_index};
+      dist_spad_rd_addr[AW+:AW] <= take_preload ? preload_item_addr : error_item_addr;
+      port_tag[1] <= take_preload ? {KIND_PRELOAD, 1'b0, preload_item_read, preload_item_index} :
+          {KIND_ERROR, error_item_iter_last, 1'b1, error_item_index};
     end
   end
 
   // return delay lines
-  reg [1:0] delay_vld[0:QN_SPAD_RD_LAT-1];
-  reg [TAG_BITS-1:0] delay_tag[0:1][0:QN_SPAD_RD_LAT-1];
-  reg [1:0] ret_vld;
-  reg [TAG_BITS-1:0] ret_tag[0:1];
-  reg [WORD_W-1:0] ret_word[0:1];
-  integer d;
-  integer q;
+  reg [PORTS-1:0] delay_valid[0:QN_SPAD_RD_LAT-1];
+  reg [PORT_TAG_W-1:0] delay_tag[0:1][0:QN_SPAD_RD_LAT-1];
+  reg [PORTS-1:0] return_valid;
+  reg [PORT_TAG_W-1:0] return_tag[0:1];
+  reg [WORD_W-1:0] return_word[0:1];
+  integer stage;
+  integer side;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (d = 0; d < QN_SPAD_RD_LAT; d = d + 1) delay_vld[d] <= 2'b00;
-      ret_vld <= 2'b00;
+      for (stage = 0; stage < QN_SPAD_RD_LAT; stage = stage + 1) delay_valid[stage] <= 2'b00;
+      return_valid <= 2'b00;
     end else begin
-      delay_vld[0] <= port_fire;
-      for (d = 1; d < QN_SPAD_RD_LAT; d = d + 1) delay_vld[d] <= delay_vld[d-1];
-      ret_vld <= delay_vld[QN_SPAD_RD_LAT-1];
+      delay_valid[0] <= port_fire;
+      for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1)
+      delay_valid[stage] <= delay_valid[stage-1];
+      return_valid <= delay_valid[QN_SPAD_RD_LAT-1];
     end
   end
 
   always @(posedge clk) begin
-    for (q = 0; q < 2; q = q + 1) begin
-      delay_tag[q][0] <= port_tag[q];
-      for (d = 1; d < QN_SPAD_RD_LAT; d = d + 1) delay_tag[q][d] <= delay_tag[q][d-1];
-      ret_tag[q]  <= delay_tag[q][QN_SPAD_RD_LAT-1];
-      ret_word[q] <= spad_dist_rd_data[q*WORD_W+:WORD_W];
+    for (side = 0; side < PORTS; side = side + 1) begin
+      delay_tag[side][0] <= port_tag[side];
+      for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1)
+      delay_tag[side][stage] <= delay_tag[side][stage-1];
+      return_tag[side]  <= delay_tag[side][QN_SPAD_RD_LAT-1];
+      return_word[side] <= spad_dist_rd_data[side*WORD_W+:WORD_W];
     end
   end
 
   // Returns are placed by their own tags, which include the empty-word markers. The checker holds
   // the reads among them to the returns that qn_dist steers here.
   // verilator lint_off UNUSEDSIGNAL
-  wire [1:0] unused_rd_valid = spad_dist_rd_valid;
+  wire [PORTS-1:0] unused_rd_valid = spad_dist_rd_valid;
   // verilator lint_on UNUSEDSIGNAL
-  assign ret_expect = delay_vld[QN_SPAD_RD_LAT-1] &
-      {delay_tag[1][QN_SPAD_RD_LAT-1][T_READ], delay_tag[0][QN_SPAD_RD_LAT-1][T_READ]};
+  assign ret_expect = delay_valid[QN_SPAD_RD_LAT-1] &
+      {delay_tag[1][QN_SPAD_RD_LAT-1][TAG_READ], delay_tag[0][QN_SPAD_RD_LAT-1][TAG_READ]};
 
-  wire feed_wr = ret_vld[0];
-  wire err_wr = ret_vld[1] && (ret_tag[1][T_KIND+:2] == K_ERR[1:0]);
-  wire pre_wr = ret_vld[1] && (ret_tag[1][T_KIND+:2] == K_PRE[1:0]);
+  wire feed_write = return_valid[0];
+  wire error_write = return_valid[1] && (return_tag[1][TAG_KIND+:WG_KIND_W] == KIND_ERROR);
+  wire preload_write = return_valid[1] && (return_tag[1][TAG_KIND+:WG_KIND_W] == KIND_PRELOAD);
 
   // streams
   wire [FEEDS*16-1:0] feed_head_data;
@@ -386,15 +393,15 @@ module qn_dist_wgrad #(
   wire feed_primed;
   wire feed_advance;
   wire feed_shift;
-  wire [N*16-1:0] err_head_data;
+  wire [N*16-1:0] error_head_data;
   // verilator lint_off UNUSEDSIGNAL
   // row lanes take their activity from the row count of the block
-  wire [N-1:0] err_head_valid;
+  wire [N-1:0] error_head_valid;
   // verilator lint_on UNUSEDSIGNAL
-  wire err_next_full;
-  wire err_primed;
-  wire err_advance;
-  wire err_shift;
+  wire error_next_full;
+  wire error_primed;
+  wire error_advance;
+  wire error_shift;
 
   qn_dist_wgrad_stream #(
       .STREAMS(FEEDS),
@@ -403,13 +410,13 @@ module qn_dist_wgrad #(
       .clk         (clk),
       .rst_n       (rst_n),
       .restart     (restart),
-      .wr_valid    (feed_wr),
-      .wr_index    (ret_tag[0][T_INDEX+:$clog2(FEEDS)]),
-      .wr_data     (ret_word[0]),
-      .wr_row_valid(ret_tag[0][T_READ]),
-      .wr_iter_last(ret_tag[0][T_LAST]),
+      .wr_valid    (feed_write),
+      .wr_index    (return_tag[0][TAG_INDEX+:$clog2(FEEDS)]),
+      .wr_data     (return_word[0]),
+      .wr_row_valid(return_tag[0][TAG_READ]),
+      .wr_iter_last(return_tag[0][TAG_LAST]),
       .next_full   (feed_next_full),
-      .adv_pulse   (feed_adv),
+      .moved       (feed_moved),
       .advance     (feed_advance),
       .shift       (feed_shift),
       .primed_out  (feed_primed),
@@ -420,57 +427,57 @@ module qn_dist_wgrad #(
   qn_dist_wgrad_stream #(
       .STREAMS(N),
       .WORD_W (WORD_W)
-  ) u_err_stream (
+  ) u_error_stream (
       .clk         (clk),
       .rst_n       (rst_n),
       .restart     (restart),
-      .wr_valid    (err_wr),
-      .wr_index    (ret_tag[1][T_INDEX+:NW]),
-      .wr_data     (ret_word[1]),
+      .wr_valid    (error_write),
+      .wr_index    (return_tag[1][TAG_INDEX+:LOGN]),
+      .wr_data     (return_word[1]),
       .wr_row_valid(1'b1),
-      .wr_iter_last(ret_tag[1][T_LAST]),
-      .next_full   (err_next_full),
-      .adv_pulse   (err_adv),
-      .advance     (err_advance),
-      .shift       (err_shift),
-      .primed_out  (err_primed),
-      .head_data   (err_head_data),
-      .head_valid  (err_head_valid)
+      .wr_iter_last(return_tag[1][TAG_LAST]),
+      .next_full   (error_next_full),
+      .moved       (error_moved),
+      .advance     (error_advance),
+      .shift       (error_shift),
+      .primed_out  (error_primed),
+      .head_data   (error_head_data),
+      .head_valid  (error_head_valid)
   );
 
   // preloads
-  wire pre_vec_valid;
-  wire [N*32-1:0] pre_vec_data;
-  wire [N-1:0] pre_vec_full;
-  wire pre_vec_pop;
-  wire pre_stream_left;
+  wire preload_vector_valid;
+  wire [N*32-1:0] preload_vector_data;
+  wire [N-1:0] preload_vector_full;
+  wire preload_vector_pop;
+  wire preload_stream_left;
 
   qn_dist_wgrad_pre #(
       .N     (N),
       .AW    (AW),
       .WORD_W(WORD_W),
-      .REC_W (R_WIDTH)
-  ) u_pre (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rec_valid    (pre_rec_valid),
-      .rec          (pre_rec),
-      .rec_pop      (pre_rec_pop),
-      .item_valid   (pre_item_valid),
-      .item_ready   (pre_item_ready),
-      .item_addr    (pre_item_addr),
-      .item_index   (pre_item_index),
-      .item_read    (pre_item_read),
-      .ret_valid    (pre_wr),
-      .ret_index    (ret_tag[1][T_INDEX+:NW+2]),
-      .ret_row_valid(ret_tag[1][T_READ]),
-      .ret_data     (ret_word[1]),
-      .vec_valid    (pre_vec_valid),
-      .vec_data     (pre_vec_data),
-      .vec_full     (pre_vec_full),
-      .vec_pop      (pre_vec_pop),
-      .walk_left    (cst_acc && walk_busy),
-      .stream_left  (pre_stream_left)
+      .REC_W (WG_WIDTH)
+  ) u_preload (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .record_valid    (preload_record_valid),
+      .record          (preload_record),
+      .record_pop      (preload_record_pop),
+      .item_valid      (preload_item_valid),
+      .item_ready      (preload_item_ready),
+      .item_addr       (preload_item_addr),
+      .item_index      (preload_item_index),
+      .item_read       (preload_item_read),
+      .return_valid    (preload_write),
+      .return_index    (return_tag[1][TAG_INDEX+:LOGN+2]),
+      .return_row_valid(return_tag[1][TAG_READ]),
+      .return_data     (return_word[1]),
+      .vector_valid    (preload_vector_valid),
+      .vector_data     (preload_vector_data),
+      .vector_full     (preload_vector_full),
+      .vector_pop      (preload_vector_pop),
+      .walk_left       (cmd_accumulate && walk_busy),
+      .stream_left     (preload_stream_left)
   );
 
   // slot issue
@@ -480,33 +487,33 @@ module qn_dist_wgrad #(
       .N    (N),
       .AW   (AW),
       .TAG_W(TAG_W),
-      .REC_W(R_WIDTH)
+      .REC_W(WG_WIDTH)
   ) u_issue (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .restart               (restart),
-      .cst_k                 (cst_k),
-      .cst_oh                (cst_oh),
-      .cst_ow                (cst_ow),
-      .cst_w                 (cst_w),
-      .cst_r                 (cst_r),
-      .cst_pl                (cst_pl),
-      .cst_pr                (cst_pr),
-      .cst_tag               (cst_tag),
-      .rec_valid             (iss_rec_valid),
-      .rec                   (iss_rec),
-      .rec_pop               (iss_rec_pop),
+      .cmd_kernel            (cmd_kernel),
+      .cmd_out_height        (cmd_out_height),
+      .cmd_out_width         (cmd_out_width),
+      .cmd_width             (cmd_width),
+      .cmd_row_words         (cmd_row_words),
+      .cmd_pad_left          (cmd_pad_left),
+      .cmd_pad_right         (cmd_pad_right),
+      .cmd_tag               (cmd_tag),
+      .record_valid          (issue_record_valid),
+      .record                (issue_record),
+      .record_pop            (issue_record_pop),
       .feed_head_data        (feed_head_data),
       .feed_head_valid       (feed_head_valid),
       .feed_next_full        (feed_next_full),
       .feed_primed           (feed_primed),
       .feed_advance          (feed_advance),
       .feed_shift            (feed_shift),
-      .err_head_data         (err_head_data),
-      .err_next_full         (err_next_full),
-      .err_primed            (err_primed),
-      .err_advance           (err_advance),
-      .err_shift             (err_shift),
+      .error_head_data       (error_head_data),
+      .error_next_full       (error_next_full),
+      .error_primed          (error_primed),
+      .error_advance         (error_advance),
+      .error_shift           (error_shift),
       .dist_arr_valid        (dist_arr_valid),
       .dist_arr_last         (dist_arr_last),
       .dist_arr_row_data     (dist_arr_row_data),
@@ -517,11 +524,11 @@ module qn_dist_wgrad #(
       .dist_arr_pre_data     (dist_arr_pre_data),
       .dist_arr_pre_full     (dist_arr_pre_full),
       .arr_dist_pre_ready    (arr_dist_pre_ready),
-      .pre_vec_valid         (pre_vec_valid),
-      .pre_vec_data          (pre_vec_data),
-      .pre_vec_full          (pre_vec_full),
-      .pre_vec_pop           (pre_vec_pop),
-      .pre_stream_left       (pre_stream_left),
+      .preload_vector_valid  (preload_vector_valid),
+      .preload_vector_data   (preload_vector_data),
+      .preload_vector_full   (preload_vector_full),
+      .preload_vector_pop    (preload_vector_pop),
+      .preload_stream_left   (preload_stream_left),
       .dist_wb_desc_valid    (dist_wb_desc_valid),
       .wb_dist_desc_ready    (wb_dist_desc_ready),
       .dist_wb_desc_base     (dist_wb_desc_base),
@@ -542,7 +549,7 @@ module qn_dist_wgrad #(
       .idle                  (issue_idle)
   );
 
-  assign idle = !walk_busy && issue_idle && (port_pend == 2'b00);
+  assign idle = !walk_busy && issue_idle && (port_pending == 2'b00);
 
 endmodule
 

@@ -8,16 +8,16 @@ module qn_dist_wgrad_err #(
     input wire clk,
     input wire rst_n,
 
-    input wire [   2:0] cst_ro,
-    input wire [   6:0] cst_oh,
-    input wire [AW-1:0] cst_ohro,
+    input wire [   2:0] cmd_error_words,
+    input wire [   6:0] cmd_out_height,
+    input wire [AW-1:0] cmd_error_plane,
 
-    input  wire             rec_valid,
+    input  wire             record_valid,
     // verilator lint_off UNUSEDSIGNAL
     // the record carries the fields of every unit
-    input  wire [REC_W-1:0] rec,
+    input  wire [REC_W-1:0] record,
     // verilator lint_on UNUSEDSIGNAL
-    output wire             rec_pop,
+    output wire             record_pop,
 
     input wire ahead_clear,
 
@@ -30,28 +30,28 @@ module qn_dist_wgrad_err #(
 
   `include "qn_dist_wgrad_rec.vh"
 
-  wire [4:0] r_rows = rec[R_ROWS+:5];
-  wire [AW-1:0] r_ebase = rec[R_EBASE+:AW];
+  wire [WG_ROWS_W-1:0] record_rows = record[WG_ROWS+:WG_ROWS_W];
+  wire [AW-1:0] record_error_base = record[WG_ERROR_BASE+:AW];
 
   reg busy;
   reg in_iter;
   reg ahead;
-  reg [6:0] oy;
-  reg [2:0] w;
-  reg [4:0] r;
-  reg [AW-1:0] orow_addr;
+  reg [WG_DIM_W-1:0] out_row;
+  reg [WG_WORD_W-1:0] word;
+  reg [WG_ROWS_W-1:0] row;
+  reg [AW-1:0] out_row_addr;
   reg [AW-1:0] addr;
 
   wire fire = item_valid && item_ready;
-  wire iter_last = (r == r_rows - 5'd1);
-  wire row_last = (w == cst_ro - 3'd1);
-  wire blk_last = row_last && (oy == cst_oh - 7'd1);
+  wire iter_last = (row == record_rows - 5'd1);
+  wire row_last = (word == cmd_error_words - 3'd1);
+  wire block_last = row_last && (out_row == cmd_out_height - 7'd1);
 
   assign item_valid = in_iter;
   assign item_addr = addr;
-  assign item_index = {2'd0, r};
+  assign item_index = {2'd0, row};
   assign item_iter_last = iter_last;
-  assign rec_pop = fire && iter_last && blk_last;
+  assign record_pop = fire && iter_last && block_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -62,8 +62,8 @@ module qn_dist_wgrad_err #(
       if (fire && iter_last) ahead <= 1'b1;
       else if (ahead_clear) ahead <= 1'b0;
 
-      if (!busy && rec_valid) busy <= 1'b1;
-      else if (rec_pop) busy <= 1'b0;
+      if (!busy && record_valid) busy <= 1'b1;
+      else if (record_pop) busy <= 1'b0;
 
       if (busy && !in_iter && !ahead) in_iter <= 1'b1;
       else if (fire && iter_last) in_iter <= 1'b0;
@@ -71,21 +71,21 @@ module qn_dist_wgrad_err #(
   end
 
   always @(posedge clk) begin
-    if (!busy && rec_valid) begin
-      oy <= 7'd0;
-      w <= 3'd0;
-      orow_addr <= r_ebase;
+    if (!busy && record_valid) begin
+      out_row <= 7'd0;
+      word <= 3'd0;
+      out_row_addr <= record_error_base;
     end else if (busy && !in_iter && !ahead) begin
-      r <= 5'd0;
-      addr <= orow_addr + {{(AW - 3) {1'b0}}, w};
+      row  <= 5'd0;
+      addr <= out_row_addr + {{(AW - 3) {1'b0}}, word};
     end else if (fire) begin
-      r <= r + 5'd1;
-      addr <= addr + cst_ohro;
+      row  <= row + 5'd1;
+      addr <= addr + cmd_error_plane;
       if (iter_last) begin
-        w <= row_last ? 3'd0 : w + 3'd1;
+        word <= row_last ? 3'd0 : word + 3'd1;
         if (row_last) begin
-          oy <= oy + 7'd1;
-          orow_addr <= orow_addr + {{(AW - 3) {1'b0}}, cst_ro};
+          out_row <= out_row + 7'd1;
+          out_row_addr <= out_row_addr + {{(AW - 3) {1'b0}}, cmd_error_words};
         end
       end
     end

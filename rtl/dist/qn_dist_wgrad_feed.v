@@ -9,18 +9,18 @@ module qn_dist_wgrad_feed #(
     input wire clk,
     input wire rst_n,
 
-    input wire [   4:0] cst_k,
-    input wire [   2:0] cst_r,
-    input wire [   6:0] cst_h,
-    input wire [   6:0] cst_oh,
-    input wire [AW-1:0] cst_wrap,
+    input wire [   4:0] cmd_kernel,
+    input wire [   2:0] cmd_row_words,
+    input wire [   6:0] cmd_height,
+    input wire [   6:0] cmd_out_height,
+    input wire [AW-1:0] cmd_channel_step,
 
-    input  wire             rec_valid,
+    input  wire             record_valid,
     // verilator lint_off UNUSEDSIGNAL
     // the record carries the fields of every unit
-    input  wire [REC_W-1:0] rec,
+    input  wire [REC_W-1:0] record,
     // verilator lint_on UNUSEDSIGNAL
-    output wire             rec_pop,
+    output wire             record_pop,
 
     input wire ahead_clear,
 
@@ -35,39 +35,39 @@ module qn_dist_wgrad_feed #(
   `include "qn_dist_wgrad_rec.vh"
 
   localparam integer SLOTS = 4 * N;
-  localparam [6:0] SLOT_CNT = SLOTS[6:0];
+  localparam [WG_DIM_W-1:0] SLOT_COUNT = SLOTS[6:0];
 
-  wire [6:0] r_slots = rec[R_SLOTS+:7];
-  wire [3:0] r_kx0 = rec[R_KX0+:4];
-  wire [3:0] r_ky0 = rec[R_KY0+:4];
-  wire [AW-1:0] r_arow = rec[R_AROW+:AW];
-  wire signed [7:0] r_iy0 = rec[R_IY0+:8];
+  wire [WG_DIM_W-1:0] record_slots = record[WG_SLOTS+:WG_DIM_W];
+  wire [WG_TAP_W-1:0] record_kx_first = record[WG_KX_FIRST+:WG_TAP_W];
+  wire [WG_TAP_W-1:0] record_ky_first = record[WG_KY_FIRST+:WG_TAP_W];
+  wire [AW-1:0] record_input_row = record[WG_INPUT_ROW+:AW];
+  wire signed [WG_IY_W-1:0] record_iy_first = record[WG_IY_FIRST+:WG_IY_W];
 
   reg busy;
   reg in_iter;
   reg ahead;
-  reg [6:0] oy;
-  reg [2:0] w;
-  reg [AW-1:0] orow_addr;
-  reg signed [7:0] orow_iy;
-  reg [6:0] j;
-  reg [3:0] ky;
+  reg [WG_DIM_W-1:0] out_row;
+  reg [WG_WORD_W-1:0] word;
+  reg [AW-1:0] out_row_addr;
+  reg signed [WG_IY_W-1:0] out_row_iy;
+  reg [WG_DIM_W-1:0] slot;
+  reg [WG_TAP_W-1:0] ky;
   reg [AW-1:0] addr;
-  reg signed [7:0] iy;
+  reg signed [WG_IY_W-1:0] iy;
 
-  wire [AW-1:0] r_ext = {{(AW - 3) {1'b0}}, cst_r};
-  wire [3:0] k_last = cst_k[3:0] - 4'd1;
+  wire [AW-1:0] row_step = {{(AW - 3) {1'b0}}, cmd_row_words};
+  wire [WG_TAP_W-1:0] kernel_last = cmd_kernel[3:0] - 4'd1;
   wire fire = item_valid && item_ready;
-  wire iter_last = (j + 7'd1 >= r_slots);
-  wire row_last = (w == cst_r - 3'd1);
-  wire blk_last = row_last && (oy == cst_oh - 7'd1);
+  wire iter_last = (slot + 7'd1 >= record_slots);
+  wire row_last = (word == cmd_row_words - 3'd1);
+  wire block_last = row_last && (out_row == cmd_out_height - 7'd1);
 
   assign item_valid = in_iter;
   assign item_addr = addr;
-  assign item_index = (j < SLOT_CNT) ? j : SLOT_CNT;
-  assign item_read = (iy >= 8'sd0) && (iy < $signed({1'b0, cst_h}));
+  assign item_index = (slot < SLOT_COUNT) ? slot : SLOT_COUNT;
+  assign item_read = (iy >= 8'sd0) && (iy < $signed({1'b0, cmd_height}));
   assign item_iter_last = iter_last;
-  assign rec_pop = fire && iter_last && blk_last;
+  assign record_pop = fire && iter_last && block_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,8 +78,8 @@ module qn_dist_wgrad_feed #(
       if (fire && iter_last) ahead <= 1'b1;
       else if (ahead_clear) ahead <= 1'b0;
 
-      if (!busy && rec_valid) busy <= 1'b1;
-      else if (rec_pop) busy <= 1'b0;
+      if (!busy && record_valid) busy <= 1'b1;
+      else if (record_pop) busy <= 1'b0;
 
       if (busy && !in_iter && !ahead) in_iter <= 1'b1;
       else if (fire && iter_last) in_iter <= 1'b0;
@@ -88,33 +88,33 @@ module qn_dist_wgrad_feed #(
 
   // group walk of one iteration
   always @(posedge clk) begin
-    if (!busy && rec_valid) begin
-      oy <= 7'd0;
-      w <= 3'd0;
-      orow_addr <= r_arow;
-      orow_iy <= r_iy0;
+    if (!busy && record_valid) begin
+      out_row <= 7'd0;
+      word <= 3'd0;
+      out_row_addr <= record_input_row;
+      out_row_iy <= record_iy_first;
     end else if (busy && !in_iter && !ahead) begin
-      j <= {3'd0, k_last} - {3'd0, r_kx0};
-      ky <= r_ky0;
-      addr <= orow_addr + {{(AW - 3) {1'b0}}, w};
-      iy <= orow_iy;
+      slot <= {3'd0, kernel_last} - {3'd0, record_kx_first};
+      ky   <= record_ky_first;
+      addr <= out_row_addr + {{(AW - 3) {1'b0}}, word};
+      iy   <= out_row_iy;
     end else if (fire) begin
-      j <= j + {2'd0, cst_k};
-      if (ky == k_last) begin
-        ky <= 4'd0;
-        addr <= addr + cst_wrap;
-        iy <= iy - $signed({4'd0, k_last});
+      slot <= slot + {2'd0, cmd_kernel};
+      if (ky == kernel_last) begin
+        ky   <= 4'd0;
+        addr <= addr + cmd_channel_step;
+        iy   <= iy - $signed({4'd0, kernel_last});
       end else begin
-        ky <= ky + 4'd1;
-        addr <= addr + r_ext;
-        iy <= iy + 8'sd1;
+        ky   <= ky + 4'd1;
+        addr <= addr + row_step;
+        iy   <= iy + 8'sd1;
       end
       if (iter_last) begin
-        w <= row_last ? 3'd0 : w + 3'd1;
+        word <= row_last ? 3'd0 : word + 3'd1;
         if (row_last) begin
-          oy <= oy + 7'd1;
-          orow_addr <= orow_addr + r_ext;
-          orow_iy <= orow_iy + 8'sd1;
+          out_row <= out_row + 7'd1;
+          out_row_addr <= out_row_addr + row_step;
+          out_row_iy <= out_row_iy + 8'sd1;
         end
       end
     end

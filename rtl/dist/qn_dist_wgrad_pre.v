@@ -13,9 +13,9 @@ module qn_dist_wgrad_pre #(
     input wire rst_n,
 
     // block records
-    input  wire             rec_valid,
-    input  wire [REC_W-1:0] rec,
-    output wire             rec_pop,
+    input  wire             record_valid,
+    input  wire [REC_W-1:0] record,
+    output wire             record_pop,
 
     // reads
     output wire          item_valid,
@@ -24,60 +24,62 @@ module qn_dist_wgrad_pre #(
     output wire [   6:0] item_index,
     output wire          item_read,
 
-    input wire              ret_valid,
-    input wire [$clog2(N)+1:0] ret_index,
-    input wire              ret_row_valid,
-    input wire [WORD_W-1:0] ret_data,
+    input wire                 return_valid,
+    input wire [$clog2(N)+1:0] return_index,
+    input wire                 return_row_valid,
+    input wire [   WORD_W-1:0] return_data,
 
     // preload vectors
-    output reg             vec_valid,
-    output reg  [N*32-1:0] vec_data,
-    output reg  [   N-1:0] vec_full,
-    input  wire            vec_pop,
+    output reg             vector_valid,
+    output reg  [N*32-1:0] vector_data,
+    output reg  [   N-1:0] vector_full,
+    input  wire            vector_pop,
 
     input  wire walk_left,
     output wire stream_left
 );
 
+  `include "qn_params.vh"
   `include "qn_dist_wgrad_rec.vh"
 
-  localparam integer NW = $clog2(N);
+  localparam integer LOGN = $clog2(N);
   localparam integer SLOTS = 4 * N;
-  localparam [6:0] SLOT_CNT = SLOTS[6:0];
-  localparam [6:0] N_CNT = N[6:0];
-  localparam integer ROW_W = (N == 16) ? 3 : NW;
+  localparam [WG_DIM_W-1:0] SLOT_COUNT = SLOTS[6:0];
+  localparam [WG_DIM_W-1:0] N_COUNT = N[6:0];
+  localparam integer PHASE_W = $clog2(QN_PHASES);
+  localparam integer ROW_W = (N == 16) ? 3 : LOGN;
   localparam integer ROW_MAX = (N == 16) ? 7 : N - 1;
   localparam [ROW_W-1:0] ROW_TOP = ROW_MAX[ROW_W-1:0];
 
-  wire [6:0] r_slots = rec[R_SLOTS+:7];
-  wire r_split = rec[R_SPLIT];
-  wire [4:0] r_rows = rec[R_ROWS+:5];
-  wire [AW-1:0] r_cbase = rec[R_CBASE+:AW];
-  wire [1:0] r_tile = rec[R_TILE+:2];
-  wire [6:0] entries = r_split ? N_CNT : SLOT_CNT;
+  wire [WG_DIM_W-1:0] record_slots = record[WG_SLOTS+:WG_DIM_W];
+  wire record_split = record[WG_SPLIT];
+  wire [WG_ROWS_W-1:0] record_rows = record[WG_ROWS+:WG_ROWS_W];
+  wire [AW-1:0] record_grad_base = record[WG_GRAD_BASE+:AW];
+  wire [WG_TILE_W-1:0] record_row_tile = record[WG_ROW_TILE+:WG_TILE_W];
+  wire [WG_DIM_W-1:0] entries = record_split ? N_COUNT : SLOT_COUNT;
 
   // half walk
   reg busy;
   reg half;
   reg filling;
-  reg [6:0] sent;
-  reg [6:0] landed;
+  reg [WG_DIM_W-1:0] sent;
+  reg [WG_DIM_W-1:0] landed;
   reg emitting;
   reg [ROW_W-1:0] row;
-  reg [1:0] phase;
+  reg [PHASE_W-1:0] phase;
 
-  wire first_half = (N == 16) ? 1'b1 : r_tile[1];
+  wire first_half = (N == 16) ? 1'b1 : record_row_tile[1];
   wire last_half = (N == 16) ? !half : 1'b1;
   wire fill_done = filling && (sent == entries) && (landed == entries);
-  wire emit = emitting && (!vec_valid || vec_pop);
+  wire emit = emitting && (!vector_valid || vector_pop);
   wire emit_last = emit && (row == {ROW_W{1'b0}}) && (phase == 2'd0);
 
   assign item_valid = filling && (sent != entries);
-  assign item_addr = r_cbase + {{(AW - 8) {1'b0}}, sent, 1'b0} + {{(AW - 1) {1'b0}}, half};
+  assign item_addr = record_grad_base + {{(AW - 8) {1'b0}}, sent, 1'b0} + {{(AW - 1) {1'b0}}, half};
   assign item_index = sent;
-  assign item_read = (sent < r_slots) && (r_rows != 5'd0);
-  assign rec_pop = emit_last && last_half;
-  assign stream_left = walk_left || rec_valid || vec_valid;
+  assign item_read = (sent < record_slots) && (record_rows != 5'd0);
+  assign record_pop = emit_last && last_half;
+  assign stream_left = walk_left || record_valid || vector_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,7 +92,7 @@ module qn_dist_wgrad_pre #(
       row <= {ROW_W{1'b0}};
       phase <= 2'd0;
     end else begin
-      if (!busy && rec_valid) begin
+      if (!busy && record_valid) begin
         busy <= 1'b1;
         filling <= 1'b1;
         half <= first_half;
@@ -117,61 +119,61 @@ module qn_dist_wgrad_pre #(
         end
       end
       if (item_valid && item_ready && !(fill_done || emit_last)) sent <= sent + 7'd1;
-      if (ret_valid && !(fill_done || emit_last)) landed <= landed + 7'd1;
+      if (return_valid && !(fill_done || emit_last)) landed <= landed + 7'd1;
     end
   end
 
   // word buffer
   reg [WORD_W-1:0] buffer[0:SLOTS-1];
-  reg [SLOTS-1:0] buffer_vld;
+  reg [SLOTS-1:0] buffer_valid;
 
   always @(posedge clk) begin
-    if (ret_valid) buffer[ret_index] <= ret_data;
+    if (return_valid) buffer[return_index] <= return_data;
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) buffer_vld <= {SLOTS{1'b0}};
-    else if (ret_valid) buffer_vld[ret_index] <= ret_row_valid;
+    if (!rst_n) buffer_valid <= {SLOTS{1'b0}};
+    else if (return_valid) buffer_valid[return_index] <= return_row_valid;
   end
 
   // vector of (row, phase)
-  wire [2:0] sub;
-  wire [4:0] row_chan;
+  wire [2:0] row_word;
+  wire [WG_ROWS_W-1:0] row_channel;
 
   generate
     if (N == 16) begin : g_two_halves
-      wire unused_tile = r_tile[0];
-      assign sub = row;
-      assign row_chan = {1'b0, half, row};
+      wire unused_tile = record_row_tile[0];
+      assign row_word = row;
+      assign row_channel = {1'b0, half, row};
     end else begin : g_one_half
-      assign sub = {r_tile[0], row};
-      assign row_chan = {{(5 - NW) {1'b0}}, row};
+      assign row_word = {record_row_tile[0], row};
+      assign row_channel = {{(WG_ROWS_W - LOGN) {1'b0}}, row};
     end
   endgenerate
-  wire row_ok = (row_chan < r_rows) && (!r_split || phase == 2'd0);
+  wire row_active = (row_channel < record_rows) && (!record_split || phase == 2'd0);
   wire [N*32-1:0] lanes;
   wire [N-1:0] lanes_full;
 
-  genvar gc;
+  genvar column;
   generate
-    for (gc = 0; gc < N; gc = gc + 1) begin : g_lane
-      wire [NW+1:0] entry = r_split ? gc : {phase, {NW{1'b0}}} + gc;
+    for (column = 0; column < N; column = column + 1) begin : g_lane
+      wire [  LOGN+1:0] entry = record_split ? column : {phase, {LOGN{1'b0}}} + column;
       wire [WORD_W-1:0] word = buffer[entry];
-      assign lanes[gc*32+:32] = word[{sub, 5'd0}+:32];
-      assign lanes_full[gc] = buffer_vld[entry] && row_ok;
+      assign lanes[column*32+:32] = word[{row_word, 5'd0}+:32];
+      assign lanes_full[column]   = buffer_valid[entry] && row_active;
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) vec_valid <= 1'b0;
-    else if (emit) vec_valid <= 1'b1;
-    else if (vec_pop) vec_valid <= 1'b0;
+    if (!rst_n) vector_valid <= 1'b0;
+    else if (emit) vector_valid <= 1'b1;
+    else if (vector_pop) vector_valid <= 1'b0;
   end
 
   always @(posedge clk) begin
     if (emit) begin
-      vec_data <= lanes;
-      vec_full <= lanes_full;
+      vector_data <= lanes;
+      vector_full <= lanes_full;
     end
   end
 

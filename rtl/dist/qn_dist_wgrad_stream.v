@@ -3,7 +3,7 @@
 // them to the current words in one step. Every stream then hands out one lane a step in lockstep.
 module qn_dist_wgrad_stream #(
     parameter integer STREAMS = 16,
-    parameter integer WORD_W = 256
+    parameter integer WORD_W  = 256
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,25 +11,25 @@ module qn_dist_wgrad_stream #(
     input wire restart,
 
     // fetcher side
-    input wire                       wr_valid,
-    input wire [$clog2(STREAMS)-1:0] wr_index,
-    input wire [         WORD_W-1:0] wr_data,
-    input wire                       wr_row_valid,
-    input wire                       wr_iter_last,
-    output reg                       next_full,
-    output wire                      adv_pulse,
+    input  wire                       wr_valid,
+    input  wire [$clog2(STREAMS)-1:0] wr_index,
+    input  wire [         WORD_W-1:0] wr_data,
+    input  wire                       wr_row_valid,
+    input  wire                       wr_iter_last,
+    output reg                        next_full,
+    output wire                       moved,
 
     // consumer side
-    input  wire                    advance,
-    input  wire                    shift,
-    output wire                    primed_out,
-    output wire [STREAMS*16-1:0]   head_data,
-    output wire [     STREAMS-1:0] head_valid
+    input  wire                  advance,
+    input  wire                  shift,
+    output wire                  primed_out,
+    output wire [STREAMS*16-1:0] head_data,
+    output wire [   STREAMS-1:0] head_valid
 );
 
-  reg [WORD_W-1:0] cur_word[0:STREAMS-1];
+  reg [WORD_W-1:0] current_word[0:STREAMS-1];
   reg [WORD_W-1:0] next_word[0:STREAMS-1];
-  reg [STREAMS-1:0] cur_valid;
+  reg [STREAMS-1:0] current_valid;
   reg [STREAMS-1:0] next_valid;
   reg primed;
 
@@ -37,14 +37,14 @@ module qn_dist_wgrad_stream #(
   wire prime = !primed && next_full;
   wire move = advance || prime;
 
-  assign adv_pulse = move;
+  assign moved = move;
   assign primed_out = primed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_full <= 1'b0;
       primed <= 1'b0;
-      cur_valid <= {STREAMS{1'b0}};
+      current_valid <= {STREAMS{1'b0}};
       next_valid <= {STREAMS{1'b0}};
     end else begin
       if (restart) primed <= 1'b0;
@@ -53,21 +53,21 @@ module qn_dist_wgrad_stream #(
       if (wr_valid && wr_iter_last) next_full <= 1'b1;
       else if (move) next_full <= 1'b0;
 
-      if (move) cur_valid <= next_valid;
+      if (move) current_valid <= next_valid;
       if (wr_valid) next_valid[wr_index] <= wr_row_valid;
     end
   end
 
-  genvar gs;
+  genvar stream;
   generate
-    for (gs = 0; gs < STREAMS; gs = gs + 1) begin : g_stream
+    for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_stream
       always @(posedge clk) begin
-        if (move) cur_word[gs] <= next_word[gs];
-        else if (shift) cur_word[gs] <= {16'd0, cur_word[gs][WORD_W-1:16]};
-        if (wr_valid && wr_index == gs) next_word[gs] <= wr_data;
+        if (move) current_word[stream] <= next_word[stream];
+        else if (shift) current_word[stream] <= {16'd0, current_word[stream][WORD_W-1:16]};
+        if (wr_valid && wr_index == stream) next_word[stream] <= wr_data;
       end
-      assign head_data[gs*16+:16] = cur_word[gs][15:0];
-      assign head_valid[gs] = cur_valid[gs];
+      assign head_data[stream*16+:16] = current_word[stream][15:0];
+      assign head_valid[stream] = current_valid[stream];
     end
   endgenerate
 

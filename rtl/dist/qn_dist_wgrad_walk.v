@@ -18,27 +18,27 @@ module qn_dist_wgrad_walk #(
     input wire             port_idle,
 
     // command constants
-    output wire [      4:0] cst_k,
-    output wire [      6:0] cst_h,
-    output wire [      6:0] cst_w,
-    output wire             cst_acc,
-    output reg  [TAG_W-1:0] cst_tag,
-    output reg  [      2:0] cst_pl,
-    output reg  [      2:0] cst_pr,
-    output reg  [      6:0] cst_oh,
-    output reg  [      6:0] cst_ow,
-    output reg  [      2:0] cst_r,
-    output reg  [      2:0] cst_ro,
-    output reg  [   AW-1:0] cst_wrap,
-    output reg  [   AW-1:0] cst_ohro,
+    output wire [      4:0] cmd_kernel,
+    output wire [      6:0] cmd_height,
+    output wire [      6:0] cmd_width,
+    output wire             cmd_accumulate,
+    output reg  [TAG_W-1:0] cmd_tag,
+    output reg  [      2:0] cmd_pad_left,
+    output reg  [      2:0] cmd_pad_right,
+    output reg  [      6:0] cmd_out_height,
+    output reg  [      6:0] cmd_out_width,
+    output reg  [      2:0] cmd_row_words,
+    output reg  [      2:0] cmd_error_words,
+    output reg  [   AW-1:0] cmd_channel_step,
+    output reg  [   AW-1:0] cmd_error_plane,
 
     // block records
-    output wire [REC_W-1:0] rec,
+    output wire [REC_W-1:0] record,
     input  wire             fetch_ready,
-    input  wire             pre_ready,
+    input  wire             preload_ready,
     input  wire             issue_ready,
     output wire             fetch_push,
-    output wire             pre_push,
+    output wire             preload_push,
     output wire             issue_push,
 
     output wire restart,
@@ -49,169 +49,187 @@ module qn_dist_wgrad_walk #(
   `include "qn_isa.vh"
   `include "qn_dist_wgrad_rec.vh"
 
-  localparam integer NW = $clog2(N);
+  localparam integer LOGN = $clog2(N);
   localparam integer SLOTS = 4 * N;
-  localparam [6:0] SLOT_CNT = SLOTS[6:0];
-  localparam [14:0] SLOT_CNT15 = SLOTS[14:0];
-  localparam [14:0] N_CNT15 = N[14:0];
-  localparam [6:0] N_ROWS = N[6:0];
+  localparam [WG_DIM_W-1:0] SLOT_COUNT = SLOTS[6:0];
+  localparam [WG_TILE_SLOTS_W-1:0] SLOT_COUNT_WIDE = SLOTS[14:0];
+  localparam [WG_TILE_SLOTS_W-1:0] N_COUNT_WIDE = N[14:0];
+  localparam [WG_DIM_W-1:0] N_ROWS = N[6:0];
+  localparam [WG_DIM_W-1:0] TILE_CHANNELS = 7'd16;
+  localparam [WG_DIM_W-1:0] TWO_TILES = 7'd32;
+  localparam integer TILE_CHANNELS_LOG = 4;
 
-  localparam [2:0] S_IDLE = 3'd0;
-  localparam [2:0] S_SETUP = 3'd1;
-  localparam [2:0] S_DISCARD = 3'd2;
-  localparam [2:0] S_PASS = 3'd3;
-  localparam [2:0] S_EMIT = 3'd4;
-  localparam [2:0] S_START = 3'd5;
-  localparam [2:0] S_ZERO = 3'd6;
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] S_IDLE = 3'd0;
+  localparam [STATE_W-1:0] S_SETUP = 3'd1;
+  localparam [STATE_W-1:0] S_DISCARD = 3'd2;
+  localparam [STATE_W-1:0] S_PASS = 3'd3;
+  localparam [STATE_W-1:0] S_EMIT = 3'd4;
+  localparam [STATE_W-1:0] S_START = 3'd5;
+  localparam [STATE_W-1:0] S_ZERO = 3'd6;
 
   // command fields
-  reg [CMD_W-1:0] cmd_q;
-  wire [3:0] f_edge = cmd_q[QN_F_ARR_EDGE_LSB+:QN_F_ARR_EDGE_W];
-  wire [2:0] f_pad = cmd_q[QN_F_ARR_PAD_LSB+:QN_F_ARR_PAD_W];
-  wire [AW-1:0] f_a = cmd_q[QN_F_ARR_A_LSB+:AW];
-  wire [AW-1:0] f_b = cmd_q[QN_F_ARR_B_LSB+:AW];
-  wire [AW-1:0] f_c = cmd_q[QN_F_ARR_C_LSB+:AW];
-  wire f_acc = cmd_q[QN_F_ARR_ACC];
-  wire [6:0] f_cin = {1'b0, cmd_q[QN_F_CONV_CIN_LSB+:QN_F_CONV_CIN_W]} + 7'd1;
-  wire [6:0] f_cout = {1'b0, cmd_q[QN_F_CONV_COUT_LSB+:QN_F_CONV_COUT_W]} + 7'd1;
-  wire [6:0] f_h = {1'b0, cmd_q[QN_F_CONV_H_LSB+:QN_F_CONV_H_W]} + 7'd1;
-  wire [6:0] f_w = {1'b0, cmd_q[QN_F_CONV_W_LSB+:QN_F_CONV_W_W]} + 7'd1;
-  wire [4:0] f_k = {1'b0, cmd_q[QN_F_CONV_K_LSB+:QN_F_CONV_K_W]} + 5'd1;
+  reg [CMD_W-1:0] command;
+  wire [3:0] field_edge = command[QN_F_ARR_EDGE_LSB+:QN_F_ARR_EDGE_W];
+  wire [WG_PAD_W-1:0] field_pad = command[QN_F_ARR_PAD_LSB+:QN_F_ARR_PAD_W];
+  wire [AW-1:0] field_input = command[QN_F_ARR_A_LSB+:AW];
+  wire [AW-1:0] field_error = command[QN_F_ARR_B_LSB+:AW];
+  wire [AW-1:0] field_grad = command[QN_F_ARR_C_LSB+:AW];
+  wire field_accumulate = command[QN_F_ARR_ACC];
+  wire [WG_DIM_W-1:0] field_cin = {1'b0, command[QN_F_CONV_CIN_LSB+:QN_F_CONV_CIN_W]} + 7'd1;
+  wire [WG_DIM_W-1:0] field_cout = {1'b0, command[QN_F_CONV_COUT_LSB+:QN_F_CONV_COUT_W]} + 7'd1;
+  wire [WG_DIM_W-1:0] field_height = {1'b0, command[QN_F_CONV_H_LSB+:QN_F_CONV_H_W]} + 7'd1;
+  wire [WG_DIM_W-1:0] field_width = {1'b0, command[QN_F_CONV_W_LSB+:QN_F_CONV_W_W]} + 7'd1;
+  wire [WG_KERNEL_W-1:0] field_kernel = {1'b0, command[QN_F_CONV_K_LSB+:QN_F_CONV_K_W]} + 5'd1;
 
   // setup, one stage a cycle
-  reg [2:0] cst_pt;
-  reg [8:0] k2;
-  reg [14:0] cst_s;
-  reg [AW-1:0] arow_first;
-  reg [1:0] setup_count;
+  localparam integer SETUP_STAGE_W = 2;
+  localparam [SETUP_STAGE_W-1:0] SETUP_PADS = 2'd0;
+  localparam [SETUP_STAGE_W-1:0] SETUP_SIZES = 2'd1;
+  localparam [SETUP_STAGE_W-1:0] SETUP_ERROR_WORDS = 2'd2;
+  localparam [SETUP_STAGE_W-1:0] SETUP_LAST = 2'd3;
 
-  wire [2:0] pb = f_edge[QN_EDGE_BOTTOM] ? f_pad : 3'd0;
-  wire [6:0] oh_full = f_h + {4'd0, cst_pt} + {4'd0, pb} - {2'd0, f_k} + 7'd1;
-  wire [6:0] ow_full = f_w + {4'd0, cst_pl} + {4'd0, cst_pr} - {2'd0, f_k} + 7'd1;
-  wire [AW-1:0] r_ext = {{(AW - 3) {1'b0}}, cst_r};
-  wire [AW-1:0] hk_rows = {{(AW - 7) {1'b0}}, f_h} - {{(AW - 5) {1'b0}}, f_k} + 1'b1;
+  reg [WG_PAD_W-1:0] pad_top;
+  reg [WG_SQUARE_W-1:0] kernel_square;
+  reg [WG_TILE_SLOTS_W-1:0] tile_slots;
+  reg [AW-1:0] input_row_first;
+  reg [SETUP_STAGE_W-1:0] setup_stage;
+
+  wire [WG_PAD_W-1:0] pad_bottom = field_edge[QN_EDGE_BOTTOM] ? field_pad : 3'd0;
+  wire [WG_DIM_W-1:0] out_height_value = field_height + {4'd0, pad_top} + {4'd0, pad_bottom} -
+      {2'd0, field_kernel} + 7'd1;
+  wire [WG_DIM_W-1:0] out_width_value = field_width + {4'd0, cmd_pad_left} +
+      {4'd0, cmd_pad_right} - {2'd0, field_kernel} + 7'd1;
+  wire [AW-1:0] row_step = {{(AW - 3) {1'b0}}, cmd_row_words};
+  wire [AW-1:0] rows_per_channel = {{(AW - 7) {1'b0}}, field_height} -
+      {{(AW - 5) {1'b0}}, field_kernel} + 1'b1;
 
   always @(posedge clk) begin
     if (start) begin
-      cmd_q   <= start_cmd;
-      cst_tag <= start_tag;
+      command <= start_cmd;
+      cmd_tag <= start_tag;
     end
-    case (setup_count)
-      2'd0: begin
-        cst_pt <= f_edge[QN_EDGE_TOP] ? f_pad : 3'd0;
-        cst_pl <= f_edge[QN_EDGE_LEFT] ? f_pad : 3'd0;
-        cst_pr <= f_edge[QN_EDGE_RIGHT] ? f_pad : 3'd0;
-        cst_r <= f_w[6:4] + {2'd0, f_w[3:0] != 4'd0};
-        k2 <= {4'd0, f_k} * {4'd0, f_k};
+    case (setup_stage)
+      SETUP_PADS: begin
+        pad_top <= field_edge[QN_EDGE_TOP] ? field_pad : 3'd0;
+        cmd_pad_left <= field_edge[QN_EDGE_LEFT] ? field_pad : 3'd0;
+        cmd_pad_right <= field_edge[QN_EDGE_RIGHT] ? field_pad : 3'd0;
+        cmd_row_words <= field_width[6:4] + {2'd0, field_width[3:0] != 4'd0};
+        kernel_square <= {4'd0, field_kernel} * {4'd0, field_kernel};
       end
-      2'd1: begin
-        cst_oh <= oh_full;
-        cst_ow <= ow_full;
-        cst_s <= {8'd0, f_cin} * {6'd0, k2};
-        cst_wrap <= hk_rows * r_ext;
-        arow_first <= f_a - {{(AW - 3) {1'b0}}, cst_pt} * r_ext;
+      SETUP_SIZES: begin
+        cmd_out_height <= out_height_value;
+        cmd_out_width <= out_width_value;
+        tile_slots <= {8'd0, field_cin} * {6'd0, kernel_square};
+        cmd_channel_step <= rows_per_channel * row_step;
+        input_row_first <= field_input - {{(AW - 3) {1'b0}}, pad_top} * row_step;
       end
-      2'd2: begin
-        cst_ro <= cst_ow[6:4] + {2'd0, cst_ow[3:0] != 4'd0};
+      SETUP_ERROR_WORDS: begin
+        cmd_error_words <= cmd_out_width[6:4] + {2'd0, cmd_out_width[3:0] != 4'd0};
       end
       default: begin
-        cst_ohro <= {{(AW - 7) {1'b0}}, cst_oh} * {{(AW - 3) {1'b0}}, cst_ro};
+        cmd_error_plane <= {{(AW - 7) {1'b0}}, cmd_out_height} *
+            {{(AW - 3) {1'b0}}, cmd_error_words};
       end
     endcase
   end
 
   // block walk
-  reg [2:0] state;
+  reg [STATE_W-1:0] state;
   reg discard_second;
-  reg [2:0] cot;
-  reg [2:0] cot_last;
-  reg [6:0] cot_rows;
-  reg [14:0] rem;
-  reg [AW-1:0] c_cot;
-  reg [AW-1:0] c_pass;
-  reg [AW-1:0] e_cot;
-  reg [AW-1:0] e_tile;
-  reg [1:0] rt;
-  reg [6:0] rt_rows;
+  reg [WG_COUT_TILE_W-1:0] cout_tile;
+  reg [WG_COUT_TILE_W-1:0] cout_tile_last;
+  reg [WG_DIM_W-1:0] cout_rows_left;
+  reg [WG_TILE_SLOTS_W-1:0] slots_left;
+  reg [AW-1:0] grad_tile_base;
+  reg [AW-1:0] grad_pass_base;
+  reg [AW-1:0] error_tile_base;
+  reg [AW-1:0] error_row_base;
+  reg [WG_TILE_W-1:0] row_tile;
+  reg [WG_DIM_W-1:0] rows_left;
 
   // pass start and the group walk that finds the next one
-  reg [3:0] p_kx0;
-  reg [3:0] p_ky0;
-  reg [AW-1:0] p_arow;
-  reg signed [7:0] p_iy0;
-  reg [6:0] g_j;
-  reg [3:0] g_ky;
-  reg [AW-1:0] g_arow;
-  reg signed [7:0] g_iy;
-  reg [SLOTS-1:0] g_mask;
-  reg g_tail;
-  reg [3:0] g_tail_off;
-  reg [3:0] n_kx0;
+  reg [WG_TAP_W-1:0] pass_kx_first;
+  reg [WG_TAP_W-1:0] pass_ky_first;
+  reg [AW-1:0] pass_input_row;
+  reg signed [WG_IY_W-1:0] pass_iy_first;
+  reg [WG_DIM_W-1:0] group_slot;
+  reg [WG_TAP_W-1:0] group_ky;
+  reg [AW-1:0] group_input_row;
+  reg signed [WG_IY_W-1:0] group_iy;
+  reg [SLOTS-1:0] group_mask;
+  reg group_tail;
+  reg [WG_TAP_W-1:0] group_tail_offset;
+  reg [WG_TAP_W-1:0] next_kx_first;
 
-  wire [3:0] k_last = f_k[3:0] - 4'd1;
-  wire signed [7:0] iy_top = -$signed({5'd0, cst_pt});
-  wire [6:0] g_first = g_j - {2'd0, f_k} + 7'd1;
+  wire [WG_TAP_W-1:0] kernel_last = field_kernel[3:0] - 4'd1;
+  wire signed [WG_IY_W-1:0] iy_top = -$signed({5'd0, pad_top});
+  wire [WG_DIM_W-1:0] group_first = group_slot - {2'd0, field_kernel} + 7'd1;
   // A last pass of more than N slots that are not a multiple of N goes as two blocks, the whole
   // phases and then the rest, because a transposed descriptor writes the same columns in every
   // phase. Both keep the sequential order of a full pass.
   reg tail_part;
-  wire rem_small = (rem <= SLOT_CNT15);
-  wire [NW-1:0] rem_low = rem[NW-1:0];
-  wire ragged = rem_small && (rem > N_CNT15) && (rem_low != {NW{1'b0}}) && !tail_part;
-  wire [6:0] pass_len = !rem_small ? SLOT_CNT : ragged ? rem[6:0] - {{(7 - NW) {1'b0}}, rem_low} :
-      rem[6:0];
-  wire walk_end = (g_j >= pass_len);
-  wire last_pass = rem_small && !ragged;
-  wire rt_last = (rt_rows <= N_ROWS);
-  wire [6:0] slots = pass_len;
+  wire slots_fit = (slots_left <= SLOT_COUNT_WIDE);
+  wire [LOGN-1:0] slots_left_low = slots_left[LOGN-1:0];
+  wire ragged = slots_fit && (slots_left > N_COUNT_WIDE) && (slots_left_low != {LOGN{1'b0}}) &&
+      !tail_part;
+  wire [WG_DIM_W-1:0] pass_length = !slots_fit ? SLOT_COUNT :
+      ragged ? slots_left[6:0] - {{(7 - LOGN) {1'b0}}, slots_left_low} : slots_left[6:0];
+  wire walk_end = (group_slot >= pass_length);
+  wire last_pass = slots_fit && !ragged;
+  wire row_tile_last = (rows_left <= N_ROWS);
 
   // block records
-  wire rec_discard = (state == S_DISCARD);
-  wire emit = (state == S_EMIT) && fetch_ready && (pre_ready || !f_acc) && issue_ready;
-  wire emit_discard = rec_discard && issue_ready;
-  wire final_pass = last_pass && (cot == cot_last);
+  wire discard_block = (state == S_DISCARD);
+  wire emit = (state == S_EMIT) && fetch_ready && (preload_ready || !field_accumulate) &&
+      issue_ready;
+  wire emit_discard = discard_block && issue_ready;
+  wire final_pass = last_pass && (cout_tile == cout_tile_last);
 
   // At N = 4 an output-channel tile of at most eight channels never reaches its second FP32
   // word, so we close the pass with a block that has no rows and only writes that word as +0.
-  wire need_zero = (N == 4) && !rt[1];
-  wire rec_zero = (state == S_ZERO);
-  wire emit_zero = rec_zero && issue_ready && (pre_ready || !f_acc);
-  wire pass_done = (emit && rt_last && !need_zero) || emit_zero;
+  wire need_zero = (N == 4) && !row_tile[1];
+  wire zero_block = (state == S_ZERO);
+  wire emit_zero = zero_block && issue_ready && (preload_ready || !field_accumulate);
+  wire pass_done = (emit && row_tile_last && !need_zero) || emit_zero;
 
-  assign rec[R_FMASK+:SLOTS] = g_mask;
-  assign rec[R_TAIL] = g_tail;
-  assign rec[R_TAIL_OFF+:4] = g_tail_off;
-  assign rec[R_SLOTS+:7] = slots;
-  assign rec[R_SPLIT] = (rem <= N_CNT15) && !tail_part;
-  assign rec[R_ROWS+:5] = rec_zero ? 5'd0 : rt_last ? rt_rows[4:0] : N_ROWS[4:0];
-  assign rec[R_DISCARD] = rec_discard;
-  assign rec[R_ARM] = rec_discard && !discard_second;
-  assign rec[R_LAST] = !rec_discard && final_pass && (rec_zero || (rt_last && !need_zero));
-  assign rec[R_CBASE+:AW] = c_pass;
-  assign rec[R_TILE+:2] = rec_zero ? 2'd2 : rt;
-  assign rec[R_COMPLETE] = rec_discard || rec_zero || rt_last || ((N == 4) && rt[0]);
-  assign rec[R_KX0+:4] = p_kx0;
-  assign rec[R_AROW+:AW] = p_arow;
-  assign rec[R_IY0+:8] = p_iy0;
-  assign rec[R_EBASE+:AW] = e_tile;
-  assign rec[R_KY0+:4] = p_ky0;
-  assign rec[R_STREAM_LAST] = (state == S_EMIT) && final_pass && rt_last;
+  assign record[WG_FEED_MASK+:SLOTS] = group_mask;
+  assign record[WG_TAIL] = group_tail;
+  assign record[WG_TAIL_OFFSET+:WG_TAP_W] = group_tail_offset;
+  assign record[WG_SLOTS+:WG_DIM_W] = pass_length;
+  assign record[WG_SPLIT] = (slots_left <= N_COUNT_WIDE) && !tail_part;
+  assign record[WG_ROWS+:WG_ROWS_W] = zero_block ? 5'd0 :
+      row_tile_last ? rows_left[4:0] : N_ROWS[4:0];
+  assign record[WG_DISCARD] = discard_block;
+  assign record[WG_ARM] = discard_block && !discard_second;
+  assign record[WG_LAST] = !discard_block && final_pass &&
+      (zero_block || (row_tile_last && !need_zero));
+  assign record[WG_GRAD_BASE+:AW] = grad_pass_base;
+  assign record[WG_ROW_TILE+:WG_TILE_W] = zero_block ? 2'd2 : row_tile;
+  assign record[WG_COMPLETE] = discard_block || zero_block || row_tile_last ||
+      ((N == 4) && row_tile[0]);
+  assign record[WG_KX_FIRST+:WG_TAP_W] = pass_kx_first;
+  assign record[WG_INPUT_ROW+:AW] = pass_input_row;
+  assign record[WG_IY_FIRST+:WG_IY_W] = pass_iy_first;
+  assign record[WG_ERROR_BASE+:AW] = error_row_base;
+  assign record[WG_KY_FIRST+:WG_TAP_W] = pass_ky_first;
+  assign record[WG_STREAM_LAST] = (state == S_EMIT) && final_pass && row_tile_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= S_IDLE;
-      setup_count <= 2'd0;
+      setup_stage <= SETUP_PADS;
       discard_second <= 1'b0;
     end else begin
       case (state)
         S_IDLE: begin
-          setup_count <= 2'd0;
+          setup_stage <= SETUP_PADS;
           if (start) state <= S_SETUP;
         end
         S_SETUP: begin
-          if (setup_count != 2'd3) setup_count <= setup_count + 2'd1;
+          if (setup_stage != SETUP_LAST) setup_stage <= setup_stage + 2'd1;
           else if (port_idle) begin
-            state <= f_acc ? S_DISCARD : S_START;
+            state <= field_accumulate ? S_DISCARD : S_START;
             discard_second <= 1'b0;
           end
         end
@@ -231,7 +249,7 @@ module qn_dist_wgrad_walk #(
           if (emit_zero) state <= final_pass ? S_IDLE : S_START;
         end
         default: begin
-          if (emit && rt_last) state <= need_zero ? S_ZERO : final_pass ? S_IDLE : S_START;
+          if (emit && row_tile_last) state <= need_zero ? S_ZERO : final_pass ? S_IDLE : S_START;
         end
       endcase
     end
@@ -239,99 +257,99 @@ module qn_dist_wgrad_walk #(
 
   always @(posedge clk) begin
     if (state == S_SETUP) begin
-      cot <= 3'd0;
-      cot_last <= f_cout[6:4] - {2'd0, f_cout[3:0] == 4'd0};
-      cot_rows <= f_cout;
-      rt_rows <= (f_cout > 7'd16) ? 7'd16 : f_cout;
-      rt <= 2'd0;
-      rem <= cst_s;
+      cout_tile <= 3'd0;
+      cout_tile_last <= field_cout[6:4] - {2'd0, field_cout[3:0] == 4'd0};
+      cout_rows_left <= field_cout;
+      rows_left <= (field_cout > TILE_CHANNELS) ? TILE_CHANNELS : field_cout;
+      row_tile <= 2'd0;
+      slots_left <= tile_slots;
       tail_part <= 1'b0;
-      c_cot <= f_c;
-      c_pass <= f_c;
-      e_cot <= f_b;
-      e_tile <= f_b;
-      p_kx0 <= 4'd0;
-      p_ky0 <= 4'd0;
-      p_arow <= arow_first;
-      p_iy0 <= iy_top;
+      grad_tile_base <= field_grad;
+      grad_pass_base <= field_grad;
+      error_tile_base <= field_error;
+      error_row_base <= field_error;
+      pass_kx_first <= 4'd0;
+      pass_ky_first <= 4'd0;
+      pass_input_row <= input_row_first;
+      pass_iy_first <= iy_top;
     end
 
     // group walk from the pass start
     if (state == S_SETUP || pass_done) begin
-      g_mask <= {SLOTS{1'b0}};
-      g_tail <= 1'b0;
+      group_mask <= {SLOTS{1'b0}};
+      group_tail <= 1'b0;
     end
     if (state == S_PASS) begin
       if (!walk_end) begin
-        g_mask[g_j[NW+1:0]] <= 1'b1;
-        g_j <= g_j + {2'd0, f_k};
-        if (g_ky == k_last) begin
-          g_ky   <= 4'd0;
-          g_arow <= g_arow + cst_wrap;
-          g_iy   <= iy_top;
+        group_mask[group_slot[LOGN+1:0]] <= 1'b1;
+        group_slot <= group_slot + {2'd0, field_kernel};
+        if (group_ky == kernel_last) begin
+          group_ky <= 4'd0;
+          group_input_row <= group_input_row + cmd_channel_step;
+          group_iy <= iy_top;
         end else begin
-          g_ky   <= g_ky + 4'd1;
-          g_arow <= g_arow + r_ext;
-          g_iy   <= g_iy + 8'sd1;
+          group_ky <= group_ky + 4'd1;
+          group_input_row <= group_input_row + row_step;
+          group_iy <= group_iy + 8'sd1;
         end
       end else begin
-        if (g_j < SLOT_CNT) g_mask[g_j[NW+1:0]] <= 1'b1;
-        g_tail <= (g_j >= SLOT_CNT) && (g_first < SLOT_CNT);
-        g_tail_off <= g_j[3:0] - SLOT_CNT[3:0];
-        n_kx0 <= pass_len[3:0] - g_first[3:0];
+        if (group_slot < SLOT_COUNT) group_mask[group_slot[LOGN+1:0]] <= 1'b1;
+        group_tail <= (group_slot >= SLOT_COUNT) && (group_first < SLOT_COUNT);
+        group_tail_offset <= group_slot[3:0] - SLOT_COUNT[3:0];
+        next_kx_first <= pass_length[3:0] - group_first[3:0];
       end
     end else if (state == S_START) begin
-      g_j <= {3'd0, k_last} - {3'd0, p_kx0};
-      g_ky <= p_ky0;
-      g_arow <= p_arow;
-      g_iy <= p_iy0;
+      group_slot <= {3'd0, kernel_last} - {3'd0, pass_kx_first};
+      group_ky <= pass_ky_first;
+      group_input_row <= pass_input_row;
+      group_iy <= pass_iy_first;
     end
 
     // row tiles, passes and output-channel tiles
-    if (emit && !rt_last) begin
-      rt <= rt + 2'd1;
-      rt_rows <= rt_rows - N_ROWS;
-      e_tile <= e_tile + (cst_ohro << NW);
+    if (emit && !row_tile_last) begin
+      row_tile <= row_tile + 2'd1;
+      rows_left <= rows_left - N_ROWS;
+      error_row_base <= error_row_base + (cmd_error_plane << LOGN);
     end
     if (pass_done) begin
-      rt <= 2'd0;
+      row_tile <= 2'd0;
       if (!last_pass) begin
-        rt_rows <= (cot_rows > 7'd16) ? 7'd16 : cot_rows;
-        e_tile <= e_cot;
-        rem <= rem - {8'd0, pass_len};
-        c_pass <= c_pass + {{(AW - 8) {1'b0}}, pass_len, 1'b0};
+        rows_left <= (cout_rows_left > TILE_CHANNELS) ? TILE_CHANNELS : cout_rows_left;
+        error_row_base <= error_tile_base;
+        slots_left <= slots_left - {8'd0, pass_length};
+        grad_pass_base <= grad_pass_base + {{(AW - 8) {1'b0}}, pass_length, 1'b0};
         tail_part <= ragged;
-        p_kx0 <= n_kx0;
-        p_ky0 <= g_ky;
-        p_arow <= g_arow;
-        p_iy0 <= g_iy;
+        pass_kx_first <= next_kx_first;
+        pass_ky_first <= group_ky;
+        pass_input_row <= group_input_row;
+        pass_iy_first <= group_iy;
       end else begin
         tail_part <= 1'b0;
-        cot <= cot + 3'd1;
-        cot_rows <= cot_rows - 7'd16;
-        rt_rows <= (cot_rows > 7'd32) ? 7'd16 : cot_rows - 7'd16;
-        e_cot <= e_cot + (cst_ohro << 4);
-        e_tile <= e_cot + (cst_ohro << 4);
-        rem <= cst_s;
-        c_cot <= c_cot + {cst_s[AW-2:0], 1'b0};
-        c_pass <= c_cot + {cst_s[AW-2:0], 1'b0};
-        p_kx0 <= 4'd0;
-        p_ky0 <= 4'd0;
-        p_arow <= arow_first;
-        p_iy0 <= iy_top;
+        cout_tile <= cout_tile + 3'd1;
+        cout_rows_left <= cout_rows_left - TILE_CHANNELS;
+        rows_left <= (cout_rows_left > TWO_TILES) ? TILE_CHANNELS : cout_rows_left - TILE_CHANNELS;
+        error_tile_base <= error_tile_base + (cmd_error_plane << TILE_CHANNELS_LOG);
+        error_row_base <= error_tile_base + (cmd_error_plane << TILE_CHANNELS_LOG);
+        slots_left <= tile_slots;
+        grad_tile_base <= grad_tile_base + {tile_slots[AW-2:0], 1'b0};
+        grad_pass_base <= grad_tile_base + {tile_slots[AW-2:0], 1'b0};
+        pass_kx_first <= 4'd0;
+        pass_ky_first <= 4'd0;
+        pass_input_row <= input_row_first;
+        pass_iy_first <= iy_top;
       end
     end
   end
 
-  assign cst_k = f_k;
-  assign cst_h = f_h;
-  assign cst_w = f_w;
-  assign cst_acc = f_acc;
+  assign cmd_kernel = field_kernel;
+  assign cmd_height = field_height;
+  assign cmd_width = field_width;
+  assign cmd_accumulate = field_accumulate;
 
   assign fetch_push = emit;
-  assign pre_push = (emit || emit_zero) && f_acc;
+  assign preload_push = (emit || emit_zero) && field_accumulate;
   assign issue_push = emit || emit_discard || emit_zero;
-  assign restart = (state == S_SETUP) && (setup_count == 2'd3) && port_idle;
+  assign restart = (state == S_SETUP) && (setup_stage == SETUP_LAST) && port_idle;
   assign busy = (state != S_IDLE);
 
 endmodule
