@@ -311,8 +311,53 @@ than N slots, one output position q goes through the array per quad, all four ph
 error of the same position. A last pass of at most N slots uses only the columns, and position q
 goes in the slot of phase q mod 4, so each slot then advances one position per cycle. The block
 walker (qn_dist_wgrad_walk) takes the blocks in the order output-channel tile, pass, row tile, so
-the row tiles that share a gradient word are consecutive. Every block ends with a quad of last slots that has no active lane. For a 16-channel
-3×3 layer at N = 16 that gives blocks of 64, 64 and 16 slots, the last one split.
+the row tiles that share a gradient word are consecutive. Every block ends with a quad of last
+slots that has no active lane. For a 16-channel 3×3 layer at N = 16 that gives blocks of 64, 64
+and 16 slots, the last one split.
+
+The walker hands each block to the four consumers as one record, whose fields are named in
+qn_dist_wgrad_rec.vh. Each consumer takes it from its own queue (two entries for the input and
+error fetchers, four for the preload transposer and the slot issue).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record field
+     - Width
+     - Meaning
+   * - WG_FEED_MASK
+     - 4N
+     - Slots that hold the last kx tap of a (ci, ky) group and take a new input value
+   * - WG_TAIL, WG_TAIL_OFFSET
+     - 1, 4
+     - The last group runs past the pass, and which of the registers past slot 4N − 1 takes its value
+   * - WG_SLOTS
+     - 7
+     - Slots of the pass
+   * - WG_SPLIT
+     - 1
+     - Last pass of at most N slots, one position per slot
+   * - WG_ROWS
+     - 5
+     - Output channels of the row tile, 0 for a zero block
+   * - WG_DISCARD, WG_ARM
+     - 1, 1
+     - Discard swap group of ACC, and the first of them, which arms the preload stream
+   * - WG_LAST, WG_COMPLETE
+     - 1, 1
+     - Last block of the command, and the descriptor complete bit
+   * - WG_GRAD_BASE, WG_ROW_TILE
+     - AW, 2
+     - Gradient address of the pass (C + 2·(tile·S + pass_base)) and the row tile
+   * - WG_KX_FIRST, WG_KY_FIRST, WG_IY_FIRST, WG_INPUT_ROW
+     - 4, 4, 8, AW
+     - The kx and ky taps, input row (iy) and its address for the first group of the pass
+   * - WG_ERROR_BASE
+     - AW
+     - Address of the first error row of the row tile
+   * - WG_STREAM_LAST
+     - 1
+     - Last block of the command with positions, whose final word steps do not wait for a next word
 
 The column lanes come from a chain of slot registers (the skewed window). Every position shifts
 the chain by one. A register holding the last kx tap of a (ci, ky) group takes the next value of
