@@ -68,6 +68,7 @@ module qn_dist_wgrad #(
   localparam integer LOGN = $clog2(N);
   localparam integer SLOTS = 4 * N;
   localparam integer FEEDS = SLOTS + 1;
+  localparam integer LANE_W = 16;
   localparam integer FETCH_QUEUE_DEPTH = 2;
   localparam integer LAG_QUEUE_DEPTH = 4;
 
@@ -387,13 +388,13 @@ module qn_dist_wgrad #(
   wire preload_write = return_valid[1] && (return_tag[1][TAG_KIND+:WG_KIND_W] == KIND_PRELOAD);
 
   // streams
-  wire [FEEDS*16-1:0] feed_head_data;
+  wire [FEEDS*LANE_W-1:0] feed_head_data;
   wire [FEEDS-1:0] feed_head_valid;
   wire feed_next_full;
   wire feed_primed;
   wire feed_advance;
   wire feed_shift;
-  wire [N*16-1:0] error_head_data;
+  wire [N*LANE_W-1:0] error_head_data;
   // verilator lint_off UNUSEDSIGNAL
   // row lanes take their activity from the row count of the block
   wire [N-1:0] error_head_valid;

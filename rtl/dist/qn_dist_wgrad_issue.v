@@ -92,6 +92,8 @@ module qn_dist_wgrad_issue #(
   localparam integer LOGN = $clog2(N);
   localparam integer SLOTS = 4 * N;
   localparam integer PHASE_W = $clog2(QN_PHASES);
+  localparam integer LANE_W = 16;
+  localparam [3:0] LAST_LANE = 4'hF;
   localparam integer CHAIN = SLOTS + 15;
   localparam integer COUNT_W = $clog2(N + 1);
   localparam integer MACS_W = $clog2(N * N + 1);
@@ -125,7 +127,7 @@ module qn_dist_wgrad_issue #(
   wire block_end = row_end && (out_row == cmd_out_height - 7'd1);
 
   // error stream step after a position
-  wire error_word_end = (out_col[3:0] == 4'hF) || row_end;
+  wire error_word_end = (out_col[3:0] == LAST_LANE) || row_end;
   wire error_final = record_stream_last && block_end;
   wire error_ready = !error_word_end || error_final || error_next_full;
   wire no_positions = record_discard || (record_rows == 5'd0);
@@ -155,12 +157,12 @@ module qn_dist_wgrad_issue #(
   wire signed [WG_IY_W-1:0] width_signed = $signed({1'b0, cmd_width});
   wire signed [WG_IY_W-1:0] input_col_last = width_signed - 8'sd1 + $signed({5'd0, cmd_pad_right});
   wire signed [WG_IY_W-1:0] input_col_first = -$signed({5'd0, cmd_pad_left});
-  wire signed [WG_IY_W-1:0] word_top = $signed({1'b0, cmd_row_words - 3'd1, 4'hF});
+  wire signed [WG_IY_W-1:0] word_top = $signed({1'b0, cmd_row_words - 3'd1, LAST_LANE});
   wire signed [WG_IY_W-1:0] last_word = $signed({1'b0, cmd_row_words - 3'd1, 4'h0});
   wire input_col_inside = (input_col >= 8'sd0) && (input_col < width_signed);
   wire input_col_word = (input_col >= 8'sd0) && (input_col <= word_top);
   wire feed_word_end = input_col_word &&
-      ((input_col[3:0] == 4'hF) || (input_col == input_col_last));
+      ((input_col[3:0] == LAST_LANE) || (input_col == input_col_last));
   wire feed_final = record_stream_last && (feed_row == cmd_out_height - 7'd1) &&
       (input_col >= last_word);
   wire [WG_KERNEL_W-1:0] pops_added = !position_end ? 5'd0 : !row_end ? 5'd1 :
@@ -190,33 +192,33 @@ module qn_dist_wgrad_issue #(
   end
 
   // skewed window
-  reg [15:0] chain_data[0:CHAIN-1];
-  reg [CHAIN-1:0] chain_valid;
+  reg [LANE_W-1:0] chain_data  [0:CHAIN-1];
+  reg [ CHAIN-1:0] chain_valid;
 
   genvar link;
   generate
     for (link = 0; link < CHAIN; link = link + 1) begin : g_chain
-      wire [15:0] upper_data;
+      wire [LANE_W-1:0] upper_data;
       wire upper_valid;
       wire feed_here;
-      wire [15:0] feed_data;
+      wire [LANE_W-1:0] feed_data;
       wire feed_valid;
       if (link < SLOTS) begin : g_real
         assign feed_here  = record_feed_mask[link];
-        assign feed_data  = feed_head_data[link*16+:16];
+        assign feed_data  = feed_head_data[link*LANE_W+:LANE_W];
         assign feed_valid = feed_head_valid[link];
       end else begin : g_virtual
         localparam integer OFFSET_VALUE = link - SLOTS;
         localparam [WG_TAP_W-1:0] OFFSET = OFFSET_VALUE[3:0];
         assign feed_here  = record_tail && (record_tail_offset == OFFSET);
-        assign feed_data  = feed_head_data[SLOTS*16+:16];
+        assign feed_data  = feed_head_data[SLOTS*LANE_W+:LANE_W];
         assign feed_valid = feed_head_valid[SLOTS];
       end
       if (link < CHAIN - 1) begin : g_upper
         assign upper_data  = chain_data[link+1];
         assign upper_valid = chain_valid[link+1];
       end else begin : g_top
-        assign upper_data  = 16'd0;
+        assign upper_data  = {LANE_W{1'b0}};
         assign upper_valid = 1'b0;
       end
       always @(posedge clk) begin
@@ -232,7 +234,7 @@ module qn_dist_wgrad_issue #(
 
   // lanes of the next slot
   wire [PHASE_W-1:0] column_group = record_split ? 2'd0 : next_phase;
-  wire [N*16-1:0] col_data_next;
+  wire [N*LANE_W-1:0] col_data_next;
   wire [N-1:0] col_act_next;
   wire [N-1:0] row_act_next;
   wire lanes_active = position_issue || (!record_split && quad && !swap);
@@ -242,7 +244,7 @@ module qn_dist_wgrad_issue #(
     for (column = 0; column < N; column = column + 1) begin : g_col
       localparam [LOGN-1:0] COLUMN = column;
       wire [LOGN+2:0] slot = {1'b0, column_group, COLUMN};
-      assign col_data_next[column*16+:16] = chain_data[slot];
+      assign col_data_next[column*LANE_W+:LANE_W] = chain_data[slot];
       assign col_act_next[column] = chain_valid[slot] &&
           ({{(4 - LOGN) {1'b0}}, slot} < record_slots) && lanes_active;
       assign row_act_next[column] = (column < record_rows) && lanes_active;

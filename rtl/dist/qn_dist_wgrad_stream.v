@@ -27,6 +27,8 @@ module qn_dist_wgrad_stream #(
     output wire [   STREAMS-1:0] head_valid
 );
 
+  localparam integer LANE_W = 16;
+
   reg [WORD_W-1:0] current_word[0:STREAMS-1];
   reg [WORD_W-1:0] next_word[0:STREAMS-1];
   reg [STREAMS-1:0] current_valid;
@@ -63,10 +65,11 @@ module qn_dist_wgrad_stream #(
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_stream
       always @(posedge clk) begin
         if (move) current_word[stream] <= next_word[stream];
-        else if (shift) current_word[stream] <= {16'd0, current_word[stream][WORD_W-1:16]};
+        else if (shift)
+          current_word[stream] <= {{LANE_W{1'b0}}, current_word[stream][WORD_W-1:LANE_W]};
         if (wr_valid && wr_index == stream) next_word[stream] <= wr_data;
       end
-      assign head_data[stream*16+:16] = current_word[stream][15:0];
+      assign head_data[stream*LANE_W+:LANE_W] = current_word[stream][LANE_W-1:0];
       assign head_valid[stream] = current_valid[stream];
     end
   endgenerate
