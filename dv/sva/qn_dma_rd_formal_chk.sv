@@ -91,9 +91,11 @@ module qn_dma_rd_formal_chk (
       if (dma_cmd_rd_done) queue_head <= queue_head + 3'd1;
       queue_count <= queue_count + 4'(ld_valid && ld_ready) - 4'(dma_cmd_rd_done);
 
+      // The proof bounds how long ARREADY stays low and the testbench memory does not, so the
+      // age restarts on every stalled AR cycle.
       for (int slot = 0; slot < 32; slot++) begin
-        idle_age[slot] <= (rd_slot_busy[slot] && !outstanding[slot] && idle_age[slot] != 4'd15) ?
-                          idle_age[slot] + 4'd1 : 4'd0;
+        idle_age[slot] <= (rd_slot_busy[slot] && !outstanding[slot] && !(axi_arvalid && !axi_arready) &&
+                           idle_age[slot] != 4'd15) ? idle_age[slot] + 4'd1 : 4'd0;
       end
     end
   end
