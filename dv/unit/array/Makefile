@@ -2,7 +2,11 @@
 ROOT      ?= .
 BUILD     ?= $(ROOT)/build/array
 VERILATOR ?= verilator
-VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique
+# Evaluation code and harness build at -O1 and construction code at -O0, far faster than -O2.
+# Keep -O out of -CFLAGS, because it would override these levels.
+OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
+VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique \
+             -MAKEFLAGS "$(OPT_FLAGS)"
 TB_DIR    := $(ROOT)/dv/unit/array
 FP_FILES  := $(ROOT)/rtl/common/qn_fp_unpack.v $(ROOT)/rtl/common/qn_bf16_mul.v \
              $(ROOT)/rtl/common/qn_fp_add.v $(ROOT)/rtl/common/qn_fp_mul.v \

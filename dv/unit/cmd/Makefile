@@ -2,8 +2,11 @@
 ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD     ?= $(ROOT)/build/cmd/unit
 VERILATOR ?= verilator
+# Evaluation code and harness build at -O1 and construction code at -O0, far faster than -O2.
+# Keep -O out of -CFLAGS, because it would override these levels.
+OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique \
-             --x-initial unique -CFLAGS "-O2 -std=c++17"
+             --x-initial unique -CFLAGS -std=c++17 -MAKEFLAGS "$(OPT_FLAGS)"
 TB_DIR    := $(ROOT)/dv/unit/cmd
 CMD_SRC   := $(shell grep -v '^+' $(ROOT)/rtl/cmd.f | sed 's|^|$(ROOT)/|')
 CHECKERS  := $(ROOT)/dv/sva/qn_cmd_chk.sv $(ROOT)/dv/sva/qn_cmd_sb_chk.sv \

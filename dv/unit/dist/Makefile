@@ -3,6 +3,9 @@ ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD     ?= $(ROOT)/build/dist
 N         ?= 16
 VERILATOR ?= verilator
+# Evaluation code and harness build at -O1 and construction code at -O0, far faster than -O2.
+# Keep -O out of -CFLAGS, because it would override these levels.
+OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 TB_DIR    := $(ROOT)/dv/unit/dist
 OBJ       := $(BUILD)/obj_n$(N)
 BIN       := $(BUILD)/tb_dist_n$(N)
@@ -10,7 +13,7 @@ RTL       := $(ROOT)/rtl/common/qn_fifo.v $(ROOT)/rtl/common/qn_ram_sp.v \
              $(wildcard $(ROOT)/rtl/dist/qn_dist*.v)
 SVA       := $(ROOT)/dv/sva/qn_dist_chk.sv $(ROOT)/dv/sva/qn_fifo_chk.sv
 VFLAGS    := --cc --exe --build --assert -Wall -j 2 --top-module qn_dist -GN=$(N) -I$(ROOT)/rtl/include \
-             -CFLAGS "-O2 -ffp-contract=off -DTB_N=$(N)" --Mdir $(OBJ)
+             -CFLAGS "-ffp-contract=off -DTB_N=$(N)" -MAKEFLAGS "$(OPT_FLAGS)" --Mdir $(OBJ)
 RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 
 .PHONY: all run clean

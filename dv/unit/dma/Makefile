@@ -4,12 +4,15 @@ BUILD     ?= $(ROOT)/build/dma
 SEEDS     ?= 1 2
 ARGS      ?=
 VERILATOR ?= verilator
+# Evaluation code and harness build at -O1 and construction code at -O0, far faster than -O2.
+# Keep -O out of -CFLAGS, because it would override these levels.
+OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 OUT       := $(abspath $(BUILD))
 BIN       := $(OUT)/tb_dma
 SVA       := dv/sva/qn_dma_chk.sv dv/sva/qn_dma_rd_chk.sv dv/sva/qn_dma_wr_chk.sv dv/sva/qn_fifo_chk.sv
 DEPS      := $(ROOT)/dv/unit/dma/tb_dma.cpp $(ROOT)/dv/tb/qn_axi_mem.h $(ROOT)/rtl/dma.f \
              $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/dma.f) $(SVA))
-CFLAGS    := -std=c++17 -O2 -I$(ROOT)/dv/tb
+CFLAGS    := -std=c++17 -I$(ROOT)/dv/tb
 VFLAGS    := --cc --exe --build --assert -Wall -O2 -j 2 -Irtl/include \
              --x-assign unique --x-initial unique --top-module qn_dma
 
@@ -19,7 +22,7 @@ all: $(BIN)
 
 $(BIN): $(DEPS)
 	mkdir -p $(OUT)/obj
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -Mdir $(OUT)/obj -CFLAGS "$(CFLAGS)" -MAKEFLAGS "-j2" \
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -Mdir $(OUT)/obj -CFLAGS "$(CFLAGS)" -MAKEFLAGS "-j2 $(OPT_FLAGS)" \
 	  -o $(BIN) -f rtl/dma.f $(SVA) dv/unit/dma/tb_dma.cpp
 
 run: $(BIN)

@@ -3,8 +3,11 @@ ROOT      ?= .
 BUILD     ?= $(ROOT)/build/spadwb/wb
 N         ?= 16
 VERILATOR ?= verilator
+# Evaluation code and harness build at -O1 and construction code at -O0, far faster than -O2.
+# Keep -O out of -CFLAGS, because it would override these levels.
+OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique \
-             -GN=$(N) -CFLAGS -DTB_N=$(N)
+             -GN=$(N) -CFLAGS -DTB_N=$(N) -MAKEFLAGS "$(OPT_FLAGS)"
 TB_DIR    := $(ROOT)/dv/unit/wb
 WB_SRC    := $(shell grep -v '^+' $(ROOT)/rtl/wb.f | sed 's|^|$(ROOT)/|')
 CHECKERS  := $(ROOT)/dv/sva/qn_wb_chk.sv $(ROOT)/dv/sva/qn_wb_b_chk.sv $(ROOT)/dv/sva/qn_wb_transpose_chk.sv $(ROOT)/dv/sva/qn_fifo_chk.sv $(ROOT)/dv/sva/qn_rr_arb_chk.sv
