@@ -3,8 +3,8 @@ ROOT      ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD     ?= $(ROOT)/build/dist
 N         ?= 16
 VERILATOR ?= verilator
-# Evaluation code and harness build at -O1 and construction code at -O0, far faster than -O2.
-# Keep -O out of -CFLAGS, because it would override these levels.
+# Evaluation code and harness build at -O1, construction code at -O0 and the Verilator runtime
+# at -O2, as in the top-level testbench. Keep -O out of -CFLAGS, because it overrides these.
 OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 TB_DIR    := $(ROOT)/dv/unit/dist
 OBJ       := $(BUILD)/obj_n$(N)

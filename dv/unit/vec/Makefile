@@ -2,8 +2,8 @@
 ROOT ?= $(abspath ../../..)
 BUILD ?= $(ROOT)/build/vec
 SEED ?= 1
-# Evaluation code and harness build at -O1 and construction code at -O0, far faster than -O2.
-# Keep -O out of -CFLAGS, because it would override these levels.
+# Evaluation code and harness build at -O1, construction code at -O0 and the Verilator runtime
+# at -O2, as in the top-level testbench. Keep -O out of -CFLAGS, because it overrides these.
 OPT_FLAGS = OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 
 SOURCES = $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/rtl/vec.f))) \
