@@ -2,11 +2,7 @@
 ROOT      ?= .
 BUILD     ?= $(ROOT)/build/spadwb/spad
 VERILATOR ?= verilator
-# Evaluation code and harness build at -O1, construction code at -O0 and the Verilator runtime
-# at -O2, as in the top-level testbench. Keep -O out of -CFLAGS, because it overrides these.
-OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
-VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique \
-             -MAKEFLAGS "$(OPT_FLAGS)"
+VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique
 TB_DIR    := $(ROOT)/dv/unit/spad
 SPAD_SRC  := $(shell grep -v '^+' $(ROOT)/rtl/spad.f | sed 's|^|$(ROOT)/|')
 CHECKERS  := $(ROOT)/dv/sva/qn_spad_chk.sv $(ROOT)/dv/sva/qn_rr_arb_chk.sv

@@ -3,11 +3,8 @@ ROOT      ?= .
 BUILD     ?= $(ROOT)/build/spadwb/wb
 N         ?= 16
 VERILATOR ?= verilator
-# Evaluation code and harness build at -O1, construction code at -O0 and the Verilator runtime
-# at -O2, as in the top-level testbench. Keep -O out of -CFLAGS, because it overrides these.
-OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique \
-             -GN=$(N) -CFLAGS -DTB_N=$(N) -MAKEFLAGS "$(OPT_FLAGS)"
+             -GN=$(N) -CFLAGS -DTB_N=$(N)
 TB_DIR    := $(ROOT)/dv/unit/wb
 WB_SRC    := $(shell grep -v '^+' $(ROOT)/rtl/wb.f | sed 's|^|$(ROOT)/|')
 CHECKERS  := $(ROOT)/dv/sva/qn_wb_chk.sv $(ROOT)/dv/sva/qn_wb_b_chk.sv $(ROOT)/dv/sva/qn_wb_transpose_chk.sv $(ROOT)/dv/sva/qn_fifo_chk.sv $(ROOT)/dv/sva/qn_rr_arb_chk.sv
