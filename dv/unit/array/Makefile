@@ -2,7 +2,11 @@
 ROOT      ?= .
 BUILD     ?= $(ROOT)/build/array
 VERILATOR ?= verilator
-VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique
+# Evaluation code and harness build at -O1, construction code at -O0 and the Verilator runtime
+# at -O2, as in the top-level testbench. Keep -O out of -CFLAGS, because it overrides these.
+OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
+VFLAGS    := --cc --exe --build --assert -Wall -j 2 -I$(ROOT)/rtl/include --x-assign unique --x-initial unique \
+             -MAKEFLAGS "$(OPT_FLAGS)"
 TB_DIR    := $(ROOT)/dv/unit/array
 FP_FILES  := $(ROOT)/rtl/common/qn_fp_unpack.v $(ROOT)/rtl/common/qn_bf16_mul.v \
              $(ROOT)/rtl/common/qn_fp_add.v $(ROOT)/rtl/common/qn_fp_mul.v \
