@@ -734,9 +734,11 @@ At N = 4 the random convolutions are cheap, because the case list keeps every ca
 10,000 cycles there. conv_random took 32 s and conv_random_bwd_wide 36 s of user time in two
 shards each. At N = 16 a cycle costs far more, so the three sharded tests are split in three.
 
-The unit testbenches and the model self-check are unchanged. Built and run one at a time
-(``make test-unit JOBS=1``, each build on two jobs) the ten unit testbenches took 906 s of user
-time, and ``make test-model`` took 27 s.
+Built and run one at a time (``make test-unit JOBS=1``, each build on two jobs) the ten unit
+testbenches took 906 s of user time, and ``make test-model`` took 27 s. The array, dist, dma and
+cmd testbenches now build at the same levels as the top-level model, which took their sum to about
+750 s of CPU with identical output. spad, wb, regs and vec keep Verilator's default levels because
+-O1 saved them nothing.
 
 Adding up the user times, the test step now needs about 2,400 s of CPU: 910 s for the unit
 testbenches, 400 s for the N = 16 model, 250 s for the N = 4 model, 610 s for the N = 16 tests,
@@ -745,5 +747,4 @@ cores. The longest chain of the step (the Verilator run and the C++ of the N = 1
 longest test) takes about two and a half minutes, so the step is limited by the cores and not by
 that chain. We therefore expect about five and a half minutes for ``make test`` and about eight for
 lint, elab and test together. This is an estimate from parts measured under load, not a timed CI
-run, and the next ``bash .ci/run`` will give the real figure. The unit testbenches are now the
-largest share, and three of them (dist, cmd, dma) still compile every file at -O2.
+run, and the next ``bash .ci/run`` will give the real figure.
