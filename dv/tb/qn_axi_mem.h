@@ -689,9 +689,23 @@ class QnAxiMem {
     for (size_t i = 0; i < burst.data.size(); i++) dut_store(burst.addr + i, burst.data[i]);
   }
 
+  // AXI keeps writes of one ID in order, so an earlier overlapping burst of the same ID lands
+  // first even when its own random apply cycle is later.
+  void apply_in_order(size_t index) {
+    WriteBurst& burst = writes_[index];
+    if (burst.applied) return;
+    uint64_t end = burst.addr + burst.data.size();
+    for (size_t earlier = 0; earlier < index; earlier++) {
+      const WriteBurst& other = writes_[earlier];
+      if (other.applied || other.id != burst.id) continue;
+      if (other.addr < end && burst.addr < other.addr + other.data.size()) apply_in_order(earlier);
+    }
+    apply(burst);
+  }
+
   void apply_due_writes() {
-    for (auto& burst : writes_)
-      if (burst.apply_cycle <= cycle_) apply(burst);
+    for (size_t i = 0; i < writes_.size(); i++)
+      if (writes_[i].apply_cycle <= cycle_) apply_in_order(i);
   }
 
   void drive_b() {

@@ -234,6 +234,30 @@ void error_test() {
   expect(!mem.failed(), "error traffic flagged a violation");
 }
 
+// Writes of one ID to overlapping addresses must land in issue order, whatever their latency.
+void write_order_test() {
+  Pins pins;
+  QnAxiMem mem(QN_AXI_BIND(&pins), 81);
+  mem.config.write_latency = 40;
+  mem.config.latency_jitter = 200;
+  Manager manager(pins, mem, 82);
+  std::mt19937_64 rng(83);
+  for (int i = 0; i < 300; i++) {
+    int len = int(rng() % 4);
+    manager.aw_todo.push_back({0, 0x8000 + (rng() % 8) * 32, len});
+  }
+  expect(run_until(manager, mem, 400000), "overlapping writes did not drain");
+
+  int wrong = 0;
+  for (const auto& entry : manager.shadow) {
+    uint8_t byte;
+    mem.read(entry.first, &byte, 1);
+    wrong += byte != entry.second;
+  }
+  expect(wrong == 0, std::to_string(wrong) + " bytes hold an older write");
+  expect(!mem.failed(), "overlapping traffic flagged a violation");
+}
+
 // Each case breaks one rule and must be reported.
 void violation_test() {
   struct Case {
@@ -363,6 +387,7 @@ void ring_test() {
 int main() {
   traffic_test();
   error_test();
+  write_order_test();
   violation_test();
   ring_test();
   if (failures) {
