@@ -806,8 +806,10 @@ Vector operations
 A vector command works on maps of CH channels of H×W elements, read and written in their formats.
 Element-wise results are computed in FP32 from FP32-widened inputs and rounded once to the output
 format. Pad lanes of the output are written as +0. An element-wise command may write its output
-over one of its inputs exactly (same address, format and shape); any other overlap between a
-command's output and its inputs gives unspecified values in the overlapping words.
+over one of its inputs exactly (same address, format and shape). Any other overlap between a
+command's output and one of its inputs makes every output word of the command unspecified, also
+the words that overlap nothing, because the unit can read an input word after the output has
+overwritten it.
 
 .. list-table::
    :header-rows: 1

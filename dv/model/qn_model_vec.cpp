@@ -221,7 +221,23 @@ void QnModel::run_vector(uint32_t index, const Command& cmd) {
     }
   }
 
-  store_outputs(index, command_operands(cmd), outputs, gradient);
+  // The unit streams the output while it still reads the inputs, so a partial overlap can feed
+  // overwritten input words into output words that overlap nothing.
+  std::vector<Operand> operands = command_operands(cmd);
+  bool aliased = false;
+  for (const auto& out : operands) {
+    if (!out.output) continue;
+    for (const auto& in : operands) {
+      if (in.output || out.last < in.first || in.last < out.first) continue;
+      bool exact = out.map && in.map && out.first == in.first && out.last == in.last &&
+                   out.fp32 == in.fp32;
+      if (!exact) aliased = true;
+    }
+  }
+  if (aliased)
+    for (auto& out : outputs) out.known = false;
+
+  store_outputs(index, operands, outputs, gradient);
 }
 
 }  // namespace qn

@@ -542,10 +542,11 @@ static void test_vector() {
   check_eq(bench.lane16(67, 0), 0x3F80, "cvt tie to even");
   check_eq(bench.lane16(67, 1), 0x7FC0, "cvt nan");
 
-  // partial overlap gives unknown words
+  // partial overlap leaves the whole output unknown
   bench.load_words(70, {fp32_word({1}), fp32_word({2})});
   bench.issue(vec(QN_OP_SCALE, 70, 0, 71, 1, 1, 16, true, false, true, 1.0f));
-  check(!model.spad_known(71) && model.spad_known(72), "partial overlap unknown");
+  check(!model.spad_known(71) && !model.spad_known(72), "partial overlap unknown");
+  check(model.spad_known(70), "input below the output untouched");
 
   // sigmoid without a table, then with a linear test table
   if (!model.has_sigmoid_table()) {

@@ -1231,7 +1231,7 @@ QN_TEST(stream_case_load_error_in_step) {
 }
 
 // C starts 40 words above A. Output words 180 to 203 overlap no input, but they are computed from
-// A words 140 to 163, which the first output words overwrite.
+// A words 140 to 163, which the first output words overwrite, so no output word is checked.
 QN_TEST(stream_case_partial_overlap) {
   run_case(tb, {qn_add({100, false}, {300, false}, {140, false}, 1, 64, 16)});
 }
