@@ -653,7 +653,7 @@ void QnModel::screen(const Word& word, int format, bool gradient) {
 }
 
 void QnModel::store_outputs(uint32_t index, const std::vector<Operand>& operands,
-                            const std::vector<Output>& outputs, bool gradient) {
+                            const std::vector<Output>& outputs, bool gradient, bool accumulate) {
   // a result built from unknown words is unknown
   bool inputs_known = true;
   for (const auto& op : operands) {
@@ -679,8 +679,10 @@ void QnModel::store_outputs(uint32_t index, const std::vector<Operand>& operands
   }
 
   bool uncertain = false;
+  // an accumulating command adds to the word it replaces
   for (const auto& out : outputs) {
-    if (!inputs_known || !out.known || clobbered[out.addr]) {
+    bool prior_known = !accumulate || spad_known_[out.addr];
+    if (!inputs_known || !out.known || !prior_known || clobbered[out.addr]) {
       spad_known_[out.addr] = false;
       uncertain = true;
       continue;

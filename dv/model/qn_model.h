@@ -173,7 +173,8 @@ class QnModel {
 
   // scratchpad write with screening
   void store_outputs(uint32_t index, const std::vector<Operand>& operands,
-                     const std::vector<Output>& outputs, bool gradient);
+                     const std::vector<Output>& outputs, bool gradient,
+                     bool accumulate = false);
   void screen(const Word& word, int format, bool gradient);
 
   int array_dim_;

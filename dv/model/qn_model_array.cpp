@@ -83,7 +83,7 @@ void QnModel::run_conv(uint32_t index, const Command& cmd) {
 
   for (size_t i = 0; i < gradient.size(); i++)
     outputs.push_back({f.c + static_cast<int>(i), gradient[i], QN_FMT_FP32, true});
-  store_outputs(index, command_operands(cmd), outputs, true);
+  store_outputs(index, command_operands(cmd), outputs, true, f.acc);
 }
 
 void QnModel::run_fc(uint32_t index, const Command& cmd) {
@@ -106,7 +106,7 @@ void QnModel::run_fc(uint32_t index, const Command& cmd) {
       }
     }
     result.append_to(outputs, f.fp32 ? QN_FMT_FP32 : QN_FMT_BF16);
-    store_outputs(index, command_operands(cmd), outputs, false);
+    store_outputs(index, command_operands(cmd), outputs, false, f.acc);
     return;
   }
 
@@ -125,7 +125,7 @@ void QnModel::run_fc(uint32_t index, const Command& cmd) {
       }
     }
     result.append_to(outputs, f.fp32 ? QN_FMT_FP32 : QN_FMT_BF16);
-    store_outputs(index, command_operands(cmd), outputs, true);
+    store_outputs(index, command_operands(cmd), outputs, true, f.acc);
     return;
   }
 
@@ -144,7 +144,7 @@ void QnModel::run_fc(uint32_t index, const Command& cmd) {
     }
   }
   result.append_to(outputs, QN_FMT_FP32);
-  store_outputs(index, command_operands(cmd), outputs, true);
+  store_outputs(index, command_operands(cmd), outputs, true, f.acc);
 }
 
 }  // namespace qn

@@ -466,6 +466,14 @@ static void test_fc() {
   bench.load_words(65, {fp32_word({0.5f})});
   bench.issue(fc(QN_OP_OUTER, 60, 62, 65, 2, 1, 1, false, true));
   check(bench.lane32(65, 0) == 11.5f, "outer acc");
+
+  // ACC onto an unknown word gives an unknown word
+  bench.model.spad_forget(66, 1);
+  bench.issue(fc(QN_OP_OUTER, 60, 62, 66, 2, 1, 1, false, true));
+  check(!bench.model.spad_known(66), "outer acc onto unknown");
+  bench.model.spad_forget(52, 1);
+  bench.issue(fc(QN_OP_FC_BWD, 30, 32, 52, 1, 2, 2, true, true));
+  check(!bench.model.spad_known(52), "fc backward acc onto unknown");
 }
 
 // vector unit
