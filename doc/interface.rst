@@ -998,12 +998,13 @@ Errors and faults
 
 A fault is a malformed command, an error completion, a ring fetch error or an abort. Each records
 ERR_INDEX and ERR_CAUSE and raises ERROR. A fault inside a step sets the fault flag, so the step is
-skipped. Every later command up to and including that step's COMMIT is discarded, and the COMMIT
-closes the step as a skip. A malformed STEP_BEGIN inside a step is discarded in the same way,
-without clearing the step's flags. A fault outside a step sets the pending-fault flag, which faults
-every later step at its STEP_BEGIN until firmware clears it with CTRL.PEND_CLEAR. A step faulted by
-the pending-fault flag records no error and discards nothing. Its commands run and its COMMIT
-skips. Commands discarded after a fault are not checked and record nothing.
+skipped. After a malformed command, a ring fetch error or an abort, every later command up to and
+including that step's COMMIT is discarded, and the COMMIT closes the step as a skip. Error
+completions are imprecise and are described below. A malformed STEP_BEGIN inside a step is discarded
+in the same way, without clearing the step's flags. A fault outside a step sets the pending-fault
+flag, which faults every later step at its STEP_BEGIN until firmware clears it with CTRL.PEND_CLEAR.
+A step faulted by the pending-fault flag records no error and discards nothing. Its commands run and
+its COMMIT skips. Commands discarded after a fault are not checked and record nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1015,7 +1016,8 @@ skips. Commands discarded after a fault are not checked and record nothing.
      - AXI_SLVERR, AXI_DECERR
      - A load or store got SLVERR or DECERR. The DMA stops issuing bursts for the command, completes
        every outstanding transaction, drops error data and completes the command with the error.
-       Loaded words of a failed load are unspecified. The engine keeps accepting commands.
+       The words a failed load writes and the memory a failed store writes are unspecified. The
+       engine keeps accepting commands.
    * - 0x12, 0x13
      - FETCH_SLVERR, FETCH_DECERR
      - A ring fetch got SLVERR or DECERR (see The command ring)
@@ -1026,11 +1028,37 @@ skips. Commands discarded after a fault are not checked and record nothing.
      - ABORT
      - CTRL.ABORT was written. ERR_INDEX is the index of the next command to dispatch.
 
+Error completions
+~~~~~~~~~~~~~~~~~
+
+An error completion is known only when its response arrives, and the engine keeps dispatching
+younger commands of the step until then, so that loads can overlap compute. We therefore treat bus
+errors as imprecise, as most DMA engines do. The error takes effect when the response arrives. Each
+command between the failing load or store and the step's COMMIT may have run in full or been
+discarded. The scratchpad words these commands write and the memory they store to are unspecified.
+The COMMIT itself runs as usual and closes the step as a skip, so every master word and BF16 copy
+stays bit-identical.
+
+A command in that window can fault as well, because it is malformed or gets an error response of its
+own. Its fault may be recorded before or after the error completion, so ERR_INDEX and ERR_CAUSE hold
+either fault, and the first-fault cause of the step's health record may be the cause of either. The
+non-finite count and the non-finite and overflow skip causes of the step count the results of the
+commands that ran, so they are unspecified as well.
+
+For example, take STEP_BEGIN at index 10, a LOAD at 11 that gets SLVERR, a RELU at 12, a malformed
+command at 13 and the COMMIT at 14. The RELU output is unspecified. ERR_INDEX is 11 with ERR_CAUSE
+0x10, or 13 with the cause of the malformed command, and the record holds either cause. The step is
+skipped with the fault cause bit set.
+
+Outside a step the same rule holds for the registers. ERR_INDEX and ERR_CAUSE are written when the
+error response arrives, so a malformed command or another error completion behind the failing load
+or store may be recorded before or after it, and the registers keep the fault recorded last.
+
 Ordering
 --------
 
 Commands take effect as if they ran one at a time in ring order. The engine overlaps them only where
-no result can tell. A command does not start while an older unfinished command writes a scratchpad
+no result can tell. Error completions are the exception (see Errors and faults). A command does not start while an older unfinished command writes a scratchpad
 word it reads or writes, or reads a word it writes, judged on operand hulls. A store finishes when
 its last write response has arrived, and a load or compute command when its last scratchpad word is
 written. A load does not read memory that an older unfinished store writes, and a store does not

@@ -66,6 +66,7 @@ void QnModel::hard_reset() {
   h_known_.fill(0xFFFFFFFFu);
   halted_ = false;
   pending_ = false;
+  err_order_known_ = true;
 
   in_step_ = false;
   discarding_ = false;
@@ -73,7 +74,9 @@ void QnModel::hard_reset() {
   nonfinite_count_ = 0;
   overflow_flag_ = fault_flag_ = pending_flag_ = skipped_raised_ = false;
   first_fault_cause_ = 0;
+  first_fault_known_ = true;
   step_uncertain_ = false;
+  behind_error_ = false;
 }
 
 // system memory
@@ -161,6 +164,9 @@ void QnModel::raise_skipped() {
 }
 
 void QnModel::fault(uint32_t index, uint32_t cause) {
+  // a fault behind an error completion may reach the registers before it
+  err_order_known_ = !behind_error_;
+  if (behind_error_) first_fault_known_ = false;
   err_index_ = index;
   err_cause_ = cause;
   raise(QN_IRQ_ERROR);
@@ -218,6 +224,7 @@ bool QnModel::apb_write(uint32_t offset, uint32_t value) {
           pending_ = true;
           in_step_ = false;
           discarding_ = false;
+          behind_error_ = false;
         }
         halted_ = false;
         raise(QN_IRQ_SOFT_RESET);
@@ -356,6 +363,7 @@ uint32_t QnModel::reg_known_mask(uint32_t offset) const {
   offset &= 0xFFF;
   if (offset >= QN_REG_PERF_CYC_LO && offset <= QN_REG_PERF_MAC_HI) return 0;
   if (offset >= QN_REG_H_STEP && offset <= QN_REG_H_FLAGS) return h_known_[(offset - QN_REG_H_STEP) / 4];
+  if ((offset == QN_REG_ERR_INDEX || offset == QN_REG_ERR_CAUSE) && !err_order_known_) return 0;
   return 0xFFFFFFFFu;
 }
 
@@ -572,6 +580,7 @@ void QnModel::execute(uint32_t index, const Command& cmd) {
   int op = static_cast<int>(cmd.get(QN_F_OP));
 
   if (discarding_) {
+    if (behind_error_ && op != QN_OP_COMMIT) run_behind_error(index, cmd);
     log(EventKind::Discarded, index, op);
     if (op == QN_OP_COMMIT) commit(index, cmd);
     return;
@@ -600,6 +609,50 @@ void QnModel::execute(uint32_t index, const Command& cmd) {
     commit(index, cmd);
 }
 
+// The engine may have dispatched this command before the error response arrived. Whatever it
+// writes becomes unknown, and a fault it would raise may be recorded ahead of the error.
+void QnModel::run_behind_error(uint32_t index, const Command& cmd) {
+  int op = static_cast<int>(cmd.get(QN_F_OP));
+  if (validate(cmd)) {
+    err_order_known_ = false;
+    first_fault_known_ = false;
+    return;
+  }
+
+  bool wrote = false;
+  if (dma_opcode(op)) {
+    DmaFields f(cmd);
+    int span = f.cvt ? 64 : 32;
+    for (int p = 0; p < f.len2; p++) {
+      for (int r = 0; r < f.len1; r++) {
+        for (int w = 0; w < f.len0; w++) {
+          uint64_t beat = f.mem_row(p, r) + static_cast<uint64_t>(w) * span;
+          if (axi_error(beat, span, !f.load)) {
+            err_order_known_ = false;
+            first_fault_known_ = false;
+          }
+          if (f.load) {
+            spad_known_[f.spad_word(p, r, w)] = false;
+            wrote = true;
+          } else {
+            mem_forget(beat, span);
+          }
+        }
+      }
+    }
+  } else {
+    for (const auto& operand : command_operands(cmd)) {
+      if (!operand.output) continue;
+      spad_forget(operand.first, operand.last - operand.first + 1);
+      wrote = true;
+    }
+  }
+
+  // what it wrote was screened or not
+  if (wrote) step_uncertain_ = true;
+  log(EventKind::Uncertain, index, op, 0, 0, "may have run behind an error completion");
+}
+
 void QnModel::step_begin(uint32_t index) {
   nonfinite_count_ = 0;
   overflow_flag_ = false;
@@ -607,6 +660,7 @@ void QnModel::step_begin(uint32_t index) {
   pending_flag_ = false;
   skipped_raised_ = false;
   first_fault_cause_ = 0;
+  first_fault_known_ = true;
   step_uncertain_ = false;
 
   if (exp_held_) exp_ = std::max<int>(exp_written_, -126);

@@ -156,6 +156,7 @@ class QnModel {
 
   // command flow
   void execute(uint32_t index, const Command& cmd);
+  void run_behind_error(uint32_t index, const Command& cmd);
   int validate(const Command& cmd) const;
   void fault(uint32_t index, uint32_t cause);
   void raise(uint32_t cause_bit);
@@ -221,6 +222,7 @@ class QnModel {
   std::array<uint32_t, 4> h_known_{0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu};
   bool halted_ = false;
   bool pending_ = false;
+  bool err_order_known_ = true;
 
   // open step
   bool in_step_ = false;
@@ -232,7 +234,12 @@ class QnModel {
   bool pending_flag_ = false;
   bool skipped_raised_ = false;
   uint32_t first_fault_cause_ = 0;
+  bool first_fault_known_ = true;
   bool step_uncertain_ = false;
+
+  // An error completion in the step leaves every later command up to the COMMIT free to have
+  // run or not.
+  bool behind_error_ = false;
 };
 
 }  // namespace qn

@@ -190,6 +190,7 @@ void QnModel::commit(uint32_t index, const Command& cmd) {
   uint64_t addr = rec_base_ + 32 * slot;
   if (axi_error(addr, 32, true)) {
     mem_forget(addr, 32);
+    err_order_known_ = true;
     err_index_ = index;
     err_cause_ = QN_CAUSE_REC_WRITE;
     pending_ = true;
@@ -203,6 +204,7 @@ void QnModel::commit(uint32_t index, const Command& cmd) {
     for (int i = 0; i < 4; i++)
       for (int b = 0; b < 4; b++)
         if (((h_known_[i] >> (8 * b)) & 0xFFu) != 0xFFu) mem_forget(addr + 4 * i + b, 1);
+    if (!first_fault_known_) mem_forget(addr + 16, 4);
   }
 
   h_step_ = step_count_;
@@ -214,6 +216,7 @@ void QnModel::commit(uint32_t index, const Command& cmd) {
 
   in_step_ = false;
   discarding_ = false;
+  behind_error_ = false;
 }
 
 }  // namespace qn

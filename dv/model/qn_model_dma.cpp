@@ -45,6 +45,7 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
       fault(index, resp == 3 ? QN_CAUSE_AXI_DECERR : QN_CAUSE_AXI_SLVERR);
       for (const auto& out : outputs) spad_known_[out.addr] = false;
       if (in_step_) step_uncertain_ = true;
+      if (in_step_) behind_error_ = true;
       return;
     }
 
@@ -111,6 +112,7 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
   if (resp) {
     fault(index, resp == 3 ? QN_CAUSE_AXI_DECERR : QN_CAUSE_AXI_SLVERR);
     for (const auto& beat : beats) mem_forget(beat.first, 32);
+    if (in_step_) behind_error_ = true;
     return;
   }
 

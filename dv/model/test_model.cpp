@@ -874,6 +874,37 @@ static void test_validation() {
 }
 
 static void test_faults() {
+  // error completion in a step: later commands up to COMMIT may have run
+  {
+    Bench late;
+    late.model.mem_write(kData, fp32_word({1.0f}).data(), 32);
+    late.model.add_error_range(kData + 0x8000, kData + 0x801F, 2, true, false);
+    late.issue(dma(QN_OP_LOAD, 500, kData, 1));
+    late.issue(dma(QN_OP_LOAD, 501, kData, 1));
+    late.issue(dma(QN_OP_STORE, 500, kData + 0x100, 1));
+    late.issue(op(QN_OP_STEP_BEGIN));
+    uint32_t load_index = late.head();
+    late.issue(dma(QN_OP_LOAD, 400, kData + 0x8000, 1));
+    late.issue(dma(QN_OP_LOAD, 500, kData, 1));
+    late.issue(dma(QN_OP_STORE, 501, kData + 0x100, 1));
+    check(!late.model.spad_known(500) && late.model.spad_known(501), "load behind error unknown");
+    check(!late.model.mem_known(kData + 0x100), "store behind error unknown");
+    check_eq(late.reg(QN_REG_ERR_INDEX), load_index, "error completion index");
+    check_eq(late.model.reg_known_mask(QN_REG_ERR_CAUSE), 0xFFFFFFFFu, "cause known alone");
+    late.issue(op(0x7F));
+    check_eq(late.model.reg_known_mask(QN_REG_ERR_INDEX), 0, "index order unknown");
+    check_eq(late.model.reg_known_mask(QN_REG_ERR_CAUSE), 0, "cause order unknown");
+    late.issue(commit_cmd(0, 1));
+    check_eq(late.reg(QN_REG_H_FLAGS) & (QN_HF_SKIPPED | QN_SKIP_FAULT << 8),
+             QN_HF_SKIPPED | QN_SKIP_FAULT << 8, "step behind error skipped");
+    check(!late.model.mem_known(kRecords + 32 + 16), "first fault cause unknown");
+    check(late.model.mem_known(kRecords + 32), "record step known");
+    late.issue(dma(QN_OP_LOAD, 500, kData, 1));
+    check(late.model.spad_known(500), "commands after COMMIT run");
+    late.issue(op(0x7F));
+    check_eq(late.model.reg_known_mask(QN_REG_ERR_INDEX), 0xFFFFFFFFu, "later fault known");
+  }
+
   // ring fetch error halts at the first command of the failing beat
   Bench bench;
   QnModel& model = bench.model;

@@ -1220,14 +1220,35 @@ QnCmd commit_table_load(uint32_t where, uint64_t mem, Harness& tb, uint32_t grad
   return qn_load(QN_FMT_RAW, where, mem, 1);
 }
 
+// The step must skip on the transfer error and record its cause, and the masters that the last
+// audit stored must still be the ones loaded from memory.
+void check_error_skip(Harness& tb, uint32_t cause) {
+  uint32_t flags = tb.apb->read(QN_REG_H_FLAGS);
+  uint32_t fault = QN_HF_SKIPPED | QN_SKIP_FAULT << QN_HF_CAUSE_SHIFT;
+  tb.check((flags & fault) == fault, "H_FLAGS " + step::hex(flags) + " without the fault skip");
+  tb.check(tb.apb->read(QN_REG_ERR_CAUSE) == cause, "ERR_CAUSE is not " + step::hex(cause));
+
+  uint32_t slot = tb.apb->read(QN_REG_H_STEP) & ((1u << kRecordLog2) - 1);
+  uint32_t recorded = tb.mem->read32(kRecords + 32ull * slot + 16);
+  tb.check(recorded == cause, "record first-fault cause " + step::hex(recorded));
+
+  for (uint64_t i = 0; i < 32ull * kMasterWords; i++) {
+    uint8_t loaded, audited;
+    tb.mem->read(kMasterMem + i, &loaded, 1);
+    tb.mem->read(kAudit + 32ull * kSpadArena + i, &audited, 1);
+    tb.check(loaded == audited, "master byte " + std::to_string(i) + " changed by a skipped step");
+  }
+}
+
 }  // namespace
 
-// The RELU and the STORE come after the faulting transfer in the same step, so they must be
-// discarded even though neither depends on it.
+// The RELU and the STORE behind the failing load do not depend on it, so they may run before its
+// response arrives. Their words are left unchecked, and the step must still skip.
 QN_TEST(stream_case_load_error_in_step) {
   run_case(tb, {qn_step_begin(), qn_load(QN_FMT_BF16, 100, kPoisonLoad, 16),
                 qn_relu({0, false}, {200, false}, 1, 1, 16), qn_store(300, kArena + 0x1000, 1),
                 commit_table_load(310, kTables, tb, 1100, 320), qn_commit(310, 1)});
+  check_error_skip(tb, QN_CAUSE_AXI_SLVERR);
 }
 
 // C starts 40 words above A. Output words 180 to 203 overlap no input, but they are computed from
@@ -1249,4 +1270,5 @@ QN_TEST(stream_case_store_error_in_step) {
   run_case(tb, {qn_step_begin(), qn_store(100, kPoisonStore, 16),
                 qn_relu({0, false}, {200, false}, 1, 1, 16), qn_store(300, kArena + 0x1000, 1),
                 commit_table_load(310, kTables, tb, 1100, 320), qn_commit(310, 1)});
+  check_error_skip(tb, QN_CAUSE_AXI_SLVERR);
 }
