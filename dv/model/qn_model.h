@@ -136,6 +136,7 @@ class QnModel {
   // state that is not a register
   bool in_step() const { return in_step_; }
   bool discarding() const { return discarding_; }
+  bool behind_error() const { return behind_error_; }
   int loss_exp() const { return exp_; }
 
  private:

@@ -127,6 +127,7 @@ class Stream {
 
   // scratchpad bookkeeping
   void set_tags(const Span& span, uint8_t tag);
+  void drop_unknown_tags();
   int find_input(uint8_t tag, int words);
   int place_output(int words, const std::vector<Span>& inputs);
   bool claim_beats(const std::vector<uint64_t>& beats);
@@ -268,6 +269,19 @@ void Stream::set_tags(const Span& span, uint8_t tag) {
   for (int w = span.first; w <= span.last(); w++) tag_[w] = tag;
 }
 
+// A command behind an error completion in a step may have run, so the words and beats it can
+// write are unknown to the model. They must not be picked later as known inputs, because a commit
+// table or gradient built from them leaves the outcome of the step unknown.
+void Stream::drop_unknown_tags() {
+  for (int w = 0; w < int(tag_.size()); w++)
+    if (!tb_.model->spad_known(w)) tag_[w] = kUnknown;
+  for (auto& entry : beat_tag_) {
+    bool known = true;
+    for (int b = 0; b < 32 && known; b++) known = tb_.model->mem_known(entry.first + b);
+    if (!known) entry.second = kUnknown;
+  }
+}
+
 // A run of words with one tag, at a random place inside a random run long enough.
 int Stream::find_input(uint8_t tag, int words) {
   std::vector<Span> runs;
@@ -308,7 +322,9 @@ int Stream::place_output(int words, const std::vector<Span>& inputs) {
 bool Stream::emit(const QnCmd& cmd, const char* what) {
   size_t before = tb_.model->events().size();
   uint32_t index = tb_.ring->head();
+  bool behind_error = tb_.model->behind_error();
   tb_.push({cmd});
+  if (behind_error) drop_unknown_tags();
   emitted_++;
   counts_[what]++;
   bool dispatched = false, faulted = false;
