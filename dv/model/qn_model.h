@@ -136,6 +136,7 @@ class QnModel {
   // state that is not a register
   bool in_step() const { return in_step_; }
   bool discarding() const { return discarding_; }
+  bool behind_error() const { return behind_error_; }
   int loss_exp() const { return exp_; }
 
  private:
@@ -156,6 +157,7 @@ class QnModel {
 
   // command flow
   void execute(uint32_t index, const Command& cmd);
+  void run_behind_error(uint32_t index, const Command& cmd);
   int validate(const Command& cmd) const;
   void fault(uint32_t index, uint32_t cause);
   void raise(uint32_t cause_bit);
@@ -173,7 +175,8 @@ class QnModel {
 
   // scratchpad write with screening
   void store_outputs(uint32_t index, const std::vector<Operand>& operands,
-                     const std::vector<Output>& outputs, bool gradient);
+                     const std::vector<Output>& outputs, bool gradient,
+                     bool accumulate = false);
   void screen(const Word& word, int format, bool gradient);
 
   int array_dim_;
@@ -220,6 +223,7 @@ class QnModel {
   std::array<uint32_t, 4> h_known_{0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu};
   bool halted_ = false;
   bool pending_ = false;
+  bool err_order_known_ = true;
 
   // open step
   bool in_step_ = false;
@@ -231,7 +235,12 @@ class QnModel {
   bool pending_flag_ = false;
   bool skipped_raised_ = false;
   uint32_t first_fault_cause_ = 0;
+  bool first_fault_known_ = true;
   bool step_uncertain_ = false;
+
+  // An error completion in the step leaves every later command up to the COMMIT free to have
+  // run or not.
+  bool behind_error_ = false;
 };
 
 }  // namespace qn

@@ -127,6 +127,7 @@ class Stream {
 
   // scratchpad bookkeeping
   void set_tags(const Span& span, uint8_t tag);
+  void drop_unknown_tags();
   int find_input(uint8_t tag, int words);
   int place_output(int words, const std::vector<Span>& inputs);
   bool claim_beats(const std::vector<uint64_t>& beats);
@@ -268,6 +269,19 @@ void Stream::set_tags(const Span& span, uint8_t tag) {
   for (int w = span.first; w <= span.last(); w++) tag_[w] = tag;
 }
 
+// A command behind an error completion in a step may have run, so the words and beats it can
+// write are unknown to the model. They must not be picked later as known inputs, because a commit
+// table or gradient built from them leaves the outcome of the step unknown.
+void Stream::drop_unknown_tags() {
+  for (int w = 0; w < int(tag_.size()); w++)
+    if (!tb_.model->spad_known(w)) tag_[w] = kUnknown;
+  for (auto& entry : beat_tag_) {
+    bool known = true;
+    for (int b = 0; b < 32 && known; b++) known = tb_.model->mem_known(entry.first + b);
+    if (!known) entry.second = kUnknown;
+  }
+}
+
 // A run of words with one tag, at a random place inside a random run long enough.
 int Stream::find_input(uint8_t tag, int words) {
   std::vector<Span> runs;
@@ -308,7 +322,9 @@ int Stream::place_output(int words, const std::vector<Span>& inputs) {
 bool Stream::emit(const QnCmd& cmd, const char* what) {
   size_t before = tb_.model->events().size();
   uint32_t index = tb_.ring->head();
+  bool behind_error = tb_.model->behind_error();
   tb_.push({cmd});
+  if (behind_error) drop_unknown_tags();
   emitted_++;
   counts_[what]++;
   bool dispatched = false, faulted = false;
@@ -1220,18 +1236,39 @@ QnCmd commit_table_load(uint32_t where, uint64_t mem, Harness& tb, uint32_t grad
   return qn_load(QN_FMT_RAW, where, mem, 1);
 }
 
+// The step must skip on the transfer error and record its cause, and the masters that the last
+// audit stored must still be the ones loaded from memory.
+void check_error_skip(Harness& tb, uint32_t cause) {
+  uint32_t flags = tb.apb->read(QN_REG_H_FLAGS);
+  uint32_t fault = QN_HF_SKIPPED | QN_SKIP_FAULT << QN_HF_CAUSE_SHIFT;
+  tb.check((flags & fault) == fault, "H_FLAGS " + step::hex(flags) + " without the fault skip");
+  tb.check(tb.apb->read(QN_REG_ERR_CAUSE) == cause, "ERR_CAUSE is not " + step::hex(cause));
+
+  uint32_t slot = tb.apb->read(QN_REG_H_STEP) & ((1u << kRecordLog2) - 1);
+  uint32_t recorded = tb.mem->read32(kRecords + 32ull * slot + 16);
+  tb.check(recorded == cause, "record first-fault cause " + step::hex(recorded));
+
+  for (uint64_t i = 0; i < 32ull * kMasterWords; i++) {
+    uint8_t loaded, audited;
+    tb.mem->read(kMasterMem + i, &loaded, 1);
+    tb.mem->read(kAudit + 32ull * kSpadArena + i, &audited, 1);
+    tb.check(loaded == audited, "master byte " + std::to_string(i) + " changed by a skipped step");
+  }
+}
+
 }  // namespace
 
-// The RELU and the STORE come after the faulting transfer in the same step, so they must be
-// discarded even though neither depends on it.
+// The RELU and the STORE behind the failing load do not depend on it, so they may run before its
+// response arrives. Their words are left unchecked, and the step must still skip.
 QN_TEST(stream_case_load_error_in_step) {
   run_case(tb, {qn_step_begin(), qn_load(QN_FMT_BF16, 100, kPoisonLoad, 16),
                 qn_relu({0, false}, {200, false}, 1, 1, 16), qn_store(300, kArena + 0x1000, 1),
                 commit_table_load(310, kTables, tb, 1100, 320), qn_commit(310, 1)});
+  check_error_skip(tb, QN_CAUSE_AXI_SLVERR);
 }
 
 // C starts 40 words above A. Output words 180 to 203 overlap no input, but they are computed from
-// A words 140 to 163, which the first output words overwrite.
+// A words 140 to 163, which the first output words overwrite, so no output word is checked.
 QN_TEST(stream_case_partial_overlap) {
   run_case(tb, {qn_add({100, false}, {300, false}, {140, false}, 1, 64, 16)});
 }
@@ -1249,4 +1286,5 @@ QN_TEST(stream_case_store_error_in_step) {
   run_case(tb, {qn_step_begin(), qn_store(100, kPoisonStore, 16),
                 qn_relu({0, false}, {200, false}, 1, 1, 16), qn_store(300, kArena + 0x1000, 1),
                 commit_table_load(310, kTables, tb, 1100, 320), qn_commit(310, 1)});
+  check_error_skip(tb, QN_CAUSE_AXI_SLVERR);
 }
