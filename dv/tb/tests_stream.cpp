@@ -490,9 +490,9 @@ void Stream::store() {
   }
 }
 
-// The AXI memory of the testbench lets two overlapping writes land in either order, although
-// every write carries ID 0 and AXI orders them. A store therefore writes no beat that an earlier
-// store of the same segment wrote, and the engine is idle between segments.
+// A store writes no beat that an earlier store of the same segment wrote, and the engine is idle
+// between segments. The streams therefore leave write-after-write order in memory to the
+// directed tests. The rule dates from an AXI memory that landed overlapping writes out of order.
 bool Stream::claim_beats(const std::vector<uint64_t>& beats) {
   for (uint64_t beat : beats)
     if (segment_beats_.count(beat)) return false;
