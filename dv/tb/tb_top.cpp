@@ -21,6 +21,16 @@ Harness::Harness(VerilatedContext* context_in, uint64_t seed_in)
   top->clk = 0;
   top->rst_n = 1;
   top->eval();
+
+  // power-on pulse
+  // Verilator resets a flop only on a falling edge. The unit synchronizer input is gated by the
+  // hold flop of qn_rst_ctrl, which starts random, so we pulse rst_n once without a clock to clear
+  // hold and let the first real assertion fall on that input too.
+  top->rst_n = 0;
+  top->eval();
+  top->rst_n = 1;
+  top->eval();
+
   mem = std::make_unique<QnAxiMem>(QN_AXI_BIND(top.get()), seed * 7919 + 1);
   apb = std::make_unique<QnApb>(QN_APB_BIND(top.get()), [this] { settle(); }, [this] { tick(); });
   model = std::make_unique<qn::QnModel>(QN_ARRAY_DIM);
