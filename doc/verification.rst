@@ -56,6 +56,39 @@ need internal timing. dv/tb/qn_tb.vlt makes the write ports of qn_spad (wr_req, 
 public, so the skip latency tests take the cycle of the scratchpad write that first sets a health
 flag straight from the port.
 
+Reset at time 0
+~~~~~~~~~~~~~~~
+
+Verilator applies an asynchronous reset only on its falling edge, never as a level. The harness
+therefore starts with rst_n high, and qn_rst_sync starts released in simulation, so that the first
+assertion of rst_n reaches every flop as an edge. This broke for the unit reset. Its synchronizer
+input in qn_rst_ctrl is rst_n gated by the hold flop, and hold starts at a random value. With hold
+at 1 the input was already low at time 0, the assertion of rst_n gave it no edge, and every flop on
+unit_rst_n kept its random value until the first clock. The AXI checker then saw ARVALID and AWVALID
+high during reset, and the FIFO, DMA and vector checkers fired at the first edge. Of seeds 1 to 8,
+hold starts at 1 on seeds 2, 4, 5 and 8, and regs failed this way on exactly those.
+
+The harness now pulses rst_n once at time 0 without a clock. The pulse clears hold through the core
+reset, and the core synchronizer stays asserted until the first clock. The first real assertion of
+rst_n then falls on the unit synchronizer input as well. No RTL change was needed. We ran these
+tests at N = 4 after the change:
+
+===================== ===== =================================
+Test                  Seeds Result
+===================== ===== =================================
+regs                  1-8   pass
+conv_layer            1-8   pass
+soft_reset            1-8   pass
+hard_reset            1-8   pass except seed 6 (a_free_bound)
+corner_reset_commit   1-8   pass except seed 2 (a_free_bound)
+===================== ===== =================================
+
+The two failures have another cause. They come long after the reset is released (cycle 341956 of
+hard_reset and cycle 1754 of corner_reset_commit), when the read slot checker (a_free_bound in
+qn_dma_rd_formal_chk) sees a slot busy without a burst for more than 8 cycles. That bound is taken
+from the read slot proof, which assumes arready within 2 cycles, while the AXI memory of the
+testbench drops arready at random. We have not yet confirmed that the AR stalls explain it.
+
 Random command streams
 ~~~~~~~~~~~~~~~~~~~~~~
 
