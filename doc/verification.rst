@@ -83,11 +83,14 @@ hard_reset            1-8   pass except seed 6 (a_free_bound)
 corner_reset_commit   1-8   pass except seed 2 (a_free_bound)
 ===================== ===== =================================
 
-The two failures have another cause. They come long after the reset is released (cycle 341956 of
-hard_reset and cycle 1754 of corner_reset_commit), when the read slot checker (a_free_bound in
-qn_dma_rd_formal_chk) sees a slot busy without a burst for more than 8 cycles. That bound is taken
-from the read slot proof, which assumes arready within 2 cycles, while the AXI memory of the
-testbench drops arready at random. We have not yet confirmed that the AR stalls explain it.
+The two failures do not come from the reset. They come long after rst_n is released (cycle 341956
+of hard_reset and cycle 1754 of corner_reset_commit), when the read slot checker (a_free_bound in
+qn_dma_rd_formal_chk) sees a slot busy without a burst for more than 8 cycles. corner_reset_commit
+with +seed=2 fails at the same cycle with +verilator+seed+1 and with the harness from before the
+change, so the failure follows the AXI stall pattern and not the initial state. On that run the AR
+of slot 23 was held by arready low from cycle 1744 to 1751, which AXI allows. The bound of 8 comes
+from the read slot proof, which assumes arready within 2 cycles, so the simulation checker should
+leave out the cycles in which the AR of the slot is stalled. hard_reset with seed 6 was not traced.
 
 Random command streams
 ~~~~~~~~~~~~~~~~~~~~~~
