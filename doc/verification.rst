@@ -90,7 +90,9 @@ with +seed=2 fails at the same cycle with +verilator+seed+1 and with the harness
 change, so the failure follows the AXI stall pattern and not the initial state. On that run the AR
 of slot 23 was held by arready low from cycle 1744 to 1751, which AXI allows. The bound of 8 comes
 from the read slot proof, which assumes arready within 2 cycles, so the simulation checker should
-leave out the cycles in which the AR of the slot is stalled. hard_reset with seed 6 was not traced.
+leave out the cycles in which the AR of the slot is stalled. hard_reset with seed 6 shows the same
+pattern. The AR of slot 27 waited behind the stalled AR of slot 26 and was then stalled itself from
+cycle 341949 to 341953.
 
 Random command streams
 ~~~~~~~~~~~~~~~~~~~~~~
