@@ -382,22 +382,23 @@ int main(int argc, char** argv) {
     }
     tb.mem->report(stdout);
     printf("  %" PRIu64 " cycles\n", tb.cycles);
-  }
 
 #if VM_COVERAGE
-  // counts are written after final(), one file a test
-  std::string coverage_dir = context->commandArgsPlusMatch("coverage_dir=");
-  if (!coverage_dir.empty()) {
-    coverage_dir = coverage_dir.substr(std::string("+coverage_dir=").size());
-    std::filesystem::create_directories(coverage_dir);
-    std::string stem = entry->name;
-    if (shard_given) stem += "." + std::to_string(shard) + "of" + std::to_string(shards);
-    context->coveragep()->write((coverage_dir + "/" + stem + ".dat").c_str());
-  } else if (passed) {
-    passed = false;
-    reason = "coverage build run without +coverage_dir=";
-  }
+    // one counts file a test, written while the model still exists
+    std::string coverage_dir = context->commandArgsPlusMatch("coverage_dir=");
+    if (!coverage_dir.empty()) {
+      coverage_dir = coverage_dir.substr(std::string("+coverage_dir=").size());
+      std::filesystem::create_directories(coverage_dir);
+      std::string stem = entry->name;
+      if (shard_given) stem += "." + std::to_string(shard) + "of" + std::to_string(shards);
+      context->coveragep()->write((coverage_dir + "/" + stem + ".dat").c_str());
+    } else if (passed) {
+      passed = false;
+      reason = "coverage build run without +coverage_dir=";
+    }
 #endif
+  }
+
 
   if (passed) {
     printf("PASS %s\n", label.c_str());
