@@ -11,11 +11,11 @@ TOP_F      := rtl/qn_top.f
 SVA_F      := dv/sva/qn_sva.f
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint elab test test-unit test-top test-top-16 test-top-4 test-model tools mutants formal synth \
-  pnr clean
+.PHONY: ci lint elab test test-unit test-top test-top-16 test-top-4 test-model tools coverage mutants \
+  formal synth pnr clean
 
 # Each step prints its wall-clock time, so a slow step shows in the CI log.
-CI_STEPS := tools lint elab test formal mutants
+CI_STEPS := tools lint elab test coverage formal mutants
 
 ci:
 	@for step in $(CI_STEPS); do \
@@ -26,7 +26,8 @@ ci:
 
 # every tool a target needs must be there, a missing one fails the run
 tools:
-	@for tool in $(VERILATOR) $(SLANG) $(YOSYS) yosys-abc eqy sby yices-smt2 python3 g++ timeout xargs /usr/bin/time; do \
+	@for tool in $(VERILATOR) verilator_coverage $(SLANG) $(YOSYS) yosys-abc eqy sby yices-smt2 python3 g++ \
+	  timeout xargs /usr/bin/time; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@python3 -c "import numpy, ml_dtypes" || { echo "missing python packages numpy, ml_dtypes"; exit 1; }
@@ -122,6 +123,10 @@ test-top-4:
 # runs in place on the builds of make test.
 mutants:
 	@dv/mutants/run.sh -j $(JOBS) --work $(BUILD)/mutants --base-build $(BUILD)
+
+# Line, branch and cover-point coverage of the N = 4 top-level tests on an instrumented model
+coverage:
+	@$(MAKE) -s -C dv/cov coverage BUILD=$(BUILD)/cov JOBS=$(JOBS) TESTS="$(TOP_N4_TESTS)"
 
 # SymbiYosys proofs at small sizes
 formal:

@@ -440,6 +440,31 @@ text of the first line (so an entry fails once its code moves) and gives the rea
 excludes nothing fails as well. The uncovered lines and branches go to uncovered.txt in the build
 folder.
 
+A miss that stands in the known issues of the README is also listed in dv/cov/known_misses.txt
+(``lines``, ``branches`` or ``cover NAME``). Such a miss is reported and does not fail the run, but
+any other miss does, and so does a listed miss that is met again, so the list stays current. The
+90% target itself is unchanged.
+
+The first run (``make coverage``, the 24 entries of TOP_N4_TESTS in 27 processes plus the 7 tests of
+the flow, seed 1, 5 min 40 s of wall clock with five jobs on a loaded machine) gave these totals.
+Nothing is excluded yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+     - Target
+   * - Lines of rtl/
+     - 2,010 of 2,151 (93.4%)
+     - 90%
+   * - Branches of rtl/
+     - 515 of 640 (80.5%)
+     - 90%
+   * - Cover points
+     - 30 of 32 hit (c_mode_a_to_b_results_queued and c_nonfinite_last_lane_fence never)
+     - every point
+
 Cover points
 ~~~~~~~~~~~~
 

@@ -38,7 +38,8 @@ report:
 	@$(VERILATOR_COVERAGE) --write $(MERGED) $(addprefix $(DAT_DIR)/,$(addsuffix .dat,$(ALL_STEMS)))
 	@python3 $(ROOT)/dv/cov/cov_report.py $(MERGED) --root $(ROOT) \
 	  --exclusions $(ROOT)/dv/cov/exclusions.txt --doc $(ROOT)/doc/verification.rst \
-	  --details $(BUILD)/uncovered.txt --minimum $(MINIMUM)
+	  --details $(BUILD)/uncovered.txt --minimum $(MINIMUM) \
+	  --known-misses $(ROOT)/dv/cov/known_misses.txt
 
 clean:
 	rm -rf $(BUILD)

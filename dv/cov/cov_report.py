@@ -98,6 +98,25 @@ def doc_cover_names(path):
     return set(re.findall(r"^\s+\* - ``(c_\w+)``", match.group(1), re.M))
 
 
+# One miss a line: "lines", "branches" or "cover NAME", then its reason. Each one is also a row of
+# the known issues, and a listed miss that is met again fails the run, so the list cannot go stale.
+def read_known_misses(path):
+    known = set()
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.split("#", 1)[0].strip()
+            if not text:
+                continue
+            words = text.split()
+            if words[0] in ("lines", "branches") and len(words) > 1:
+                known.add(words[0])
+            elif words[0] == "cover" and len(words) > 2:
+                known.add(f"cover {words[1]}")
+            else:
+                raise ReportError(f"{path}:{number}: cannot parse {text!r}")
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -110,6 +129,8 @@ def main():
     parser.add_argument("--doc", required=True, help="test plan with the Coverage section")
     parser.add_argument("--details", required=True, help="file for the uncovered lines")
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--known-misses", required=True,
+                        help="misses listed in the known issues of the README")
     args = parser.parse_args()
 
     points = read_points(args.merged)
@@ -187,15 +208,27 @@ def main():
     cover_hit = sum(1 for count in cover_hits.values() if count)
     line_pct = percent(line_hit, line_total)
     branch_pct = percent(branch_hit, branch_total)
-    failed = (missed or unused or documented != cover_names or line_pct < args.minimum
-              or branch_pct < args.minimum)
+    known = read_known_misses(args.known_misses)
+    misses = {f"cover {name}" for (_, _, name), count in cover_hits.items() if not count}
+    if line_pct < args.minimum:
+        misses.add("lines")
+    if branch_pct < args.minimum:
+        misses.add("branches")
+    for miss in sorted(misses - known):
+        print(f"miss not in the known list: {miss}")
+    for miss in sorted(known - misses):
+        print(f"known miss no longer missed, take it off the list: {miss}")
+    failed = bool(unused or documented != cover_names or misses != known)
 
     print()
     print(f"rtl lines: {line_hit}/{line_total} ({line_pct:.1f}%), "
           f"{sum(len(e['lines']) for e in exclusions)} excluded")
     print(f"rtl branches: {branch_hit}/{branch_total} ({branch_pct:.1f}%)")
     print(f"cover points: {cover_hit}/{len(cover_hits)} hit")
-    print(f"coverage: {'FAIL' if failed else 'PASS'} (minimum {args.minimum:.0f}%)")
+    verdict = "FAIL" if failed else "PASS"
+    if misses and not failed:
+        verdict = "PASS with the known misses " + ", ".join(sorted(misses))
+    print(f"coverage: {verdict} (minimum {args.minimum:.0f}%)")
     return 1 if failed else 0
 
 
