@@ -290,7 +290,10 @@ train200 (``make -C dv/tb run TEST=train200 ARRAY_DIM=16``) passed on the RTL wi
 shared with other builds. The registers checked against the model at every 20th step and the
 86,400 bytes of memory compared with it at the end all matched. The engine's loss
 tracks the NumPy loss within 2.66% at every step (largest at step 187, tolerance 10%), and the
-NumPy loss falls from 0.0354 to 0.0095 over the run.
+NumPy loss falls from 0.0354 to 0.0095 over the run. A second run after the renames and splits of
+the distributor, the update unit and the command processor gave the same cycle count and the same
+losses at every printed step. The later split of the vector unit and the weight-gradient renames
+were checked by the unit testbenches and shorter top-level tests only.
 
 .. list-table::
    :header-rows: 1
