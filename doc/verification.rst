@@ -712,20 +712,48 @@ again alone (``dv/mutants/run.sh m11 m24``), see below, and the rest of the tabl
      - 48 min 38 s
 
 The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, m24 proved
-equivalent by eqy in 108 s. With it the table stands at 26 killed, 1 proved, 2 waived and 1 open
-(m13). The next CI run is the first to take the mutant step in one piece with both fixes.
+equivalent by eqy in 108 s.
 
-The SymbiYosys proofs are not part of ``make ci`` yet. All seven tasks of ``make formal`` (the
-proofs and witnesses of qn_upd, qn_cmd_sb and qn_dma_rd) passed in 18 min 47 s of wall clock and
-9 min 56 s of CPU time with three tasks at a time (``make -C dv/formal -j3 all``, same load as
-above). They could run beside the mutants, but until a whole CI run has been timed we cannot show
-that they fit the thirty minutes. The commit-gate proof is undecided and sits in the separate
-``long`` target, so it stays out of CI until it has a bounded depth in the formal document.
+The run below is the first with the steps side by side, coverage and formal in ``make ci``. It
+was made with ``bash .ci/run`` on a clean clone, CI=true and an empty HOME, on 8 cores that
+carried one other single-threaded simulation at the start. Every step passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Target
+     - Wall clock
+   * - lint
+     - ``make lint``
+     - 39 s
+   * - elab
+     - ``make elab``
+     - 106 s
+   * - test (model, 10 unit testbenches, 61 processes at N = 16 and 27 at N = 4)
+     - ``make test``
+     - 344 s
+   * - coverage (34 processes at N = 4 on the instrumented model)
+     - ``make coverage``
+     - 222 s
+   * - formal (10 tasks)
+     - ``make formal``
+     - 272 s
+   * - mutants (26 killed, m24 proved, m13 open, 2 waived)
+     - ``make mutants``
+     - 548 s
+   * - whole run
+     - ``bash .ci/run``
+     - 25 min 40 s
+
+lint, elab and test took 8 min 9 s together, within the ten-minute aim, and the whole run stayed
+within the thirty minutes.
 
 Time of lint, elab and test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In the run above lint, elab and test took 17 minutes together against the ten-minute aim. Within
+In the earlier run of 48 min 38 s, lint, elab and test took 17 minutes together against the
+ten-minute aim. Within
 the test step the top level ran one model after the other: the N = 16 model build (6.5 minutes of
 wall clock), its tests (the longest being conv_random_bwd_wide with 133 s, conv_random with 132 s
 and conv_bwd_large_k with 112 s), then the N = 4 build and its tests. We changed four things, all
@@ -812,5 +840,5 @@ testbenches, 400 s for the N = 16 model, 250 s for the N = 4 model, 610 s for th
 cores. The longest chain of the step (the Verilator run and the C++ of the N = 16 model, then its
 longest test) takes about two and a half minutes, so the step is limited by the cores and not by
 that chain. We therefore expect about five and a half minutes for ``make test`` and about eight for
-lint, elab and test together. This is an estimate from parts measured under load, not a timed CI
-run, and the next ``bash .ci/run`` will give the real figure.
+lint, elab and test together. This was an estimate from parts measured under load. The timed CI run
+in the table above measured 344 s for ``make test``.

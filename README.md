@@ -100,6 +100,7 @@ measured yet (see Known issues).
 | Writeback unit testbench with mode B (FC_BWD) columns: BF16 and FP32, ACC, partial columns, one to four neuron groups, slow and frozen ports | pass at N = 16 and N = 4, column write rate 1.000 words a cycle | `make test-unit` (unit-wb-16, unit-wb-4) |
 | Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4) | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
 | Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 93.4%, branches 80.5% (a miss, see Known issues), 30 of 32 cover points hit | `make coverage` |
+| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | 8 min 9 s and 25 min 40 s, every step passed | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Update unit on ASAP7 at 533 MHz, third layout (qn_upd before its rename and split, same logic) | after clock tree synthesis: setup slack +6.8 ps at the slow corner (clock period minimum 1,869 ps). After global route: 78,622 cells, 10,385 µm², hold slack +1.1 ps, setup slack −166 ps on input-port paths (see Known issues). Not detail-routed | `make pnr UNIT=qn_upd` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
@@ -119,7 +120,6 @@ measured yet (see Known issues).
 | The third layout of the update unit misses 533 MHz after global route by 166 ps (best figure: +6.8 ps setup after clock tree synthesis), and no unit has been detail-routed | The failing paths start at input ports. The constraint gives every input a minimum delay of 0 against a clock tree of about 400 ps insertion delay, so hold repair put long buffer chains on the input paths, which then miss setup against the half-cycle maximum input delay. A minimum input delay that includes the parent's clock insertion delay is the likely fix and has not been run. Detailed routing of about 79,000 cells did not finish within the session. |
 | The writeback tile store (32 kbit) and the weight-gradient feed streams (about 33 kbit) are flops and have not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. |
 | Module ports in rtl/cmd, rtl/vec, rtl/upd and the weight-gradient sequencer keep literal widths, and a few sized literals remain (`7'd1`, `[6:4]` slices in the weight-gradient walker) | A Verilog-2005 port list comes before the localparam include of its module. Every signal inside the modules uses named widths. |
-| CI has not been timed on 8 free cores since its steps were parallelized and coverage and formal joined it | The figures in doc/verification.rst were measured part by part on a shared machine. |
 | No proved bound on a whole COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | The streaming states of pass 1 and pass 2 (walker STREAM, SETTLE, FINISH) are not bounded. The reference outcome of a table and its gradients is checked only by the bounded `long` target of dv/formal, which was not rerun on this RTL. The accounting bound covers about two loads. |
 | Mutant m13 survives | It clears the grad flag of a discard descriptor. Only the overflow screen reads the flag, and its result reaches a port only with a word that writes or fences, which a discard group never does, so no test can kill it. eqy starts its induction from unreachable states and fails even on qn_wb_pack alone (every base case to depth 8 proved, every induction step failed), so a proof needs a model checker that starts from reset and spans qn_dist_issue and the writeback. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
