@@ -415,6 +415,16 @@ is not meaningful at unit level, because the port has a minimum delay of zero wh
 reaches the flops about 420 ps late. The full-size synthesis (``make synth UNIT=qn_top``) has not
 finished yet.
 
+A third run of ``make pnr UNIT=qn_upd`` took the unit with the feedthrough removed and the
+writeback words registered (before the rename and split of rtl/upd, which keep its logic). After
+CTS the worst setup slack was +6.8 ps at the slow corner, with a minimum clock period of
+1,869 ps. Hold repair then buffered every input path against its zero minimum input delay, and
+after global route the unit had 78,622 cells and 10,385 µm², hold slack +1.1 ps and setup slack
+−166 ps (total −2,883 ps), all of it on paths that start at input ports (for example
+dma_upd_rec_done to the error index register). The run was stopped in detailed routing. A minimum
+input delay that includes the clock insertion delay of the parent is the likely fix and has not
+been run.
+
 ``make elab`` also fails when an output port shares a net with an asynchronous reset, which is how
 axi_bready used to be driven.
 
