@@ -622,11 +622,11 @@ void QnModel::run_behind_error(uint32_t index, const Command& cmd) {
   bool wrote = false;
   if (dma_opcode(op)) {
     DmaFields f(cmd);
-    int span = f.cvt ? 64 : 32;
+    int span = f.beat_span();
     for (int p = 0; p < f.len2; p++) {
       for (int r = 0; r < f.len1; r++) {
         for (int w = 0; w < f.len0; w++) {
-          uint64_t beat = f.mem_row(p, r) + static_cast<uint64_t>(w) * span;
+          uint64_t beat = f.mem_beat(p, r, w);
           if (axi_error(beat, span, !f.load)) {
             err_order_known_ = false;
             first_fault_known_ = false;

@@ -71,6 +71,10 @@ struct DmaFields {
   uint64_t mem_row(int p, int r) const {
     return mem * 32 + (static_cast<uint64_t>(p) * mstr2 + static_cast<uint64_t>(r) * mstr1) * 32;
   }
+  int beat_span() const { return cvt ? 64 : 32; }
+  uint64_t mem_beat(int p, int r, int w) const {
+    return mem_row(p, r) + static_cast<uint64_t>(w) * beat_span();
+  }
   uint64_t mem_last() const { return mem_row(len2 - 1, len1 - 1) + len0 * (cvt ? 64u : 32u) - 1; }
 };
 

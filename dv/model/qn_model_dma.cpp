@@ -19,8 +19,8 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
       for (int r = 0; r < f.len1; r++) {
         for (int w = 0; w < f.len0; w++) {
           Output out{f.spad_word(p, r, w), Word{}, format, true};
-          uint64_t beat = f.mem_row(p, r) + static_cast<uint64_t>(w) * (f.cvt ? 64 : 32);
-          int span = f.cvt ? 64 : 32;
+          uint64_t beat = f.mem_beat(p, r, w);
+          int span = f.beat_span();
           int error = axi_error(beat, span, false);
           if (error && !resp) resp = error;
           for (int b = 0; b < span; b++) out.known = out.known && mem_known(beat + b);
@@ -82,8 +82,8 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
         int addr = f.spad_word(p, r, w);
         const Word& word = spad_[addr];
         bool known = spad_known_[addr];
-        uint64_t base = f.mem_row(p, r) + static_cast<uint64_t>(w) * (f.cvt ? 64 : 32);
-        int error = axi_error(base, f.cvt ? 64 : 32, true);
+        uint64_t base = f.mem_beat(p, r, w);
+        int error = axi_error(base, f.beat_span(), true);
         if (error && !resp) resp = error;
 
         std::vector<std::pair<uint64_t, Word>> pieces;

@@ -399,7 +399,6 @@ int main(int argc, char** argv) {
 #endif
   }
 
-
   if (passed) {
     printf("PASS %s\n", label.c_str());
     return 0;
