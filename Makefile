@@ -150,5 +150,12 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) $(FLOW_ARGS)
 
+# Gate-level checks of a synthesized unit (outside CI): make gls UNIT=qn_upd, NETLIST= for another run
+NETLIST ?= $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)/results/asap7/$(UNIT)_n$(ARRAY_DIM)/base/1_2_yosys.v
+.PHONY: gls
+gls:
+	@$(MAKE) -s -f dv/gls/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/gls/$(UNIT) UNIT=$(UNIT) NETLIST=$(NETLIST) \
+	  JOBS=$(JOBS)
+
 clean:
 	rm -rf $(BUILD)
