@@ -23,7 +23,9 @@ XSTART_TB := $(ROOT)/dv/gls/$(UNIT)_xstart_tb.v
 UNIT_DIR := rtl/$(patsubst qn_%,%,$(UNIT))
 UNIT_RTL = $(shell grep '^$(UNIT_DIR)/' $(ROOT)/$(UNIT_DIR).f)
 UNIT_MODULES = $(shell sed -n 's/^module \([a-z0-9_]*\).*/\1/p' $(addprefix $(ROOT)/,$(UNIT_RTL)))
-BOUND_SVA = $(shell grep -lE '^bind ($(subst $(eval) ,|,$(strip $(UNIT_MODULES)))) ' $(ROOT)/dv/sva/*.sv)
+empty :=
+space := $(empty) $(empty)
+BOUND_SVA = $(shell grep -lE '^bind ($(subst $(space),|,$(strip $(UNIT_MODULES)))) ' $(ROOT)/dv/sva/*.sv)
 
 GLS_ROOT := $(BUILD)/root
 SIM_NETLIST := $(GLS_ROOT)/gls/$(UNIT).v

@@ -220,14 +220,12 @@ module qn_upd_xstart_tb;
     cmd_upd_cmd[QN_F_OP_LSB+:QN_F_OP_W] = QN_OP_STEP_BEGIN;
     cmd_upd_tag = BEGIN_TAG;
     cmd_upd_valid = 1'b1;
-    @(negedge clk);
-    cmd_upd_valid = 1'b0;
-    for (cycle = CHECK_CYCLES + 2; cycle <= CHECK_CYCLES + BEGIN_CYCLES; cycle = cycle + 1) begin
+    for (cycle = CHECK_CYCLES + 1; cycle <= CHECK_CYCLES + BEGIN_CYCLES; cycle = cycle + 1) begin
+      @(negedge clk);
+      cmd_upd_valid = 1'b0;
       check_outputs;
       if (upd_cmd_done === 1'b1 && upd_cmd_tag === BEGIN_TAG) begin_done = 1'b1;
-      @(negedge clk);
     end
-    check_outputs;
     if (!begin_done) begin
       errors = errors + 1;
       $display("STEP_BEGIN with tag %0d never came back done", BEGIN_TAG);
