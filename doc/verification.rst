@@ -428,6 +428,83 @@ been run.
 ``make elab`` also fails when an output port shares a net with an asynchronous reset, which is how
 axi_bready used to be driven.
 
+Gate-level simulation
+---------------------
+
+``make gls UNIT=qn_upd`` runs two checks on the synthesized netlist of a unit, outside CI. This
+version of the flow writes the netlist as 1_2_yosys.v in the results directory of the layout run
+(1_synth.odb holds the same netlist as a database), and the target reads it from
+$(BUILD)/flow/qn_upd_n16 or from ``NETLIST=`` on the make line. A missing netlist, cell model,
+testbench or tool fails the target, and so does any Yosys, Icarus or Verilator error.
+
+The first check simulates the netlist in Icarus with the ASAP7 cell models. Their flops are UDP
+tables, so every flop starts at X. dv/gls/qn_upd_xstart_tb.v holds rst_n and unit_rst_n low for
+five cycles with every input idle (valids low, register inputs at their reset values), releases
+both and samples the outputs below at every falling clock edge for 64 cycles. It then sends one
+STEP_BEGIN and keeps checking for another 16 cycles. The command must come back done with its tag
+and leave upd_regs_in_step set, which shows that the clock reaches the flops and the pass is not
+the work of the asynchronous reset alone. The same simulation is then run without reset and must
+fail, so we know the X of the flops reaches the checked outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Rule
+   * - upd_cmd_ready, upd_cmd_done, upd_idle, upd_spad_rd_req, upd_wb_valid, upd_dma_rec_valid,
+       upd_regs_err_valid, upd_regs_exp_taken, upd_regs_step_skipped, upd_regs_step_done
+     - 0 or 1 in every cycle
+   * - upd_wb_ls_exp, upd_vec_ls_exp, upd_regs_exp, upd_regs_clean, upd_regs_step,
+       upd_regs_pending, upd_regs_in_step, upd_regs_step_faulted, upd_regs_committing,
+       upd_regs_h_step, upd_regs_h_norm, upd_regs_h_nonfinite, upd_regs_h_flags
+     - 0 or 1 in every bit and every cycle, because other units and software read them at any time
+   * - upd_cmd_tag, upd_regs_err_index, upd_regs_err_cause, upd_spad_rd_addr, upd_wb_addr,
+       upd_wb_data, upd_wb_fmt, upd_dma_rec_addr, upd_dma_rec_data
+     - known while their qualifier (done, err_valid, rd_req, wb_valid, rec_valid) is high
+
+The second check runs a top-level test with the netlist in place of the RTL. Verilator cannot read
+UDP tables, so dv/gls/netlist_to_verilator.tcl has Yosys build every cell from the function in its
+liberty file, flatten the netlist into one module named qn_upd and write it out. Its ports are the
+RTL ports, so no wrapper is needed. The N = 4 top is built from rtl/qn_top.f with rtl/upd replaced
+by that module. qn_upd_formal_chk is left out because it binds to signals inside the unit, and
+every other bound checker stays. The update unit has no array parameter, so the N = 16 netlist is
+the same logic as at N = 4. The default test is step_fc, a fully connected training step whose
+COMMIT runs the table check, pass 1, the norm and pass 2 over both weight matrices, and it is
+compared against the model and NumPy as usual. ``TEST=`` picks another test.
+
+We ran both on the synthesized netlist of the current update unit, after the rename and split of
+rtl/upd (1,365 flops with asynchronous reset and 7,942 without). Yosys turned it into 173,588
+generic gates, and the N = 4 top took about nine minutes to build on two cores of the shared
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - X start, 80 cycles after reset release
+     - pass, every listed output known in every cycle
+   * - X start without reset
+     - fails as it must (21 of the 23 outputs of the first two rows stay X, and the STEP_BEGIN is
+       never done)
+   * - step_fc with the netlist (``make gls``)
+     - pass, 13,862 cycles, 1,536 of 1,536 weight masters and 20,000 bytes matching the model,
+       8 NumPy checks passing
+   * - review_commit_late_fault and corner_commit_table on the same build (``make -C dv/tb tests``
+       with the gls file lists)
+     - pass
+   * - step_fc with one XNOR2 of the pass 2 update adder (exponent of in_a, cell _2030_) changed
+       to XOR2 in a copy of the netlist
+     - fails as it must, 7,164 of 20,000 bytes differ from the model (the X start still passes)
+
+upd_regs_exp_taken and upd_regs_step_done become known at the first clock even without reset,
+because they are cleared in every cycle that does not set them.
+
+The simulations have zero delay and the netlist has no clock tree yet, so they check the logic of
+synthesis and the reset values, not timing. The routed netlist (6_final.v) has not been tried.
+Its filler and tap cells need models, and with zero-delay cells the data launched by one branch
+of its clock tree can race the clock of another.
+
 Mutants and formal proofs
 -------------------------
 
