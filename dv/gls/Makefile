@@ -9,6 +9,7 @@ TEST ?= step_fc
 IVERILOG ?= iverilog
 VVP ?= vvp
 YOSYS ?= yosys
+VERILATOR ?= verilator
 
 # The substituted top is built at N = 4. Units without an array parameter synthesize the same
 # logic at every N, so the N = 16 netlist of such a unit fits.
@@ -42,7 +43,7 @@ inputs:
 	@test -n "$(CELL_MODELS)" || { echo "gls: missing cell models in $(PLATFORM)/verilog/stdcell"; exit 1; }
 	@for model in $(MACRO_MODELS); do test -f $$model || { echo "gls: missing $$model"; exit 1; }; done
 	@test -f $(XSTART_TB) || { echo "gls: no X-start testbench for $(UNIT)"; exit 1; }
-	@for tool in $(IVERILOG) $(VVP) $(YOSYS); do \
+	@for tool in $(IVERILOG) $(VVP) $(YOSYS) $(VERILATOR); do \
 	  command -v $$tool >/dev/null || { echo "gls: missing tool $$tool"; exit 1; }; \
 	done
 
