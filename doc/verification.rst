@@ -490,9 +490,12 @@ machine.
    * - step_fc with the netlist (``make gls``)
      - pass, 13,862 cycles, 1,536 of 1,536 weight masters and 20,000 bytes matching the model,
        8 NumPy checks passing
-   * - review_commit_late_fault and corner_commit_table on the same build (``make -C dv/tb tests``
-       with the gls file lists)
-     - pass
+   * - 18 more tests on the same build, run with ``make -C dv/tb tests`` and the file lists of
+       make gls: step_conv, hard_reset, soft_reset, corner_reset_commit, corner_commit_table,
+       corner_loss_scale_limits, review_commit_late_fault, review_soft_reset_queue,
+       review_loss_scale, review_stale_nan_gradient, review_step_order, review_skip_latency,
+       review_first_fault, skip_latency, skip_latency_wgrad, stream_faults_a, stream_faults_b, regs
+     - 18 of 18 pass
    * - step_fc with one XNOR2 of the pass 2 update adder (exponent of in_a, cell _2030_) changed
        to XOR2 in a copy of the netlist
      - fails as it must, 7,164 of 20,000 bytes differ from the model (the X start still passes)
