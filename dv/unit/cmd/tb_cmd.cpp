@@ -1215,6 +1215,147 @@ int Bench::run() {
   return errors_;
 }
 
+// Directed case: firmware disables fetching while a burst is still outstanding, moves the tail and
+// enables again before the burst returns. The late beats belong to the old tail and must be
+// dropped, so exactly the commands at the new tail are dispatched.
+int run_tail_rewrite(VerilatedContext* ctx) {
+  auto dut = std::make_unique<Vqn_cmd>(ctx);
+  Vqn_cmd* d = dut.get();
+  const uint64_t base = 0x40000;
+  const int size = 16;
+  const int old_tail = 0, new_tail = 8, count = 4;
+  int errors = 0;
+  uint64_t cycle = 0;
+
+  std::vector<Cmd> ring(size);
+  for (int i = 0; i < size; i++) {
+    ring[i].set(0, 8, OP_RELU);
+    ring[i].set(16, 13, 32 * i);
+    ring[i].set(42, 13, 32 * i + 16);
+  }
+
+  struct Pending {
+    uint64_t addr;
+    int beats;
+    uint64_t ready_at;
+  };
+  std::deque<Pending> bursts;
+  std::deque<std::pair<uint64_t, int>> completions;
+  std::vector<int> dispatched;
+
+  auto tick = [&]() {
+    d->clk = 1;
+    d->eval();
+    d->clk = 0;
+    d->eval();
+    cycle++;
+  };
+
+  d->clk = 0;
+  d->regs_cmd_ring_base = (uint32_t)(base >> 8);
+  d->regs_cmd_ring_log2 = 4;
+  d->regs_cmd_head = old_tail;
+  d->regs_cmd_tail_wr = 0;
+  d->regs_cmd_tail_wdata = 0;
+  d->regs_cmd_enable = 0;
+  d->regs_cmd_abort = 0;
+  d->regs_cmd_halt_clear = 0;
+  d->regs_cmd_soft_reset = 0;
+  d->dma_cmd_fetch_valid = 0;
+  d->dma_cmd_fetch_last = 0;
+  d->dma_cmd_fetch_resp = 0;
+  d->dma_cmd_fetch_ready = 1;
+  d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
+  d->vseq_cmd_ready = 1;
+  d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
+  d->wb_cmd_vec_done = d->upd_cmd_done = 0;
+  d->dma_cmd_rd_err = d->dma_cmd_wr_err = 0;
+  d->dma_idle = 1;
+  d->upd_idle = 1;
+  d->rst_n = 0;
+  d->eval();
+  for (int i = 0; i < 4; i++) tick();
+  d->rst_n = 1;
+  d->eval();
+
+  // phases: fetch from the old tail, then disable, rewrite the tail and enable again
+  uint64_t first_request = 0;
+  bool requested = false;
+  for (int step = 0; step < 400; step++) {
+    d->regs_cmd_head = (old_tail + count) % size;
+    d->regs_cmd_enable = 1;
+    d->regs_cmd_tail_wr = 0;
+    if (requested) {
+      uint64_t since = cycle - first_request;
+      if (since >= 2 && since < 8) d->regs_cmd_enable = 0;
+      if (since == 5) {
+        d->regs_cmd_tail_wr = 1;
+        d->regs_cmd_tail_wdata = new_tail;
+      }
+      if (since >= 5) d->regs_cmd_head = (new_tail + count) % size;
+    }
+
+    // beats of the oldest burst, the first one held until fetching is enabled again
+    d->dma_cmd_fetch_valid = 0;
+    d->dma_cmd_fetch_last = 0;
+    if (!bursts.empty() && bursts.front().ready_at <= cycle) {
+      Pending& b = bursts.front();
+      int first = (int)((b.addr - base) / 16);
+      for (int half = 0; half < 2; half++)
+        for (int i = 0; i < 4; i++) d->dma_cmd_fetch_data[half * 4 + i] = ring[first + half].w[i];
+      d->dma_cmd_fetch_valid = 1;
+      d->dma_cmd_fetch_last = (b.beats == 1);
+      b.addr += 32;
+      if (--b.beats == 0) bursts.pop_front();
+    }
+
+    d->wb_cmd_vec_done = 0;
+    if (!completions.empty() && completions.front().first <= cycle) {
+      d->wb_cmd_vec_done = 1;
+      d->wb_cmd_vec_tag = completions.front().second;
+      completions.pop_front();
+    }
+
+    d->eval();
+    if (d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready) {
+      uint64_t ready_at = requested ? cycle + 3 : cycle + 12;
+      if (!requested) first_request = cycle;
+      requested = true;
+      bursts.push_back(Pending{d->cmd_dma_fetch_addr, (int)d->cmd_dma_fetch_beats, ready_at});
+    }
+    if (d->cmd_vseq_valid && d->vseq_cmd_ready) {
+      dispatched.push_back((int)((d->cmd_vseq_cmd[0] >> 16) & 0x1FFF) / 32);
+      completions.push_back({cycle + 2, (int)d->cmd_vseq_tag});
+    }
+    if (d->cmd_regs_err_valid) {
+      printf("  [tail_rewrite] cycle %llu: unexpected error cause %02x\n",
+             (unsigned long long)cycle, (int)d->cmd_regs_err_cause);
+      errors++;
+    }
+    tick();
+  }
+
+  std::vector<int> want;
+  for (int i = 0; i < count; i++) want.push_back(new_tail + i);
+  if (dispatched != want) {
+    printf("  [tail_rewrite] dispatched ring indices");
+    for (int i : dispatched) printf(" %d", i);
+    printf(", expected");
+    for (int i : want) printf(" %d", i);
+    printf("\n");
+    errors++;
+  }
+  if ((int)d->cmd_regs_tail != (new_tail + count) % size) {
+    printf("  [tail_rewrite] tail %d, expected %d\n", (int)d->cmd_regs_tail,
+           (new_tail + count) % size);
+    errors++;
+  }
+  d->final();
+  printf("%-10s         %s  dispatched %zu\n", "tail_rewrite", errors ? "FAIL" : "PASS",
+         dispatched.size());
+  return errors;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1240,14 +1381,15 @@ int main(int argc, char** argv) {
   }
 
   int failed = 0;
+  if (run_tail_rewrite(ctx.get())) failed++;
   for (const Scenario& s : list) {
     Bench bench(s, ctx.get());
     if (bench.run()) failed++;
   }
   if (failed) {
-    printf("FAIL: %d of %zu runs failed\n", failed, list.size());
+    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 1);
     return 1;
   }
-  printf("PASS: %zu runs\n", list.size());
+  printf("PASS: %zu runs\n", list.size() + 1);
   return 0;
 }
