@@ -1,0 +1,68 @@
+// Ring corner cases from the second review of the command, update and vector units
+
+#include <cstdint>
+#include <vector>
+
+#include "qn_tb.h"
+
+namespace {
+
+constexpr uint64_t kRing = 0x00C0000000ull;
+constexpr uint64_t kData = 0x00C1000000ull;
+constexpr uint64_t kOut = 0x00C2000000ull;
+constexpr uint32_t kWords = 8;
+constexpr uint32_t kStores = 4;
+constexpr uint32_t kTailStep = 8;
+
+void write_command(Harness& tb, uint32_t index, const QnCmd& cmd) {
+  uint8_t bytes[16];
+  cmd.bytes(bytes);
+  tb.write_mem(tb.ring->slot_addr(index), bytes, sizeof bytes);
+}
+
+}  // namespace
+
+// Firmware stops fetching while a ring fetch is still on its way, moves RING_TAIL on and starts
+// again before the old burst has returned. The late beats belong to the old tail, so only the
+// stores at the new tail may run.
+QN_TEST(review_tail_move_in_flight) {
+  tb.setup_ring(kRing, 4);
+  std::vector<uint8_t> pattern(32 * kWords);
+  for (size_t i = 0; i < pattern.size(); i++) pattern[i] = uint8_t(i * 37 + 11);
+  tb.write_mem(kOut, pattern.data(), pattern.size());
+  tb.store_region(kOut, pattern.size());
+  std::vector<uint16_t> data(16 * kWords);
+  for (auto& value : data) value = tb.random_bf16(1.0f);
+  tb.write_mem(kData, data.data(), data.size() * 2);
+  tb.enable();
+  tb.push({qn_load(QN_FMT_BF16, 0, kData, kWords)});
+  tb.wait_idle_or_fail(200000, "the load");
+
+  // stores of words 0 to 3 at the old tail, of words 4 to 7 eight slots further on
+  uint32_t first = tb.ring->head();
+  uint32_t mask = tb.ring->size() - 1;
+  for (uint32_t i = 0; i < kStores; i++) {
+    write_command(tb, first + i, qn_store(i, kOut + 32 * i, 1));
+    write_command(tb, first + kTailStep + i,
+                  qn_store(kStores + i, kOut + 32 * (kStores + i), 1));
+  }
+
+  // The doorbell goes to the DUT alone, because the model never fetches the old slots.
+  tb.mem->config.read_latency = 400;
+  tb.apb->write(QN_REG_RING_HEAD, (first + kStores) & mask);
+  uint64_t end = tb.cycles + 2000;
+  while (tb.mem->stats.outstanding_reads == 0) {
+    tb.check(tb.cycles < end, "the ring fetch never started");
+    tb.tick();
+  }
+  tb.write_reg(QN_REG_CTRL, 0);
+  tb.write_reg(QN_REG_RING_TAIL, (first + kTailStep) & mask);
+  tb.write_reg(QN_REG_RING_HEAD, (first + kTailStep + kStores) & mask);
+  tb.check(tb.mem->stats.outstanding_reads > 0, "the ring fetch returned before the tail moved");
+  tb.enable();
+  tb.ring->set_head(first + kTailStep + kStores);
+  tb.wait_idle_or_fail(200000, "the moved tail");
+
+  tb.run_model();
+  tb.check_all();
+}
