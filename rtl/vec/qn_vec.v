@@ -54,16 +54,20 @@ module qn_vec (
   // The output FIFO is sized from the chain latency, because its reservations cover every word
   // in flight and two-word FP32 groups would otherwise stall the issue.
   localparam integer OUT_DEPTH = DONE_AT + 5;
-  localparam integer RES_W = $clog2(OUT_DEPTH + 1);
-  localparam [31:0] OUT_DEPTH_U = OUT_DEPTH;
-  localparam [RES_W-1:0] RES_LIMIT = OUT_DEPTH_U[RES_W-1:0] - 5'd2;
+  localparam integer RESERVE_W = $clog2(OUT_DEPTH + 1);
+  localparam integer GROUP_WORDS_MAX = 2;
+  localparam [31:0] RESERVE_LIMIT_U = OUT_DEPTH - GROUP_WORDS_MAX;
+  localparam [RESERVE_W-1:0] RESERVE_LIMIT = RESERVE_LIMIT_U[RESERVE_W-1:0];
 
   // cycle after a group start at which pooling and the sigmoid reach the chain
   localparam integer POOL_AT = 2 + QN_FADD_LAT;
   localparam integer LOOP = QN_FMUL_LAT + QN_FADD_LAT;
   localparam integer SIG_ENTRY = 2;
   localparam integer SIG_TRIPS = 6;
-  localparam [2:0] SIG_EXIT = SIG_TRIPS[2:0];
+  localparam integer TRIP_W = 3;
+  localparam [TRIP_W-1:0] SIG_EXIT = SIG_TRIPS[TRIP_W-1:0];
+  localparam [TRIP_W-1:0] TRIP_FIRST = 0;
+  localparam [TRIP_W-1:0] TRIP_ONE = 1;
   localparam integer SIG_AT = SIG_ENTRY + SIG_TRIPS * LOOP;
   localparam integer WAIT_W = 6;
   localparam [WAIT_W-1:0] POOL_FIRST = POOL_AT[WAIT_W-1:0];
@@ -72,7 +76,16 @@ module qn_vec (
   localparam [31:0] FP32_ONE = 32'h3F80_0000;
   localparam [31:0] FP32_QUARTER = 32'h3E80_0000;
   localparam [31:0] NEG_ZERO = 32'h8000_0000;
-  localparam [7:0] EXP_BIAS = 8'd127;
+  localparam [QN_LS_EXP_W-1:0] EXP_BIAS = 127;
+  localparam integer WORDS_W = 2;
+  localparam [WORDS_W-1:0] WORDS_ONE = 1;
+  localparam [WORDS_W-1:0] WORDS_TWO = 2;
+  localparam integer LANE_INDEX_W = $clog2(LANES);
+  localparam integer C_LANE_W = LANE_INDEX_W + 1;
+  localparam [31:0] FP32_LANE_LAST_U = LANES - 1;
+  localparam [31:0] BF16_LANE_LAST_U = 2 * LANES - 1;
+  localparam [LANE_INDEX_W-1:0] FP32_LANE_LAST = FP32_LANE_LAST_U[LANE_INDEX_W-1:0];
+  localparam [C_LANE_W-1:0] BF16_LANE_LAST = BF16_LANE_LAST_U[C_LANE_W-1:0];
 
   // first multiplier operand
   localparam [1:0] MUL1_ONE = 2'd0;
@@ -109,22 +122,24 @@ module qn_vec (
 
   // Issue
   reg half;
-  reg [RES_W-1:0] out_reserved;
+  reg [RESERVE_W-1:0] out_reserved;
   reg tree_wait;
   reg [WAIT_W-1:0] chain_wait;
   reg [LOOP-1:0] ring_busy;
-  reg [2:0] ring_trip[0:LOOP-1];
+  reg [TRIP_W-1:0] ring_trip[0:LOOP-1];
   wire tree_busy;
   wire out_pop;
 
   wire tree_block = tree_wait || tree_busy;
-  wire lane_full = vseq_vec_c_fp32 ? (vseq_vec_c_lane[2:0] == 3'd7) : (vseq_vec_c_lane == 4'd15);
+  wire lane_full = vseq_vec_c_fp32 ? (vseq_vec_c_lane[LANE_INDEX_W-1:0] == FP32_LANE_LAST) :
+      (vseq_vec_c_lane == BF16_LANE_LAST);
   wire acc_emit = vseq_vec_group_last && (lane_full || vseq_vec_cmd_last);
   wire wide = vseq_vec_act[LANES];
-  wire [1:0] pool_words = (vseq_vec_c_fp32 ? 2'd1 : {1'b0, pool_complete}) +
+  wire [WORDS_W-1:0] pool_words = (vseq_vec_c_fp32 ? WORDS_ONE : {1'b0, pool_complete}) +
       {1'b0, op_max && pool_complete};
-  wire [1:0] ew_words = (vseq_vec_c_fp32 && wide) ? 2'd2 : 2'd1;
-  wire [1:0] grp_words = op_acc ? {1'b0, acc_emit} : (op_pool ? pool_words : ew_words);
+  wire [WORDS_W-1:0] element_words = (vseq_vec_c_fp32 && wide) ? WORDS_TWO : WORDS_ONE;
+  wire [WORDS_W-1:0] group_words = op_acc ? {1'b0, acc_emit} :
+      (op_pool ? pool_words : element_words);
 
   // A group may only start if its chain passes come after every pass already scheduled.
   wire [WAIT_W-1:0] first_at = op_sig ? SIG_FIRST : (op_pool ? POOL_FIRST : {WAIT_W{1'b0}});
@@ -132,7 +147,7 @@ module qn_vec (
   // a slot is free for a new element if empty or leaving the loop when the element arrives
   wire loop_free = (!ring_busy[SIG_ENTRY] || (ring_trip[SIG_ENTRY] == SIG_EXIT)) &&
       (!ring_busy[SIG_ENTRY+1] || (ring_trip[SIG_ENTRY+1] == SIG_EXIT));
-  wire start = vseq_vec_valid && !half && (out_reserved <= RES_LIMIT) &&
+  wire start = vseq_vec_valid && !half && (out_reserved <= RESERVE_LIMIT) &&
       !(tree_block && (!op_acc || vseq_vec_group_last)) && order_ok && (!op_sig || loop_free);
   wire issue = start || half;
   wire [LANES-1:0] act_half = half ? vseq_vec_act[2*LANES-1:LANES] : vseq_vec_act[LANES-1:0];
@@ -142,12 +157,13 @@ module qn_vec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half <= 1'b0;
-      out_reserved <= {RES_W{1'b0}};
+      out_reserved <= {RESERVE_W{1'b0}};
       chain_wait <= {WAIT_W{1'b0}};
     end else begin
       half <= start;
-      out_reserved <= out_reserved + (start ? {{(RES_W - 2) {1'b0}}, grp_words} : {RES_W{1'b0}}) -
-          {{(RES_W - 1) {1'b0}}, out_pop};
+      out_reserved <= out_reserved +
+          (start ? {{(RESERVE_W - WORDS_W) {1'b0}}, group_words} : {RESERVE_W{1'b0}}) -
+          {{(RESERVE_W - 1) {1'b0}}, out_pop};
       if (start) chain_wait <= first_at + 1'b1;
       else if (chain_wait != {WAIT_W{1'b0}}) chain_wait <= chain_wait - 1'b1;
     end
@@ -189,7 +205,7 @@ module qn_vec (
   wire loop_enter = enter_valid[SIG_ENTRY];
   wire sig_pass = ring_busy[0] && (ring_trip[0] == SIG_EXIT);
   wire loop_busy = ring_busy[0] && !sig_pass;
-  wire [2:0] loop_trip = loop_enter ? 3'd0 : ring_trip[0];
+  wire [TRIP_W-1:0] loop_trip = loop_enter ? TRIP_FIRST : ring_trip[0];
   wire [SD_W-1:0] sig_desc = ring_desc[0];
   wire sig_half = sig_desc[SD_W-1];
   wire sig_wide = sig_desc[SD_W-2];
@@ -205,11 +221,11 @@ module qn_vec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_busy <= {LOOP{1'b0}};
-      for (slot = 0; slot < LOOP; slot = slot + 1) ring_trip[slot] <= 3'd0;
+      for (slot = 0; slot < LOOP; slot = slot + 1) ring_trip[slot] <= TRIP_FIRST;
     end else begin
       ring_busy <= {loop_enter || loop_busy, ring_busy[LOOP-1:1]};
       for (slot = 0; slot < LOOP - 1; slot = slot + 1) ring_trip[slot] <= ring_trip[slot+1];
-      ring_trip[LOOP-1] <= loop_trip + 3'd1;
+      ring_trip[LOOP-1] <= loop_trip + TRIP_ONE;
     end
   end
 
@@ -452,7 +468,7 @@ module qn_vec (
       default: mul1_operand <= FP32_ONE;
     endcase
     mul2_operand <= pipe_desc[MUL2_AT-1][CD_POW2] ? pow2_exp : FP32_ONE;
-    pow2_exp <= {1'b0, upd_vec_ls_exp + EXP_BIAS, 23'd0};
+    pow2_exp <= {1'b0, upd_vec_ls_exp + EXP_BIAS, {QN_FP32_EXP_LSB{1'b0}}};
   end
 
   // Finished passes
@@ -476,11 +492,11 @@ module qn_vec (
   // Channel reduction
   reg [FP32_W-1:0] wait_bias;
   reg [AW-1:0] wait_addr;
-  reg [3:0] wait_lane;
+  reg [C_LANE_W-1:0] wait_lane;
   reg wait_fp32;
   reg wait_emit;
   reg wait_last;
-  reg [2:0] wait_tag;
+  reg [QN_TAG_W-1:0] wait_tag;
   reg [32*FP32_W-1:0] snap_sums;
 
   // The tree copies the sums one cycle after the channel's last add has come back, which is

@@ -28,47 +28,61 @@ module qn_vec_tree (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SUMS = 32;
-  localparam integer LEVELS = 5;
+  localparam integer SUM_INDEX_W = $clog2(SUMS);
+  localparam integer PAIR_INDEX_W = SUM_INDEX_W - 1;
+  localparam integer LEVELS = SUM_INDEX_W;
+  localparam integer LEVEL_W = 3;
+  localparam integer LANE_W = 4;
+  localparam integer FP32_W = QN_FP32_W;
+  localparam integer AW = QN_SPAD_AW;
   localparam integer ADD_LAT = QN_FADD_LAT;
-  localparam [2:0] LEVEL_BIAS = 3'd6;
 
-  reg [31:0] sums[0:SUMS-1];
+  localparam [LEVEL_W-1:0] LEVEL_FIRST = 1;
+  localparam [LEVEL_W-1:0] LEVEL_ONE = 1;
+  localparam [31:0] LEVELS_U = LEVELS;
+  localparam [LEVEL_W-1:0] LEVEL_LAST = LEVELS_U[LEVEL_W-1:0];
+  localparam [LEVEL_W-1:0] LEVEL_BIAS = LEVEL_LAST + LEVEL_ONE;
+  localparam [PAIR_INDEX_W-1:0] PAIR_ONE = 1;
+  localparam [PAIR_INDEX_W-1:0] PAIR_LAST = {PAIR_INDEX_W{1'b1}};
+  localparam [SUM_INDEX_W-1:0] SUM_ONE = 1;
+
+  reg [FP32_W-1:0] sums[0:SUMS-1];
   reg [SUMS-1:0] ready;
   reg running;
-  reg [2:0] level;
-  reg [3:0] index;
-  reg [31:0] bias;
-  reg [12:0] addr;
-  reg [3:0] lane;
+  reg [LEVEL_W-1:0] level;
+  reg [PAIR_INDEX_W-1:0] pair;
+  reg [FP32_W-1:0] bias;
+  reg [AW-1:0] word_address;
+  reg [LANE_W-1:0] lane;
   reg fp32;
   reg emit;
   reg last;
-  reg [2:0] tag;
+  reg [QN_TAG_W-1:0] tag;
 
-  // Next operation
-  wire [4:0] dst = {1'b0, index} << level;
-  wire [4:0] src = dst | (5'd1 << (level - 3'd1));
+  // next operation
+  wire [SUM_INDEX_W-1:0] target = {1'b0, pair} << level;
+  wire [SUM_INDEX_W-1:0] partner = target | (SUM_ONE << (level - LEVEL_ONE));
   wire at_bias = (level == LEVEL_BIAS);
-  wire [3:0] level_last = 4'd15 >> (level - 3'd1);
-  wire can_issue = running && (at_bias ? ready[0] : (ready[dst] && ready[src]));
+  wire [PAIR_INDEX_W-1:0] level_last_pair = PAIR_LAST >> (level - LEVEL_ONE);
+  wire can_issue = running && (at_bias ? ready[0] : (ready[target] && ready[partner]));
 
   reg op_valid_s0;
   reg op_bias_s0;
-  reg [4:0] op_dst_s0;
-  reg [31:0] op_a_s0;
-  reg [31:0] op_b_s0;
+  reg [SUM_INDEX_W-1:0] op_target_s0;
+  reg [FP32_W-1:0] op_a_s0;
+  reg [FP32_W-1:0] op_b_s0;
 
   always @(posedge clk) begin
-    op_dst_s0 <= dst;
-    op_a_s0   <= at_bias ? bias : sums[dst];
-    op_b_s0   <= at_bias ? sums[0] : sums[src];
+    op_target_s0 <= target;
+    op_a_s0      <= at_bias ? bias : sums[target];
+    op_b_s0      <= at_bias ? sums[0] : sums[partner];
   end
 
-  // Adder and its return
-  wire [31:0] sum_out;
-  reg [ADD_LAT-1:0] back_valid;
-  reg [ADD_LAT-1:0] back_bias;
-  reg [5*ADD_LAT-1:0] back_dst;
+  // adder and its return
+  wire [FP32_W-1:0] sum_out;
+  reg [ADD_LAT-1:0] return_valid_pipe;
+  reg [ADD_LAT-1:0] return_bias_pipe;
+  reg [SUM_INDEX_W*ADD_LAT-1:0] return_target_pipe;
 
   qn_fp_add u_add (
       .clk    (clk),
@@ -78,63 +92,64 @@ module qn_vec_tree (
       .out_sum(sum_out)
   );
 
-  wire ret_valid = back_valid[ADD_LAT-1];
-  wire ret_bias = back_bias[ADD_LAT-1];
-  wire [4:0] ret_dst = back_dst[5*ADD_LAT-1-:5];
+  wire return_valid = return_valid_pipe[ADD_LAT-1];
+  wire return_bias = return_bias_pipe[ADD_LAT-1];
+  wire [SUM_INDEX_W-1:0] return_target = return_target_pipe[SUM_INDEX_W*ADD_LAT-1-:SUM_INDEX_W];
 
   integer entry;
   always @(posedge clk) begin
-    back_dst <= {back_dst[5*ADD_LAT-6:0], op_dst_s0};
+    return_target_pipe <= {return_target_pipe[SUM_INDEX_W*(ADD_LAT-1)-1:0], op_target_s0};
     if (load) begin
-      for (entry = 0; entry < SUMS; entry = entry + 1) sums[entry] <= load_sums[entry*32+:32];
-    end else if (ret_valid && !ret_bias) begin
-      sums[ret_dst] <= sum_out;
+      for (entry = 0; entry < SUMS; entry = entry + 1)
+        sums[entry] <= load_sums[entry*FP32_W+:FP32_W];
+    end else if (return_valid && !return_bias) begin
+      sums[return_target] <= sum_out;
     end
   end
 
-  // Sequencing
+  // sequencing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy <= 1'b0;
-      running <= 1'b0;
-      ready <= {SUMS{1'b0}};
-      level <= 3'd1;
-      index <= 4'd0;
-      op_valid_s0 <= 1'b0;
-      op_bias_s0 <= 1'b0;
-      back_valid <= {ADD_LAT{1'b0}};
-      back_bias <= {ADD_LAT{1'b0}};
+      busy              <= 1'b0;
+      running           <= 1'b0;
+      ready             <= {SUMS{1'b0}};
+      level             <= LEVEL_FIRST;
+      pair              <= {PAIR_INDEX_W{1'b0}};
+      op_valid_s0       <= 1'b0;
+      op_bias_s0        <= 1'b0;
+      return_valid_pipe <= {ADD_LAT{1'b0}};
+      return_bias_pipe  <= {ADD_LAT{1'b0}};
     end else begin
-      op_valid_s0 <= can_issue;
-      op_bias_s0  <= can_issue && at_bias;
-      back_valid  <= {back_valid[ADD_LAT-2:0], op_valid_s0};
-      back_bias   <= {back_bias[ADD_LAT-2:0], op_bias_s0};
+      op_valid_s0       <= can_issue;
+      op_bias_s0        <= can_issue && at_bias;
+      return_valid_pipe <= {return_valid_pipe[ADD_LAT-2:0], op_valid_s0};
+      return_bias_pipe  <= {return_bias_pipe[ADD_LAT-2:0], op_bias_s0};
       if (load) begin
-        busy <= 1'b1;
+        busy    <= 1'b1;
         running <= 1'b1;
-        ready <= {SUMS{1'b1}};
-        level <= 3'd1;
-        index <= 4'd0;
+        ready   <= {SUMS{1'b1}};
+        level   <= LEVEL_FIRST;
+        pair    <= {PAIR_INDEX_W{1'b0}};
       end else begin
         if (can_issue) begin
-          ready[dst] <= 1'b0;
+          ready[target] <= 1'b0;
           if (at_bias) begin
             running <= 1'b0;
-          end else if (index == level_last) begin
-            index <= 4'd0;
-            level <= (level == LEVELS[2:0]) ? LEVEL_BIAS : level + 3'd1;
+          end else if (pair == level_last_pair) begin
+            pair  <= {PAIR_INDEX_W{1'b0}};
+            level <= (level == LEVEL_LAST) ? LEVEL_BIAS : level + LEVEL_ONE;
           end else begin
-            index <= index + 4'd1;
+            pair <= pair + PAIR_ONE;
           end
         end
-        if (ret_valid && !ret_bias) ready[ret_dst] <= 1'b1;
-        if (ret_valid && ret_bias) busy <= 1'b0;
+        if (return_valid && !return_bias) ready[return_target] <= 1'b1;
+        if (return_valid && return_bias) busy <= 1'b0;
       end
     end
   end
 
-  // Output word
-  wire [15:0] result_bf16;
+  // output word
+  wire [QN_BF16_W-1:0] result_bf16;
 
   qn_f32_to_bf16 u_round (
       .in_value (sum_out),
@@ -144,28 +159,28 @@ module qn_vec_tree (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_valid <= 1'b0;
-      word_data  <= 256'd0;
+      word_data  <= {QN_WORD_W{1'b0}};
     end else begin
-      word_valid <= ret_valid && ret_bias && emit;
-      if (word_valid) word_data <= 256'd0;
-      if (ret_valid && ret_bias) begin
-        if (fp32) word_data[lane[2:0]*32+:32] <= sum_out;
-        else word_data[lane*16+:16] <= result_bf16;
+      word_valid <= return_valid && return_bias && emit;
+      if (word_valid) word_data <= {QN_WORD_W{1'b0}};
+      if (return_valid && return_bias) begin
+        if (fp32) word_data[lane[LANE_W-2:0]*FP32_W+:FP32_W] <= sum_out;
+        else word_data[lane*QN_BF16_W+:QN_BF16_W] <= result_bf16;
       end
     end
   end
 
   always @(posedge clk) begin
     if (load) begin
-      bias <= load_bias;
-      addr <= load_addr;
-      lane <= load_lane;
-      fp32 <= load_fp32;
-      emit <= load_emit;
-      last <= load_last;
-      tag  <= load_tag;
+      bias         <= load_bias;
+      word_address <= load_addr;
+      lane         <= load_lane;
+      fp32         <= load_fp32;
+      emit         <= load_emit;
+      last         <= load_last;
+      tag          <= load_tag;
     end
-    word_addr <= addr;
+    word_addr <= word_address;
     word_fp32 <= fp32;
     word_last <= last;
     word_tag  <= tag;
