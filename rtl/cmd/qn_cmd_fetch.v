@@ -3,8 +3,8 @@
 // We reserve queue room for a burst before it is requested, so returning beats are never held
 // back. Bursts cover whole beats inside one 256-byte block, and halves before the fetch start or
 // past the requested count are thrown away. Once a beat is lost (error response, fetching
-// disabled, a tail write or soft reset) every later beat is dropped until nothing is outstanding,
-// and the next burst starts again at the tail.
+// disabled or soft reset) every later beat is dropped until nothing is outstanding, and the next
+// burst starts again at the tail.
 module qn_cmd_fetch (
     input  wire         clk,
     input  wire         rst_n,
@@ -260,8 +260,9 @@ module qn_cmd_fetch (
           (request_load ? {{(COUNT_W - SIZE_W) {1'b0}}, plan_size} : {COUNT_W{1'b0}}) -
           (beat_valid ? {{(COUNT_W - QN_CMDQ_PUSH_W) {1'b0}}, take_count} : {COUNT_W{1'b0}});
 
-      // Beats still on their way belong to the old tail when firmware moves it, so we drop them.
-      if ((beat_valid && (!beat_accept || !beat_ok)) || (tail_write && !idle)) dropping <= 1'b1;
+      // Bursts still on their way when fetching is disabled are dropped even if their beats
+      // arrive after it is enabled again, because firmware may have moved the tail or the ring.
+      if ((beat_valid && (!beat_accept || !beat_ok)) || (!enable && !idle)) dropping <= 1'b1;
       else if (idle) dropping <= 1'b0;
 
       if (beat_valid && beat_accept && !beat_ok) halted <= 1'b1;

@@ -1215,24 +1215,29 @@ int Bench::run() {
   return errors_;
 }
 
-// Directed case: firmware disables fetching while a burst is still outstanding, moves the tail and
-// enables again before the burst returns. The late beats belong to the old tail and must be
-// dropped, so exactly the commands at the new tail are dispatched.
-int run_tail_rewrite(VerilatedContext* ctx) {
+// Directed cases: firmware disables fetching while a burst is still outstanding, moves the tail
+// (or the ring base) and enables again before the burst returns. The late beats belong to the old
+// ring position and must be dropped, so exactly the commands at the new position are dispatched.
+// A command is a RELU whose A address tells its ring slot, plus 16 on the moved ring.
+int run_tail_rewrite(VerilatedContext* ctx, bool move_base) {
   auto dut = std::make_unique<Vqn_cmd>(ctx);
   Vqn_cmd* d = dut.get();
-  const uint64_t base = 0x40000;
+  const uint64_t old_base = 0x40000, new_base = 0x48000;
   const int size = 16;
-  const int old_tail = 0, new_tail = 8, count = 4;
+  const int old_tail = 0, new_tail = move_base ? 0 : 8, count = 4;
+  const char* name = move_base ? "base_move" : "tail_move";
   int errors = 0;
   uint64_t cycle = 0;
 
-  std::vector<Cmd> ring(size);
-  for (int i = 0; i < size; i++) {
+  std::vector<Cmd> ring(2 * size);
+  for (int i = 0; i < 2 * size; i++) {
     ring[i].set(0, 8, OP_RELU);
     ring[i].set(16, 13, 32 * i);
     ring[i].set(42, 13, 32 * i + 16);
   }
+  auto slot_of = [&](uint64_t addr) {
+    return addr >= new_base ? size + (int)((addr - new_base) / 16) : (int)((addr - old_base) / 16);
+  };
 
   struct Pending {
     uint64_t addr;
@@ -1252,7 +1257,7 @@ int run_tail_rewrite(VerilatedContext* ctx) {
   };
 
   d->clk = 0;
-  d->regs_cmd_ring_base = (uint32_t)(base >> 8);
+  d->regs_cmd_ring_base = (uint32_t)(old_base >> 8);
   d->regs_cmd_ring_log2 = 4;
   d->regs_cmd_head = old_tail;
   d->regs_cmd_tail_wr = 0;
@@ -1278,7 +1283,7 @@ int run_tail_rewrite(VerilatedContext* ctx) {
   d->rst_n = 1;
   d->eval();
 
-  // phases: fetch from the old tail, then disable, rewrite the tail and enable again
+  // fetch from the old position, then disable, move the tail or the base and enable again
   uint64_t first_request = 0;
   bool requested = false;
   for (int step = 0; step < 400; step++) {
@@ -1288,10 +1293,11 @@ int run_tail_rewrite(VerilatedContext* ctx) {
     if (requested) {
       uint64_t since = cycle - first_request;
       if (since >= 2 && since < 8) d->regs_cmd_enable = 0;
-      if (since == 5) {
+      if (since == 5 && !move_base) {
         d->regs_cmd_tail_wr = 1;
         d->regs_cmd_tail_wdata = new_tail;
       }
+      if (since == 5 && move_base) d->regs_cmd_ring_base = (uint32_t)(new_base >> 8);
       if (since >= 5) d->regs_cmd_head = (new_tail + count) % size;
     }
 
@@ -1300,7 +1306,7 @@ int run_tail_rewrite(VerilatedContext* ctx) {
     d->dma_cmd_fetch_last = 0;
     if (!bursts.empty() && bursts.front().ready_at <= cycle) {
       Pending& b = bursts.front();
-      int first = (int)((b.addr - base) / 16);
+      int first = slot_of(b.addr);
       for (int half = 0; half < 2; half++)
         for (int i = 0; i < 4; i++) d->dma_cmd_fetch_data[half * 4 + i] = ring[first + half].w[i];
       d->dma_cmd_fetch_valid = 1;
@@ -1325,20 +1331,21 @@ int run_tail_rewrite(VerilatedContext* ctx) {
     }
     if (d->cmd_vseq_valid && d->vseq_cmd_ready) {
       dispatched.push_back((int)((d->cmd_vseq_cmd[0] >> 16) & 0x1FFF) / 32);
+      if (dispatched.size() > 2 * (size_t)count) break;
       completions.push_back({cycle + 2, (int)d->cmd_vseq_tag});
     }
     if (d->cmd_regs_err_valid) {
-      printf("  [tail_rewrite] cycle %llu: unexpected error cause %02x\n",
-             (unsigned long long)cycle, (int)d->cmd_regs_err_cause);
+      printf("  [%s] cycle %llu: unexpected error cause %02x\n", name, (unsigned long long)cycle,
+             (int)d->cmd_regs_err_cause);
       errors++;
     }
     tick();
   }
 
   std::vector<int> want;
-  for (int i = 0; i < count; i++) want.push_back(new_tail + i);
+  for (int i = 0; i < count; i++) want.push_back((move_base ? size : 0) + new_tail + i);
   if (dispatched != want) {
-    printf("  [tail_rewrite] dispatched ring indices");
+    printf("  [%s] dispatched slots", name);
     for (int i : dispatched) printf(" %d", i);
     printf(", expected");
     for (int i : want) printf(" %d", i);
@@ -1346,13 +1353,12 @@ int run_tail_rewrite(VerilatedContext* ctx) {
     errors++;
   }
   if ((int)d->cmd_regs_tail != (new_tail + count) % size) {
-    printf("  [tail_rewrite] tail %d, expected %d\n", (int)d->cmd_regs_tail,
+    printf("  [%s] tail %d, expected %d\n", name, (int)d->cmd_regs_tail,
            (new_tail + count) % size);
     errors++;
   }
   d->final();
-  printf("%-10s         %s  dispatched %zu\n", "tail_rewrite", errors ? "FAIL" : "PASS",
-         dispatched.size());
+  printf("%-10s         %s  dispatched %zu\n", name, errors ? "FAIL" : "PASS", dispatched.size());
   return errors;
 }
 
@@ -1381,15 +1387,16 @@ int main(int argc, char** argv) {
   }
 
   int failed = 0;
-  if (run_tail_rewrite(ctx.get())) failed++;
+  if (run_tail_rewrite(ctx.get(), false)) failed++;
+  if (run_tail_rewrite(ctx.get(), true)) failed++;
   for (const Scenario& s : list) {
     Bench bench(s, ctx.get());
     if (bench.run()) failed++;
   }
   if (failed) {
-    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 1);
+    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 2);
     return 1;
   }
-  printf("PASS: %zu runs\n", list.size() + 1);
+  printf("PASS: %zu runs\n", list.size() + 2);
   return 0;
 }
