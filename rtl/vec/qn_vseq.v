@@ -47,6 +47,10 @@ module qn_vseq (
   localparam integer BF16_W = 16;
   localparam integer FP32_W = 32;
   localparam integer MASK_W = 2;
+  localparam integer GROUP_LSB = $clog2(GROUP);
+  localparam integer FP32_WORD_LSB = $clog2(HALF);
+  localparam integer GROUP_INDEX_W = QN_F_VEC_W_W - GROUP_LSB;
+  localparam integer CHANNEL_W = QN_F_VEC_CH_W;
   localparam [FP32_W-1:0] FP32_ONE = 32'h3F80_0000;
 
   // word roles inside a group
@@ -56,28 +60,28 @@ module qn_vseq (
   localparam [1:0] ROLE_B_HI = 2'd3;
 
   // descriptor layout
-  localparam integer D_OP = 0;
-  localparam integer D_TAG = D_OP + 8;
-  localparam integer D_IMM = D_TAG + 3;
-  localparam integer D_A_FP32 = D_IMM + 32;
-  localparam integer D_B_FP32 = D_A_FP32 + 1;
-  localparam integer D_BIAS = D_B_FP32 + 1;
-  localparam integer D_A_HI = D_BIAS + 1;
-  localparam integer D_B_LO = D_A_HI + 1;
-  localparam integer D_B_HI = D_B_LO + 1;
-  localparam integer D_PAR = D_B_HI + 1;
-  localparam integer D_ACT = D_PAR + 1;
-  localparam integer D_C_ADDR = D_ACT + 16;
-  localparam integer D_C_FP32 = D_C_ADDR + AW;
-  localparam integer D_C_LANE = D_C_FP32 + 1;
-  localparam integer D_B_LANE = D_C_LANE + 4;
-  localparam integer D_SUM_BASE = D_B_LANE + 4;
-  localparam integer D_FIRST = D_SUM_BASE + 2;
-  localparam integer D_LAST = D_FIRST + 1;
-  localparam integer D_CMD_LAST = D_LAST + 1;
-  localparam integer D_UPPER = D_CMD_LAST + 1;
-  localparam integer D_ODD = D_UPPER + 1;
-  localparam integer DESC_W = D_ODD + 1;
+  localparam integer DESC_OP = 0;
+  localparam integer DESC_TAG = DESC_OP + 8;
+  localparam integer DESC_IMM = DESC_TAG + 3;
+  localparam integer DESC_A_FP32 = DESC_IMM + 32;
+  localparam integer DESC_B_FP32 = DESC_A_FP32 + 1;
+  localparam integer DESC_BIAS = DESC_B_FP32 + 1;
+  localparam integer DESC_A_HI = DESC_BIAS + 1;
+  localparam integer DESC_B_LO = DESC_A_HI + 1;
+  localparam integer DESC_B_HI = DESC_B_LO + 1;
+  localparam integer DESC_PARITY = DESC_B_HI + 1;
+  localparam integer DESC_ACT = DESC_PARITY + 1;
+  localparam integer DESC_C_ADDR = DESC_ACT + 16;
+  localparam integer DESC_C_FP32 = DESC_C_ADDR + AW;
+  localparam integer DESC_C_LANE = DESC_C_FP32 + 1;
+  localparam integer DESC_B_LANE = DESC_C_LANE + 4;
+  localparam integer DESC_SUM_BASE = DESC_B_LANE + 4;
+  localparam integer DESC_FIRST = DESC_SUM_BASE + 2;
+  localparam integer DESC_LAST = DESC_FIRST + 1;
+  localparam integer DESC_CMD_LAST = DESC_LAST + 1;
+  localparam integer DESC_UPPER = DESC_CMD_LAST + 1;
+  localparam integer DESC_ODD = DESC_UPPER + 1;
+  localparam integer DESC_W = DESC_ODD + 1;
   localparam integer DESC_DEPTH = 8;
 
   // Command fields
@@ -88,8 +92,11 @@ module qn_vseq (
   wire cmd_a_fp32 = cmd_vseq_cmd[QN_F_VEC_A_FP32];
   wire [QN_F_VEC_H_W-1:0] cmd_rows = cmd_vseq_cmd[QN_F_VEC_H_LSB+:QN_F_VEC_H_W];
   wire [QN_F_VEC_W_W-1:0] cmd_cols = cmd_vseq_cmd[QN_F_VEC_W_LSB+:QN_F_VEC_W_W];
-  wire [AW-1:0] cmd_row_words = cmd_a_fp32 ? {{(AW - 3) {1'b0}}, cmd_cols[5:3]} + 1'b1 :
-      {{(AW - 2) {1'b0}}, cmd_cols[5:4]} + 1'b1;
+  wire [AW-1:0] cmd_fp32_words_m1 =
+      {{(AW - QN_F_VEC_W_W + FP32_WORD_LSB) {1'b0}}, cmd_cols[QN_F_VEC_W_W-1:FP32_WORD_LSB]};
+  wire [AW-1:0] cmd_bf16_words_m1 =
+      {{(AW - GROUP_INDEX_W) {1'b0}}, cmd_cols[QN_F_VEC_W_W-1:GROUP_LSB]};
+  wire [AW-1:0] cmd_row_words = (cmd_a_fp32 ? cmd_fp32_words_m1 : cmd_bf16_words_m1) + 1'b1;
 
   reg walk_busy;
   reg [7:0] walk_op;
@@ -115,37 +122,38 @@ module qn_vseq (
   reg [AW-1:0] c_ptr;
   reg [AW-1:0] a_row_ptr;
   reg [AW-1:0] b_row_ptr;
-  reg [QN_F_VEC_CH_W-1:0] ch;
+  reg [QN_F_VEC_CH_W-1:0] channel;
   reg [QN_F_VEC_H_W-1:0] row;
-  reg [1:0] grp;
+  reg [GROUP_INDEX_W-1:0] group;
   reg chunk;
-  reg [1:0] chan_words;
-  reg port_par;
+  reg [1:0] channel_words;
+  reg port_parity;
 
   assign vseq_cmd_ready = !walk_busy;
 
   // Group shape
-  wire row_end = (grp == walk_col_last[5:4]);
-  wire wide = !row_end || walk_col_last[3];
-  reg [GROUP-1:0] grp_act;
+  wire row_end = (group == walk_col_last[QN_F_VEC_W_W-1:GROUP_LSB]);
+  wire wide = !row_end || walk_col_last[FP32_WORD_LSB];
+  reg [GROUP-1:0] group_act;
   integer element;
   always @(*) begin
     for (element = 0; element < GROUP; element = element + 1)
-    grp_act[element] = !row_end || (element[3:0] <= walk_col_last[3:0]);
+    group_act[element] = !row_end ||
+        (element[GROUP_LSB-1:0] <= walk_col_last[GROUP_LSB-1:0]);
   end
 
-  wire grp_first = (row == {QN_F_VEC_H_W{1'b0}}) && (grp == 2'd0);
-  wire grp_last = (row == walk_row_last) && row_end;
-  wire cmd_end = grp_last && (ch == walk_ch_last);
+  wire group_first = (row == {QN_F_VEC_H_W{1'b0}}) && (group == {GROUP_INDEX_W{1'b0}});
+  wire group_last = (row == walk_row_last) && row_end;
+  wire cmd_end = group_last && (channel == walk_ch_last);
 
   // Words of the group
   wire has_a_hi = walk_a_fp32 && wide && !walk_pool_bwd;
   wire has_b_lo = walk_uses_b;
   wire has_b_hi = walk_uses_b && !walk_bias && !walk_pool_bwd && walk_b_fp32 && wide;
-  wire [2:0] grp_words = 3'd1 + {2'd0, has_a_hi} + {2'd0, has_b_lo} + {2'd0, has_b_hi};
+  wire [2:0] group_words = 3'd1 + {2'd0, has_a_hi} + {2'd0, has_b_lo} + {2'd0, has_b_hi};
 
   // A word of 16 pooled lanes serves two groups.
-  wire pair_step = grp[0] || row_end;
+  wire pair_step = group[0] || row_end;
   wire [1:0] a_step = walk_pool_bwd ? {1'b0, walk_a_fp32 || pair_step} : (has_a_hi ? 2'd2 : 2'd1);
   wire [1:0] b_step = (walk_pool_fwd || walk_pool_bwd) ? {1'b0, pair_step} :
       ((walk_b_fp32 && wide) ? 2'd2 : 2'd1);
@@ -154,54 +162,60 @@ module qn_vseq (
   wire [AW-1:0] a_next = a_ptr + {{(AW - 2) {1'b0}}, a_step};
   wire [AW-1:0] b_next = b_ptr + {{(AW - 2) {1'b0}}, b_step};
 
-  wire [AW-1:0] bias_addr = walk_b_base + (walk_b_fp32 ? {8'd0, ch[7:3]} : {9'd0, ch[7:4]});
-  wire [AW-1:0] b_lo_addr = walk_bias ? bias_addr : (walk_pool_fwd ? a_ptr + walk_row_words : b_ptr);
+  // word of a channel in a vector of CH values
+  wire [AW-1:0] channel_fp32_word =
+      {{(AW - CHANNEL_W + FP32_WORD_LSB) {1'b0}}, channel[CHANNEL_W-1:FP32_WORD_LSB]};
+  wire [AW-1:0] channel_bf16_word =
+      {{(AW - CHANNEL_W + GROUP_LSB) {1'b0}}, channel[CHANNEL_W-1:GROUP_LSB]};
+  wire [AW-1:0] bias_addr = walk_b_base + (walk_b_fp32 ? channel_fp32_word : channel_bf16_word);
+  wire [AW-1:0] b_lo_addr = walk_bias ? bias_addr :
+      (walk_pool_fwd ? a_ptr + walk_row_words : b_ptr);
   wire [AW-1:0] b_hi_addr = b_lo_addr + 1'b1;
-  wire [AW-1:0] c_vec_addr = walk_c_base + (walk_c_fp32 ? {8'd0, ch[7:3]} : {9'd0, ch[7:4]});
+  wire [AW-1:0] c_vec_addr = walk_c_base + (walk_c_fp32 ? channel_fp32_word : channel_bf16_word);
 
   // Chunk of the walk
   wire [AW-1:0] first_addr = !chunk ? a_ptr : (has_a_hi ? b_lo_addr : b_hi_addr);
   wire [AW-1:0] second_addr = chunk ? b_hi_addr : (has_a_hi ? a_ptr + 1'b1 : b_lo_addr);
-  wire has_second = chunk ? (grp_words == 3'd4) : (grp_words >= 3'd2);
-  wire chunk_final = chunk || (grp_words <= 3'd2);
+  wire has_second = chunk ? (group_words == 3'd4) : (group_words >= 3'd2);
+  wire chunk_final = chunk || (group_words <= 3'd2);
 
   wire [1:0] port_push_ready;
   wire desc_push_ready;
   wire walk_emit = walk_busy && (&port_push_ready) && (chunk || desc_push_ready);
-  wire grp_done = walk_emit && chunk_final;
+  wire group_done = walk_emit && chunk_final;
 
   wire [1:0] port_push_valid;
   wire [AW-1:0] port_push_addr[0:1];
-  assign port_push_valid[0] = walk_emit && (!port_par || has_second);
-  assign port_push_valid[1] = walk_emit && (port_par || has_second);
-  assign port_push_addr[0]  = port_par ? second_addr : first_addr;
-  assign port_push_addr[1]  = port_par ? first_addr : second_addr;
+  assign port_push_valid[0] = walk_emit && (!port_parity || has_second);
+  assign port_push_valid[1] = walk_emit && (port_parity || has_second);
+  assign port_push_addr[0]  = port_parity ? second_addr : first_addr;
+  assign port_push_addr[1]  = port_parity ? first_addr : second_addr;
 
   wire [DESC_W-1:0] desc_in;
-  assign desc_in[D_OP+:8] = walk_op;
-  assign desc_in[D_TAG+:3] = walk_tag;
+  assign desc_in[DESC_OP+:8] = walk_op;
+  assign desc_in[DESC_TAG+:3] = walk_tag;
   // Pooling forward has no immediate, so imm carries the mask word address, c_lane[3] the upper
   // half of the output word and group_last the group that completes the word.
-  assign desc_in[D_IMM+:32] = walk_pool_fwd ? {{(32 - AW) {1'b0}}, b_ptr} : walk_imm;
-  assign desc_in[D_A_FP32] = walk_a_fp32;
-  assign desc_in[D_B_FP32] = walk_b_fp32;
-  assign desc_in[D_BIAS] = walk_bias;
-  assign desc_in[D_A_HI] = has_a_hi;
-  assign desc_in[D_B_LO] = has_b_lo;
-  assign desc_in[D_B_HI] = has_b_hi;
-  assign desc_in[D_PAR] = port_par;
-  assign desc_in[D_ACT+:16] = grp_act;
-  assign desc_in[D_C_ADDR+:AW] = walk_bias_grad ? c_vec_addr : c_ptr;
-  assign desc_in[D_C_FP32] = walk_c_fp32;
-  assign desc_in[D_C_LANE+:4] = walk_pool_fwd ? {grp[0], 3'd0} :
-      (walk_c_fp32 ? {1'b0, ch[2:0]} : ch[3:0]);
-  assign desc_in[D_B_LANE+:4] = walk_b_fp32 ? {1'b0, ch[2:0]} : ch[3:0];
-  assign desc_in[D_SUM_BASE+:2] = walk_a_fp32 ? chan_words : {chan_words[0], 1'b0};
-  assign desc_in[D_FIRST] = grp_first;
-  assign desc_in[D_LAST] = walk_pool_fwd ? pair_step : grp_last;
-  assign desc_in[D_CMD_LAST] = cmd_end;
-  assign desc_in[D_UPPER] = grp[0];
-  assign desc_in[D_ODD] = row[0];
+  assign desc_in[DESC_IMM+:32] = walk_pool_fwd ? {{(32 - AW) {1'b0}}, b_ptr} : walk_imm;
+  assign desc_in[DESC_A_FP32] = walk_a_fp32;
+  assign desc_in[DESC_B_FP32] = walk_b_fp32;
+  assign desc_in[DESC_BIAS] = walk_bias;
+  assign desc_in[DESC_A_HI] = has_a_hi;
+  assign desc_in[DESC_B_LO] = has_b_lo;
+  assign desc_in[DESC_B_HI] = has_b_hi;
+  assign desc_in[DESC_PARITY] = port_parity;
+  assign desc_in[DESC_ACT+:16] = group_act;
+  assign desc_in[DESC_C_ADDR+:AW] = walk_bias_grad ? c_vec_addr : c_ptr;
+  assign desc_in[DESC_C_FP32] = walk_c_fp32;
+  assign desc_in[DESC_C_LANE+:4] = walk_pool_fwd ? {group[0], 3'd0} :
+      (walk_c_fp32 ? {1'b0, channel[2:0]} : channel[3:0]);
+  assign desc_in[DESC_B_LANE+:4] = walk_b_fp32 ? {1'b0, channel[2:0]} : channel[3:0];
+  assign desc_in[DESC_SUM_BASE+:2] = walk_a_fp32 ? channel_words : {channel_words[0], 1'b0};
+  assign desc_in[DESC_FIRST] = group_first;
+  assign desc_in[DESC_LAST] = walk_pool_fwd ? pair_step : group_last;
+  assign desc_in[DESC_CMD_LAST] = cmd_end;
+  assign desc_in[DESC_UPPER] = group[0];
+  assign desc_in[DESC_ODD] = row[0];
 
   // Walk state
   always @(posedge clk or negedge rst_n) begin
@@ -229,12 +243,12 @@ module qn_vseq (
       c_ptr <= {AW{1'b0}};
       a_row_ptr <= {AW{1'b0}};
       b_row_ptr <= {AW{1'b0}};
-      ch <= {QN_F_VEC_CH_W{1'b0}};
+      channel <= {QN_F_VEC_CH_W{1'b0}};
       row <= {QN_F_VEC_H_W{1'b0}};
-      grp <= 2'd0;
+      group <= {GROUP_INDEX_W{1'b0}};
       chunk <= 1'b0;
-      chan_words <= 2'd0;
-      port_par <= 1'b0;
+      channel_words <= 2'd0;
+      port_parity <= 1'b0;
     end else if (cmd_fire) begin
       walk_busy <= 1'b1;
       walk_op <= cmd_op;
@@ -261,15 +275,15 @@ module qn_vseq (
       c_ptr <= cmd_vseq_cmd[QN_F_VEC_C_LSB+:AW];
       a_row_ptr <= cmd_vseq_cmd[QN_F_VEC_A_LSB+:AW];
       b_row_ptr <= cmd_vseq_cmd[QN_F_VEC_B_LSB+:AW];
-      ch <= {QN_F_VEC_CH_W{1'b0}};
+      channel <= {QN_F_VEC_CH_W{1'b0}};
       row <= {QN_F_VEC_H_W{1'b0}};
-      grp <= 2'd0;
+      group <= {GROUP_INDEX_W{1'b0}};
       chunk <= 1'b0;
-      chan_words <= 2'd0;
+      channel_words <= 2'd0;
     end else if (walk_emit) begin
       chunk <= !chunk_final;
-      if (grp_done) begin
-        port_par <= port_par ^ grp_words[0];
+      if (group_done) begin
+        port_parity <= port_parity ^ group_words[0];
         a_ptr <= a_next;
         b_ptr <= b_next;
         c_ptr <= c_ptr + {{(AW - 2) {1'b0}}, c_step};
@@ -283,16 +297,16 @@ module qn_vseq (
           a_row_ptr <= a_next;
           b_row_ptr <= b_next;
         end
-        chan_words <= grp_last ? 2'd0 : chan_words + a_step;
+        channel_words <= group_last ? 2'd0 : channel_words + a_step;
         if (!row_end) begin
-          grp <= grp + 1'b1;
+          group <= group + 1'b1;
         end else begin
-          grp <= 2'd0;
-          if (!grp_last) begin
+          group <= {GROUP_INDEX_W{1'b0}};
+          if (!group_last) begin
             row <= row + 1'b1;
           end else begin
             row <= {QN_F_VEC_H_W{1'b0}};
-            ch  <= ch + 1'b1;
+            channel  <= channel + 1'b1;
             if (cmd_end) walk_busy <= 1'b0;
           end
         end
@@ -301,9 +315,9 @@ module qn_vseq (
   end
 
   // Read ports
-  wire [1:0] ret_valid;
-  wire [1:0] ret_ready;
-  wire [WW-1:0] ret_data[0:1];
+  wire [1:0] return_valid;
+  wire [1:0] return_ready;
+  wire [WW-1:0] return_data[0:1];
 
   genvar port;
   generate
@@ -319,9 +333,9 @@ module qn_vseq (
           .rd_gnt    (spad_vseq_rd_gnt[port]),
           .rd_valid  (spad_vseq_rd_valid[port]),
           .rd_data   (spad_vseq_rd_data[port*WW+:WW]),
-          .pop_valid (ret_valid[port]),
-          .pop_ready (ret_ready[port]),
-          .pop_data  (ret_data[port])
+          .pop_valid (return_valid[port]),
+          .pop_ready (return_ready[port]),
+          .pop_data  (return_data[port])
       );
     end
   endgenerate
@@ -350,66 +364,66 @@ module qn_vseq (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Collect chunks
-  reg asm_chunk;
-  reg stg_full;
-  reg [DESC_W-1:0] stg_desc;
-  reg [WW-1:0] stg_word[0:3];
+  reg collect_chunk;
+  reg staged_full;
+  reg [DESC_W-1:0] staged_desc;
+  reg [WW-1:0] staged_word[0:3];
 
-  wire head_par = desc[D_PAR];
-  wire head_a_hi = desc[D_A_HI];
-  wire head_b_lo = desc[D_B_LO];
-  wire head_b_hi = desc[D_B_HI];
+  wire head_parity = desc[DESC_PARITY];
+  wire head_a_hi = desc[DESC_A_HI];
+  wire head_b_lo = desc[DESC_B_LO];
+  wire head_b_hi = desc[DESC_B_HI];
   wire [2:0] head_words = 3'd1 + {2'd0, head_a_hi} + {2'd0, head_b_lo} + {2'd0, head_b_hi};
-  wire [1:0] take_first_role = !asm_chunk ? ROLE_A_LO : (head_a_hi ? ROLE_B_LO : ROLE_B_HI);
-  wire [1:0] take_second_role = asm_chunk ? ROLE_B_HI : (head_a_hi ? ROLE_A_HI : ROLE_B_LO);
-  wire take_has_second = asm_chunk ? (head_words == 3'd4) : (head_words >= 3'd2);
-  wire take_final = asm_chunk || (head_words <= 3'd2);
+  wire [1:0] take_first_role = !collect_chunk ? ROLE_A_LO : (head_a_hi ? ROLE_B_LO : ROLE_B_HI);
+  wire [1:0] take_second_role = collect_chunk ? ROLE_B_HI : (head_a_hi ? ROLE_A_HI : ROLE_B_LO);
+  wire take_has_second = collect_chunk ? (head_words == 3'd4) : (head_words >= 3'd2);
+  wire take_final = collect_chunk || (head_words <= 3'd2);
 
-  wire stg_move = stg_full && (!vseq_vec_valid || vec_vseq_ready);
-  wire first_ready = head_par ? ret_valid[1] : ret_valid[0];
-  wire second_ready = head_par ? ret_valid[0] : ret_valid[1];
-  wire take = desc_valid && (!stg_full || stg_move) && first_ready &&
+  wire staged_move = staged_full && (!vseq_vec_valid || vec_vseq_ready);
+  wire first_ready = head_parity ? return_valid[1] : return_valid[0];
+  wire second_ready = head_parity ? return_valid[0] : return_valid[1];
+  wire take = desc_valid && (!staged_full || staged_move) && first_ready &&
       (!take_has_second || second_ready);
-  wire [WW-1:0] first_data = head_par ? ret_data[1] : ret_data[0];
-  wire [WW-1:0] second_data = head_par ? ret_data[0] : ret_data[1];
+  wire [WW-1:0] first_data = head_parity ? return_data[1] : return_data[0];
+  wire [WW-1:0] second_data = head_parity ? return_data[0] : return_data[1];
 
-  assign ret_ready[0] = take && (!head_par || take_has_second);
-  assign ret_ready[1] = take && (head_par || take_has_second);
+  assign return_ready[0] = take && (!head_parity || take_has_second);
+  assign return_ready[1] = take && (head_parity || take_has_second);
   assign desc_pop = take && take_final;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      asm_chunk <= 1'b0;
-      stg_full  <= 1'b0;
+      collect_chunk <= 1'b0;
+      staged_full  <= 1'b0;
     end else begin
-      if (take) asm_chunk <= !take_final;
-      if (desc_pop) stg_full <= 1'b1;
-      else if (stg_move) stg_full <= 1'b0;
+      if (take) collect_chunk <= !take_final;
+      if (desc_pop) staged_full <= 1'b1;
+      else if (staged_move) staged_full <= 1'b0;
     end
   end
 
   integer role;
   always @(posedge clk) begin
-    if (desc_pop) stg_desc <= desc;
+    if (desc_pop) staged_desc <= desc;
     for (role = 0; role < 4; role = role + 1) begin
-      if (take && (take_first_role == role[1:0])) stg_word[role] <= first_data;
+      if (take && (take_first_role == role[1:0])) staged_word[role] <= first_data;
       else if (take && take_has_second && (take_second_role == role[1:0]))
-        stg_word[role] <= second_data;
+        staged_word[role] <= second_data;
     end
   end
 
   // Widen to FP32
-  wire stg_a_fp32 = stg_desc[D_A_FP32];
-  wire stg_b_fp32 = stg_desc[D_B_FP32];
-  wire [3:0] stg_b_lane = stg_desc[D_B_LANE+:4];
-  wire [FP32_W-1:0] bias_fp32 = stg_word[ROLE_B_LO][stg_b_lane[2:0]*FP32_W+:FP32_W];
-  wire [BF16_W-1:0] bias_bf16 = stg_word[ROLE_B_LO][stg_b_lane*BF16_W+:BF16_W];
-  wire [FP32_W-1:0] bias_value = stg_b_fp32 ? bias_fp32 : {bias_bf16, {BF16_W{1'b0}}};
+  wire staged_a_fp32 = staged_desc[DESC_A_FP32];
+  wire staged_b_fp32 = staged_desc[DESC_B_FP32];
+  wire [3:0] staged_b_lane = staged_desc[DESC_B_LANE+:4];
+  wire [FP32_W-1:0] bias_fp32 = staged_word[ROLE_B_LO][staged_b_lane[2:0]*FP32_W+:FP32_W];
+  wire [BF16_W-1:0] bias_bf16 = staged_word[ROLE_B_LO][staged_b_lane*BF16_W+:BF16_W];
+  wire [FP32_W-1:0] bias_value = staged_b_fp32 ? bias_fp32 : {bias_bf16, {BF16_W{1'b0}}};
 
-  wire [7:0] stg_op = stg_desc[D_OP+:8];
-  wire stg_pool_bwd = (stg_op == QN_OP_MAXPOOL_BWD) || (stg_op == QN_OP_AVGPOOL_BWD);
-  wire stg_upper = stg_desc[D_UPPER];
-  wire stg_odd = stg_desc[D_ODD];
+  wire [7:0] staged_op = staged_desc[DESC_OP+:8];
+  wire staged_pool_bwd = (staged_op == QN_OP_MAXPOOL_BWD) || (staged_op == QN_OP_AVGPOOL_BWD);
+  wire staged_upper = staged_desc[DESC_UPPER];
+  wire staged_odd = staged_desc[DESC_ODD];
 
   reg [GROUP*FP32_W-1:0] wide_a;
   reg [GROUP*FP32_W-1:0] wide_b;
@@ -419,52 +433,57 @@ module qn_vseq (
   always @(*) begin
     for (lane = 0; lane < GROUP; lane = lane + 1) begin
       // pooled element and window position of full-size lane
-      pooled = {stg_upper, lane[3:1]};
-      window = {stg_odd, lane[0]};
+      pooled = {staged_upper, lane[3:1]};
+      window = {staged_odd, lane[0]};
 
-      if (stg_pool_bwd && !stg_a_fp32)
-        wide_a[lane*FP32_W+:FP32_W] = {stg_word[ROLE_A_LO][pooled*BF16_W+:BF16_W], {BF16_W{1'b0}}};
-      else if (stg_pool_bwd)
-        wide_a[lane*FP32_W+:FP32_W] = stg_word[ROLE_A_LO][lane/2*FP32_W+:FP32_W];
-      else if (!stg_a_fp32)
-        wide_a[lane*FP32_W+:FP32_W] = {stg_word[ROLE_A_LO][lane*BF16_W+:BF16_W], {BF16_W{1'b0}}};
-      else if (lane < HALF) wide_a[lane*FP32_W+:FP32_W] = stg_word[ROLE_A_LO][lane*FP32_W+:FP32_W];
-      else wide_a[lane*FP32_W+:FP32_W] = stg_word[ROLE_A_HI][(lane-HALF)*FP32_W+:FP32_W];
+      if (staged_pool_bwd && !staged_a_fp32)
+        wide_a[lane*FP32_W+:FP32_W] =
+            {staged_word[ROLE_A_LO][pooled*BF16_W+:BF16_W], {BF16_W{1'b0}}};
+      else if (staged_pool_bwd)
+        wide_a[lane*FP32_W+:FP32_W] = staged_word[ROLE_A_LO][lane/2*FP32_W+:FP32_W];
+      else if (!staged_a_fp32)
+        wide_a[lane*FP32_W+:FP32_W] =
+            {staged_word[ROLE_A_LO][lane*BF16_W+:BF16_W], {BF16_W{1'b0}}};
+      else if (lane < HALF)
+        wide_a[lane*FP32_W+:FP32_W] = staged_word[ROLE_A_LO][lane*FP32_W+:FP32_W];
+      else wide_a[lane*FP32_W+:FP32_W] = staged_word[ROLE_A_HI][(lane-HALF)*FP32_W+:FP32_W];
 
       // MAXPOOL_BWD turns the mask into B > 0 at the chosen position
-      if (stg_pool_bwd)
+      if (staged_pool_bwd)
         wide_b[lane*FP32_W+:FP32_W] =
-            (stg_word[ROLE_B_LO][pooled*BF16_W+:MASK_W] == window) ? FP32_ONE : {FP32_W{1'b0}};
-      else if (stg_desc[D_BIAS]) wide_b[lane*FP32_W+:FP32_W] = bias_value;
-      else if (!stg_b_fp32)
-        wide_b[lane*FP32_W+:FP32_W] = {stg_word[ROLE_B_LO][lane*BF16_W+:BF16_W], {BF16_W{1'b0}}};
-      else if (lane < HALF) wide_b[lane*FP32_W+:FP32_W] = stg_word[ROLE_B_LO][lane*FP32_W+:FP32_W];
-      else wide_b[lane*FP32_W+:FP32_W] = stg_word[ROLE_B_HI][(lane-HALF)*FP32_W+:FP32_W];
+            (staged_word[ROLE_B_LO][pooled*BF16_W+:MASK_W] == window) ? FP32_ONE : {FP32_W{1'b0}};
+      else if (staged_desc[DESC_BIAS]) wide_b[lane*FP32_W+:FP32_W] = bias_value;
+      else if (!staged_b_fp32)
+        wide_b[lane*FP32_W+:FP32_W] =
+            {staged_word[ROLE_B_LO][lane*BF16_W+:BF16_W], {BF16_W{1'b0}}};
+      else if (lane < HALF)
+        wide_b[lane*FP32_W+:FP32_W] = staged_word[ROLE_B_LO][lane*FP32_W+:FP32_W];
+      else wide_b[lane*FP32_W+:FP32_W] = staged_word[ROLE_B_HI][(lane-HALF)*FP32_W+:FP32_W];
     end
   end
 
   // Transfer to the vector unit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) vseq_vec_valid <= 1'b0;
-    else if (stg_move) vseq_vec_valid <= 1'b1;
+    else if (staged_move) vseq_vec_valid <= 1'b1;
     else if (vec_vseq_ready) vseq_vec_valid <= 1'b0;
   end
 
   always @(posedge clk) begin
-    if (stg_move) begin
-      vseq_vec_op <= stg_desc[D_OP+:8];
-      vseq_vec_tag <= stg_desc[D_TAG+:3];
-      vseq_vec_imm <= stg_desc[D_IMM+:32];
+    if (staged_move) begin
+      vseq_vec_op <= staged_desc[DESC_OP+:8];
+      vseq_vec_tag <= staged_desc[DESC_TAG+:3];
+      vseq_vec_imm <= staged_desc[DESC_IMM+:32];
       vseq_vec_a <= wide_a;
       vseq_vec_b <= wide_b;
-      vseq_vec_act <= stg_desc[D_ACT+:16];
-      vseq_vec_c_addr <= stg_desc[D_C_ADDR+:AW];
-      vseq_vec_c_fp32 <= stg_desc[D_C_FP32];
-      vseq_vec_c_lane <= stg_desc[D_C_LANE+:4];
-      vseq_vec_sum_base <= stg_desc[D_SUM_BASE+:2];
-      vseq_vec_group_first <= stg_desc[D_FIRST];
-      vseq_vec_group_last <= stg_desc[D_LAST];
-      vseq_vec_cmd_last <= stg_desc[D_CMD_LAST];
+      vseq_vec_act <= staged_desc[DESC_ACT+:16];
+      vseq_vec_c_addr <= staged_desc[DESC_C_ADDR+:AW];
+      vseq_vec_c_fp32 <= staged_desc[DESC_C_FP32];
+      vseq_vec_c_lane <= staged_desc[DESC_C_LANE+:4];
+      vseq_vec_sum_base <= staged_desc[DESC_SUM_BASE+:2];
+      vseq_vec_group_first <= staged_desc[DESC_FIRST];
+      vseq_vec_group_last <= staged_desc[DESC_LAST];
+      vseq_vec_cmd_last <= staged_desc[DESC_CMD_LAST];
     end
   end
 
