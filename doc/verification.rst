@@ -336,8 +336,8 @@ Unit testbenches
    * - Command processor
      - dv/unit/cmd
      - Every validation cause with its ring index, RAW/WAR/WAW ordering against an independent hull
-       check, barriers, discard up to COMMIT, fetch errors, abort, soft reset, and a RING_TAIL
-       write while a ring fetch is still outstanding (its late beats must be dropped)
+       check, barriers, discard up to COMMIT, fetch errors, abort, soft reset, and a RING_TAIL or
+       RING_BASE write while a ring fetch is still outstanding (its late beats must be dropped)
    * - DMA
      - dv/unit/dma
      - Strided loads and stores with and without conversion, 4 KiB splits, 32 outstanding reads,

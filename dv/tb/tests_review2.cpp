@@ -66,3 +66,46 @@ QN_TEST(review_tail_move_in_flight) {
   tb.run_model();
   tb.check_all();
 }
+
+// The same with RING_BASE moved instead of the tail. The slots of the old ring hold stores of
+// words 0 to 3, those of the new ring at the same indices stores of words 4 to 7.
+QN_TEST(review_base_move_in_flight) {
+  constexpr uint64_t kNewRing = kRing + 0x10000;
+  tb.setup_ring(kRing, 4);
+  std::vector<uint8_t> pattern(32 * kWords);
+  for (size_t i = 0; i < pattern.size(); i++) pattern[i] = uint8_t(i * 41 + 3);
+  tb.write_mem(kOut, pattern.data(), pattern.size());
+  tb.store_region(kOut, pattern.size());
+  std::vector<uint16_t> data(16 * kWords);
+  for (auto& value : data) value = tb.random_bf16(1.0f);
+  tb.write_mem(kData, data.data(), data.size() * 2);
+  tb.enable();
+  tb.push({qn_load(QN_FMT_BF16, 0, kData, kWords)});
+  tb.wait_idle_or_fail(200000, "the load");
+
+  uint32_t first = tb.ring->head();
+  uint32_t mask = tb.ring->size() - 1;
+  for (uint32_t i = 0; i < kStores; i++) {
+    write_command(tb, first + i, qn_store(i, kOut + 32 * i, 1));
+    uint8_t bytes[16];
+    qn_store(kStores + i, kOut + 32 * (kStores + i), 1).bytes(bytes);
+    tb.write_mem(kNewRing + 16ull * ((first + i) & mask), bytes, sizeof bytes);
+  }
+
+  tb.mem->config.read_latency = 400;
+  tb.apb->write(QN_REG_RING_HEAD, (first + kStores) & mask);
+  uint64_t end = tb.cycles + 2000;
+  while (tb.mem->stats.outstanding_reads == 0) {
+    tb.check(tb.cycles < end, "the ring fetch never started");
+    tb.tick();
+  }
+  tb.write_reg(QN_REG_CTRL, 0);
+  tb.write_reg(QN_REG_RING_BASE_LO, uint32_t(kNewRing) & 0xFFFFFF00u);
+  tb.model->apb_write(QN_REG_RING_HEAD, (first + kStores) & mask);
+  tb.check(tb.mem->stats.outstanding_reads > 0, "the ring fetch returned before the base moved");
+  tb.enable();
+  tb.wait_idle_or_fail(200000, "the moved base");
+
+  tb.run_model();
+  tb.check_all();
+}
