@@ -33,22 +33,26 @@ module qn_vec_lane (
   `include "qn_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [31:0] POS_ZERO = 32'h0000_0000;
-  localparam [31:0] NEG_ZERO = 32'h8000_0000;
-  localparam [7:0] EXP_ONES = 8'hFF;
+  localparam integer FP32_W = QN_FP32_W;
+  localparam integer EXP_LSB = QN_FP32_EXP_LSB;
+  localparam integer SIGN = FP32_W - 1;
   localparam integer QUADS = 4;
+  localparam integer QUAD_W = $clog2(QUADS);
+  localparam [FP32_W-1:0] POS_ZERO = 32'h0000_0000;
+  localparam [FP32_W-1:0] NEG_ZERO = 32'h8000_0000;
+  localparam [QN_FP32_EXP_W-1:0] EXP_ONES = {QN_FP32_EXP_W{1'b1}};
 
   // Operand preparation
-  wire a_nan = (in_a[30:23] == EXP_ONES) && (in_a[22:0] != 23'd0);
-  wire b_nan = (in_b[30:23] == EXP_ONES) && (in_b[22:0] != 23'd0);
-  wire a_pos = !in_a[31] && (in_a[30:0] != 31'd0) && !a_nan;
-  wire b_pos = !in_b[31] && (in_b[30:0] != 31'd0) && !b_nan;
+  wire a_nan = (in_a[EXP_LSB+:QN_FP32_EXP_W] == EXP_ONES) && (in_a[EXP_LSB-1:0] != {EXP_LSB{1'b0}});
+  wire b_nan = (in_b[EXP_LSB+:QN_FP32_EXP_W] == EXP_ONES) && (in_b[EXP_LSB-1:0] != {EXP_LSB{1'b0}});
+  wire a_pos = !in_a[SIGN] && (in_a[SIGN-1:0] != {SIGN{1'b0}}) && !a_nan;
+  wire b_pos = !in_b[SIGN] && (in_b[SIGN-1:0] != {SIGN{1'b0}}) && !b_nan;
   wire zero_out = (op_relu && !a_pos && !a_nan) || (op_relu_bwd && !b_pos);
 
-  reg [31:0] x_s0;
-  reg [31:0] y_s0;
+  reg [FP32_W-1:0] x_s0;
+  reg [FP32_W-1:0] y_s0;
   reg acc_s0;
-  reg [1:0] quad_s0;
+  reg [QUAD_W-1:0] quad_s0;
   reg first_s0;
   reg last_s0;
 
@@ -58,7 +62,7 @@ module qn_vec_lane (
     if (in_front) y_s0 <= front_y;
     else if (op_acc) y_s0 <= in_a;
     else if (op_sum) y_s0 <= in_b;
-    else if (op_diff) y_s0 <= {~in_b[31], in_b[30:0]};
+    else if (op_diff) y_s0 <= {~in_b[SIGN], in_b[SIGN-1:0]};
     else y_s0 <= NEG_ZERO;
     quad_s0 <= in_quad;
   end
@@ -76,45 +80,45 @@ module qn_vec_lane (
   end
 
   // Partial sums
-  reg [31:0] acc_file[0:QUADS-1];
+  reg [FP32_W-1:0] acc_file[0:QUADS-1];
   reg [QUADS-1:0] touched;
   reg [QUADS-1:0] touched_done;
-  reg [QUADS-1:0] ret_acc;
-  reg [2*QUADS-1:0] ret_quad;
-  wire [31:0] sum_out;
+  reg [QN_FADD_LAT-1:0] return_acc;
+  reg [QUAD_W*QN_FADD_LAT-1:0] return_quad;
+  wire [FP32_W-1:0] sum_out;
 
-  wire [1:0] back_quad = ret_quad[2*QUADS-1-:2];
-  wire back_acc = ret_acc[QUADS-1];
+  wire [QUAD_W-1:0] back_quad = return_quad[QUAD_W*QN_FADD_LAT-1-:QUAD_W];
+  wire back_acc = return_acc[QN_FADD_LAT-1];
   wire [QUADS-1:0] touched_eff = first_s0 ? {QUADS{1'b0}} : touched;
   wire [QUADS-1:0] touched_new = touched_eff | ({{(QUADS - 1) {1'b0}}, acc_s0} << quad_s0);
 
   // The partial sum being added can still be in the adder's last stage, so take it from there.
-  wire [31:0] acc_prev = (back_acc && (back_quad == quad_s0)) ? sum_out : acc_file[quad_s0];
+  wire [FP32_W-1:0] acc_prev = (back_acc && (back_quad == quad_s0)) ? sum_out : acc_file[quad_s0];
   // An empty partial sum reads as -0 because adding -0 returns the other operand exactly.
-  wire [31:0] acc_operand = touched_eff[quad_s0] ? acc_prev : NEG_ZERO;
-  wire [31:0] add_a = acc_s0 ? acc_operand : x_s0;
+  wire [FP32_W-1:0] acc_operand = touched_eff[quad_s0] ? acc_prev : NEG_ZERO;
+  wire [FP32_W-1:0] add_a = acc_s0 ? acc_operand : x_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       touched <= {QUADS{1'b0}};
       touched_done <= {QUADS{1'b0}};
-      ret_acc <= {QUADS{1'b0}};
+      return_acc <= {QN_FADD_LAT{1'b0}};
     end else begin
       touched <= touched_new;
       if (last_s0) touched_done <= touched_new;
-      ret_acc <= {ret_acc[QUADS-2:0], acc_s0};
+      return_acc <= {return_acc[QN_FADD_LAT-2:0], acc_s0};
     end
   end
 
   always @(posedge clk) begin
-    ret_quad <= {ret_quad[2*QUADS-3:0], quad_s0};
+    return_quad <= {return_quad[QUAD_W*(QN_FADD_LAT-1)-1:0], quad_s0};
     if (back_acc) acc_file[back_quad] <= sum_out;
   end
 
   integer quad;
   always @(*) begin
     for (quad = 0; quad < QUADS; quad = quad + 1)
-    out_sums[quad*32+:32] = touched_done[quad] ? acc_file[quad] : NEG_ZERO;
+    out_sums[quad*FP32_W+:FP32_W] = touched_done[quad] ? acc_file[quad] : NEG_ZERO;
   end
 
   // Own multiplier operands
@@ -122,8 +126,8 @@ module qn_vec_lane (
   localparam integer MUL2_AT = MUL1_AT + QN_FMUL_LAT;
 
   reg [MUL2_AT:1] own_pipe;
-  reg [31:0] own_mul1[1:MUL1_AT];
-  reg [31:0] own_mul2[1:MUL2_AT];
+  reg [FP32_W-1:0] own_mul1[1:MUL1_AT];
+  reg [FP32_W-1:0] own_mul2[1:MUL2_AT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) own_pipe <= {MUL2_AT{1'b0}};
@@ -138,11 +142,11 @@ module qn_vec_lane (
     for (stage = 2; stage <= MUL2_AT; stage = stage + 1) own_mul2[stage] <= own_mul2[stage-1];
   end
 
-  wire [31:0] mul1_in = own_pipe[MUL1_AT] ? own_mul1[MUL1_AT] : mul1_operand;
-  wire [31:0] mul2_in = own_pipe[MUL2_AT] ? own_mul2[MUL2_AT] : mul2_operand;
+  wire [FP32_W-1:0] mul1_in = own_pipe[MUL1_AT] ? own_mul1[MUL1_AT] : mul1_operand;
+  wire [FP32_W-1:0] mul2_in = own_pipe[MUL2_AT] ? own_mul2[MUL2_AT] : mul2_operand;
 
   // Arithmetic chain
-  wire [31:0] product;
+  wire [FP32_W-1:0] product;
 
   qn_fp_add u_add (
       .clk    (clk),

@@ -18,30 +18,34 @@ module qn_vec_pool (
   `include "qn_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [31:0] NEG_ZERO = 32'h8000_0000;
-  localparam [7:0] EXP_ONES = 8'hFF;
+  localparam integer FP32_W = QN_FP32_W;
+  localparam integer EXP_LSB = QN_FP32_EXP_LSB;
+  localparam integer SIGN = FP32_W - 1;
+  localparam [FP32_W-1:0] NEG_ZERO = 32'h8000_0000;
+  localparam [QN_FP32_EXP_W-1:0] EXP_ONES = {QN_FP32_EXP_W{1'b1}};
 
   function is_nan;
-    input [30:0] magnitude;
+    input [SIGN-1:0] magnitude;
     begin
-      is_nan = (magnitude[30:23] == EXP_ONES) && (magnitude[22:0] != 23'd0);
+      is_nan = (magnitude[EXP_LSB+:QN_FP32_EXP_W] == EXP_ONES) &&
+          (magnitude[EXP_LSB-1:0] != {EXP_LSB{1'b0}});
     end
   endfunction
 
   // Later element wins only when strictly greater, or a NaN against a number. Both zeros compare
   // equal, so the order key alone is not enough.
   function later_wins;
-    input [31:0] earlier;
-    input [31:0] later;
-    reg [31:0] key_earlier;
-    reg [31:0] key_later;
+    input [FP32_W-1:0] earlier;
+    input [FP32_W-1:0] later;
+    reg [FP32_W-1:0] key_earlier;
+    reg [FP32_W-1:0] key_later;
     reg both_zero;
     begin
-      key_earlier = earlier[31] ? ~earlier : {1'b1, earlier[30:0]};
-      key_later   = later[31] ? ~later : {1'b1, later[30:0]};
-      both_zero   = (earlier[30:0] == 31'd0) && (later[30:0] == 31'd0);
-      if (is_nan(earlier[30:0])) later_wins = 1'b0;
-      else if (is_nan(later[30:0])) later_wins = 1'b1;
+      key_earlier = earlier[SIGN] ? ~earlier : {1'b1, earlier[SIGN-1:0]};
+      key_later   = later[SIGN] ? ~later : {1'b1, later[SIGN-1:0]};
+      both_zero   = (earlier[SIGN-1:0] == {SIGN{1'b0}}) && (later[SIGN-1:0] == {SIGN{1'b0}});
+      if (is_nan(earlier[SIGN-1:0])) later_wins = 1'b0;
+      else if (is_nan(later[SIGN-1:0])) later_wins = 1'b1;
       else later_wins = !both_zero && (key_later > key_earlier);
     end
   endfunction
@@ -49,8 +53,8 @@ module qn_vec_pool (
   // Pair step
   wire pair_second = later_wins(in_first, in_second);
 
-  reg [31:0] pre_a_s0;
-  reg [31:0] pre_b_s0;
+  reg [FP32_W-1:0] pre_a_s0;
+  reg [FP32_W-1:0] pre_b_s0;
   reg [QN_FADD_LAT+1:0] pick_pipe;
 
   always @(posedge clk) begin
@@ -59,7 +63,7 @@ module qn_vec_pool (
     pick_pipe <= {pick_pipe[QN_FADD_LAT:0], pair_second};
   end
 
-  wire [31:0] pre_sum;
+  wire [FP32_W-1:0] pre_sum;
 
   qn_fp_add u_add (
       .clk    (clk),
@@ -70,7 +74,7 @@ module qn_vec_pool (
   );
 
   // Window step, top result held one cycle
-  reg [31:0] top_sum;
+  reg [FP32_W-1:0] top_sum;
 
   always @(posedge clk) top_sum <= pre_sum;
 
