@@ -20,42 +20,56 @@ module qn_vec_sigmoid (
   `include "qn_sigmoid_table.vh"
 
   localparam integer LOOP = QN_FMUL_LAT + QN_FADD_LAT;
-  localparam integer SLOT_W = 32 + 32 + 5 + 1 + 1;
-  localparam [2:0] TRIP_REFLECT = 3'd5;
-  localparam [2:0] TOP_POWER = 3'd5;
-  localparam [7:0] EXP_HALF = 8'd126;
-  localparam [7:0] EXP_SIXTEEN = 8'd131;
-  localparam [7:0] EXP_ONES = 8'hFF;
-  localparam [31:0] FP32_ONE = 32'h3F80_0000;
-  localparam [31:0] FP32_MINUS_ONE = 32'hBF80_0000;
-  localparam [31:0] NEG_ZERO = 32'h8000_0000;
+  localparam integer FP32_W = QN_FP32_W;
+  localparam integer EXP_W = QN_FP32_EXP_W;
+  localparam integer EXP_LSB = QN_FP32_EXP_LSB;
+  localparam integer SIGN = FP32_W - 1;
+  localparam integer SEGMENT_W = 5;
+  localparam integer LEAD_W = SEGMENT_W - 1;
+  localparam integer TRIP_W = 3;
+  localparam integer SLOT_W = FP32_W + FP32_W + SEGMENT_W + 1 + 1;
+  localparam integer SLOT_SEGMENT = 2;
+  localparam integer SLOT_NEG = 1;
+  localparam integer SLOT_SAT = 0;
+  localparam [TRIP_W-1:0] TRIP_REFLECT = 5;
+  localparam [TRIP_W-1:0] TOP_POWER = 5;
+  localparam [TRIP_W-1:0] POWER_ONE = 1;
+  localparam [EXP_W-1:0] EXP_HALF = 126;
+  localparam [EXP_W-1:0] EXP_SIXTEEN = 131;
+  localparam [EXP_W-1:0] EXP_ONE = 1;
+  localparam [EXP_W-1:0] EXP_ONES = {EXP_W{1'b1}};
+  localparam [FP32_W-1:0] FP32_ONE = 32'h3F80_0000;
+  localparam [FP32_W-1:0] FP32_MINUS_ONE = 32'hBF80_0000;
+  localparam [FP32_W-1:0] POS_ZERO = 32'h0000_0000;
+  localparam [FP32_W-1:0] NEG_ZERO = 32'h8000_0000;
 
   // Argument
-  reg [31:0] x_e0;
-  reg [31:0] factor_e0;
+  reg [FP32_W-1:0] x_e0;
+  reg [FP32_W-1:0] factor_e0;
 
   always @(posedge clk) begin
     x_e0 <= in_x;
     factor_e0 <= in_factor;
   end
 
-  wire [7:0] x_exp = x_e0[30:23];
-  wire x_nan = (x_exp == EXP_ONES) && (x_e0[22:0] != 23'd0);
+  wire [EXP_W-1:0] x_exp = x_e0[EXP_LSB+:EXP_W];
+  wire x_nan = (x_exp == EXP_ONES) && (x_e0[EXP_LSB-1:0] != {EXP_LSB{1'b0}});
   wire x_sat = !x_nan && (x_exp >= EXP_SIXTEEN);
-  wire x_neg = x_e0[31] && (x_e0[30:0] != 31'd0);
-  wire [4:0] x_lead = {1'b1, x_e0[22:19]};
+  wire x_neg = x_e0[SIGN] && (x_e0[SIGN-1:0] != {SIGN{1'b0}});
+  wire [SEGMENT_W-1:0] x_lead = {1'b1, x_e0[EXP_LSB-1-:LEAD_W]};
   // floor(2|x|) from the top mantissa bits, 0 below 0.5
-  wire [4:0] x_segment = (x_exp < EXP_HALF) ? 5'd0 : x_lead >> (EXP_SIXTEEN - 8'd1 - x_exp);
+  wire [SEGMENT_W-1:0] x_segment = (x_exp < EXP_HALF) ? {SEGMENT_W{1'b0}} :
+      x_lead >> (EXP_SIXTEEN - EXP_ONE - x_exp);
 
-  reg [31:0] abs_e1;
-  reg [31:0] factor_e1;
-  reg [31:0] top_e1;
-  reg [4:0] segment_e1;
+  reg [FP32_W-1:0] abs_e1;
+  reg [FP32_W-1:0] factor_e1;
+  reg [FP32_W-1:0] top_e1;
+  reg [SEGMENT_W-1:0] segment_e1;
   reg neg_e1;
   reg sat_e1;
 
   always @(posedge clk) begin
-    abs_e1 <= {1'b0, x_e0[30:0]};
+    abs_e1 <= {1'b0, x_e0[SIGN-1:0]};
     factor_e1 <= factor_e0;
     top_e1 <= sigmoid_coeff(x_segment, TOP_POWER);
     segment_e1 <= x_segment;
@@ -67,11 +81,11 @@ module qn_vec_sigmoid (
   reg [SLOT_W-1:0] ring[0:LOOP-1];
 
   wire [SLOT_W-1:0] slot_in = {abs_e1, factor_e1, segment_e1, neg_e1, sat_e1};
-  wire [31:0] head_abs = ring[0][SLOT_W-1-:32];
-  wire [31:0] head_factor = ring[0][SLOT_W-33-:32];
-  wire [4:0] head_segment = ring[0][6:2];
-  wire head_neg = ring[0][1];
-  wire head_sat = ring[0][0];
+  wire [FP32_W-1:0] head_abs = ring[0][SLOT_W-1-:FP32_W];
+  wire [FP32_W-1:0] head_factor = ring[0][SLOT_W-1-FP32_W-:FP32_W];
+  wire [SEGMENT_W-1:0] head_segment = ring[0][SLOT_SEGMENT+:SEGMENT_W];
+  wire head_neg = ring[0][SLOT_NEG];
+  wire head_sat = ring[0][SLOT_SAT];
 
   integer slot;
   always @(posedge clk) begin
@@ -80,13 +94,14 @@ module qn_vec_sigmoid (
   end
 
   // Multiplier input
-  wire [31:0] sum_out;
-  wire [31:0] product;
-  wire [4:0] trip_segment = loop_enter ? segment_e1 : head_segment;
+  wire [FP32_W-1:0] sum_out;
+  wire [FP32_W-1:0] product;
+  wire [SEGMENT_W-1:0] trip_segment = loop_enter ? segment_e1 : head_segment;
   wire trip_neg = loop_enter ? neg_e1 : head_neg;
-  wire [31:0] reflect = head_neg ? FP32_MINUS_ONE : FP32_ONE;
-  wire [31:0] mul_a = loop_enter ? top_e1 : sum_out;
-  wire [31:0] mul_b = loop_enter ? abs_e1 : ((loop_trip == TRIP_REFLECT) ? reflect : head_abs);
+  wire [FP32_W-1:0] reflect = head_neg ? FP32_MINUS_ONE : FP32_ONE;
+  wire [FP32_W-1:0] mul_a = loop_enter ? top_e1 : sum_out;
+  wire [FP32_W-1:0] mul_b = loop_enter ? abs_e1 :
+      ((loop_trip == TRIP_REFLECT) ? reflect : head_abs);
 
   qn_fp_mul u_mul (
       .clk        (clk),
@@ -97,14 +112,14 @@ module qn_vec_sigmoid (
   );
 
   // Addend, looked up while the product forms
-  localparam integer LOOKUP_W = 5 + 3 + 1;
+  localparam integer LOOKUP_W = SEGMENT_W + TRIP_W + 1;
   localparam integer LOOKUP_AT = QN_FMUL_LAT - 1;
 
   reg [LOOKUP_W-1:0] lookup[1:LOOKUP_AT];
-  reg [31:0] addend;
+  reg [FP32_W-1:0] addend;
 
-  wire [4:0] lookup_segment = lookup[LOOKUP_AT][LOOKUP_W-1-:5];
-  wire [2:0] lookup_trip = lookup[LOOKUP_AT][3:1];
+  wire [SEGMENT_W-1:0] lookup_segment = lookup[LOOKUP_AT][LOOKUP_W-1-:SEGMENT_W];
+  wire [TRIP_W-1:0] lookup_trip = lookup[LOOKUP_AT][1+:TRIP_W];
   wire lookup_neg = lookup[LOOKUP_AT][0];
 
   integer stage;
@@ -112,7 +127,7 @@ module qn_vec_sigmoid (
     lookup[1] <= {trip_segment, loop_trip, trip_neg};
     for (stage = 2; stage <= LOOKUP_AT; stage = stage + 1) lookup[stage] <= lookup[stage-1];
     if (lookup_trip == TRIP_REFLECT) addend <= lookup_neg ? FP32_ONE : NEG_ZERO;
-    else addend <= sigmoid_coeff(lookup_segment, TOP_POWER - 3'd1 - lookup_trip);
+    else addend <= sigmoid_coeff(lookup_segment, TOP_POWER - POWER_ONE - lookup_trip);
   end
 
   qn_fp_add u_add (
@@ -124,7 +139,7 @@ module qn_vec_sigmoid (
   );
 
   // Saturation replaces the loop result for |x| >= 16
-  assign out_s = head_sat ? (head_neg ? 32'd0 : FP32_ONE) : sum_out;
+  assign out_s = head_sat ? (head_neg ? POS_ZERO : FP32_ONE) : sum_out;
   assign out_factor = head_factor;
 
 endmodule
