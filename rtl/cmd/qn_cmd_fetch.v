@@ -260,7 +260,9 @@ module qn_cmd_fetch (
           (request_load ? {{(COUNT_W - SIZE_W) {1'b0}}, plan_size} : {COUNT_W{1'b0}}) -
           (beat_valid ? {{(COUNT_W - QN_CMDQ_PUSH_W) {1'b0}}, take_count} : {COUNT_W{1'b0}});
 
-      if (beat_valid && (!beat_accept || !beat_ok)) dropping <= 1'b1;
+      // Bursts still on their way when fetching is disabled are dropped even if their beats
+      // arrive after it is enabled again, because firmware may have moved the tail or the ring.
+      if ((beat_valid && (!beat_accept || !beat_ok)) || (!enable && !idle)) dropping <= 1'b1;
       else if (idle) dropping <= 1'b0;
 
       if (beat_valid && beat_accept && !beat_ok) halted <= 1'b1;
