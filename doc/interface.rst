@@ -390,6 +390,9 @@ The ring holds 2^RING_LOG2 commands of 16 bytes at RING_BASE. Command i of the r
 RING_BASE + 16 × (i mod 2^RING_LOG2). Firmware writes commands at RING_HEAD and then writes
 RING_HEAD. The engine fetches from RING_TAIL while CTRL.ENABLE is set and fetching is not halted,
 and the ring is empty when RING_TAIL equals RING_HEAD. Both pointers are kept modulo the ring size.
+Clearing ENABLE stops fetching, and the beats of ring fetches still outstanding at that time are
+discarded. When ENABLE is set again the engine fetches from RING_TAIL, so firmware may move
+RING_TAIL or RING_BASE while ENABLE is 0.
 
 Fetches are bursts of whole 32-byte beats with ID 32, so one beat carries commands 2k and 2k+1 in its
 low and high halves. A burst never crosses a 256-byte boundary. The engine reads a command only
