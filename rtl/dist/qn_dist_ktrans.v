@@ -240,7 +240,6 @@ module qn_dist_ktrans #(
             reading <= 1'b1;
           end
         end
-        default: load_state <= LOAD_IDLE;
       endcase
     end
   end
@@ -346,7 +345,6 @@ module qn_dist_ktrans #(
           end
         end
       end
-      default: ;
     endcase
   end
 

@@ -582,8 +582,6 @@ module qn_upd_pass (
             end
           end
         end
-
-        default: walk_state <= WALK_IDLE;
       endcase
     end
   end
