@@ -75,14 +75,48 @@ endmodule
 module qn_top_cover (
     input logic       clk,
     input logic       rst_n,
+    input logic       unit_rst_n,
     input logic       regs_cmd_soft_reset,
     input logic       dma_idle,
     input logic       dist_regs_busy,
     input logic       axi_rvalid,
     input logic       axi_rready,
     input logic [1:0] axi_rresp,
-    input logic       axi_rlast
+    input logic       axi_rlast,
+    input logic       dist_arr_mode,
+    input logic       dist_wb_desc_valid,
+    input logic       wb_dist_desc_ready,
+    input logic       dist_wb_desc_last,
+    input logic [2:0] dist_wb_desc_tag,
+    input logic       wb_cmd_arr_done,
+    input logic [2:0] wb_cmd_arr_tag
 );
+
+  // Mode A commands whose last descriptor the writeback has taken but whose words it has not all
+  // written yet, by tag. A soft reset drops them without a done, so the unit reset clears the set.
+  logic [7:0] mode_a_pending;
+  logic       mode_before;
+
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) begin
+      mode_a_pending <= 8'd0;
+      mode_before    <= 1'b0;
+    end else begin
+      mode_before <= dist_arr_mode;
+      for (int tag = 0; tag < 8; tag++) begin
+        if (dist_wb_desc_valid && wb_dist_desc_ready && dist_wb_desc_last &&
+            dist_wb_desc_tag == 3'(tag))
+          mode_a_pending[tag] <= 1'b1;
+        else if (wb_cmd_arr_done && wb_cmd_arr_tag == 3'(tag)) mode_a_pending[tag] <= 1'b0;
+      end
+    end
+  end
+
+  // The array only switches to mode B once its chains and output FIFO are empty, so the mode A
+  // results that can still be waiting are those inside the writeback.
+  c_mode_a_to_b_results_queued :
+  cover property (@(posedge clk) disable iff (!unit_rst_n)
+      dist_arr_mode && !mode_before && |mode_a_pending);
 
   c_soft_reset_dma_busy :
   cover property (@(posedge clk) disable iff (!rst_n) regs_cmd_soft_reset && !dma_idle);
@@ -147,7 +181,6 @@ module qn_array_cover (
     input logic clk,
     input logic rst_n,
     input logic dist_arr_mode,
-    input logic arr_wb_valid,
     input logic arr_wb_b_valid
 );
 
@@ -158,9 +191,7 @@ module qn_array_cover (
     else mode_before <= dist_arr_mode;
   end
 
-  // mode A results still waiting for the writeback when mode B starts, and the reverse
-  c_mode_a_to_b_results_queued :
-  cover property (@(posedge clk) disable iff (!rst_n) dist_arr_mode && !mode_before && arr_wb_valid);
+  // a mode B result still on its way to the writeback when mode A starts
   c_mode_b_to_a_results_queued :
   cover property (@(posedge clk) disable iff (!rst_n)
       !dist_arr_mode && mode_before && arr_wb_b_valid);
