@@ -478,6 +478,28 @@ Nothing is excluded yet.
      - 30 of 32 hit (c_mode_a_to_b_results_queued and c_nonfinite_last_lane_fence never)
      - every point
 
+Exclusions
+~~~~~~~~~~
+
+We exclude a line only when no N = 4 run can reach it, and dv/cov/exclusions.txt gives the reason of
+each entry. There are four kinds. The tree_level function of qn_array only runs at elaboration. The
+defaults of a state machine whose register has unused encodings (qn_dist_conv, the serve engine of
+qn_dist_ktrans, qn_upd, qn_upd_norm) are kept because they return an upset register to idle, but no
+test can get there. The default of the generated sigmoid table is never taken because every one of
+the 32 segments has a row. The two-word preload vector of qn_dist_pre needs a block of more than 8
+columns and so only runs at N = 16. We checked that the N = 16 distributor unit test runs it with a
+counter in a scratch copy of qn_dist_pre (828 two-word preloads over the whole test).
+
+Where a case already lists every value of its state register, we removed the default from the RTL
+instead of excluding it (the load engine of qn_dist_ktrans and the walk of qn_upd_pass).
+
+The lines and branches that stay uncovered outside the seed table are reachable at N = 4 and wait
+for top-level tests. These are the subnormal path of the norm in COMMIT (prescale by 2^64 and
+postscale by 2^32) and the step to the fifth column tile in the preload stream of an accumulating
+OUTER with more than 64 features. The 110 uncovered branches of rtl/upd/qn_upd_seed_table.vh need a
+COMMIT for every one of the 128 seed indices, so branch coverage stays under 90% until that sweep
+is in the list.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -486,6 +508,13 @@ named in the table. Verilator counts a cover point once for every clock edge at 
 matches, and a point of a unit with several instances (every FIFO, every scratchpad bank) counts
 when any instance hits it. The report lists every count, and the flow fails when a point is zero
 or when this table and the checker file disagree on the names.
+
+``c_mode_a_to_b_results_queued`` first asked for a result at the array output at the first mode B
+slot. That never happens, because the distributor starts mode B only while it holds the chain
+credit, and the array returns the credit only after the writeback has taken the last result of the
+block. Mode A results can therefore only be waiting inside the writeback, so the point now tracks
+mode A commands whose last descriptor the writeback has taken and whose done it has not yet
+reported.
 
 .. list-table::
    :header-rows: 1
@@ -569,8 +598,9 @@ or when this table and the checker file disagree on the names.
      - qn_dma_wr
      - A B response with SLVERR while later bursts of the store are still open
    * - ``c_mode_a_to_b_results_queued``
-     - qn_array
-     - The first mode B slot while mode A results wait at the writeback
+     - qn_top
+     - The first mode B slot while the writeback has not yet written all words of a mode A command
+       whose last descriptor it has taken
    * - ``c_mode_b_to_a_results_queued``
      - qn_array
      - The first mode A slot while a mode B result waits at the writeback
