@@ -458,9 +458,11 @@ A miss that stands in the known issues of the README is also listed in dv/cov/kn
 any other miss does, and so does a listed miss that is met again, so the list stays current. The
 90% target itself is unchanged.
 
-The first run (``make coverage``, the 24 entries of TOP_N4_TESTS in 27 processes plus the 7 tests of
-the flow, seed 1, 5 min 40 s of wall clock with five jobs on a loaded machine) gave these totals.
-Nothing is excluded yet.
+The first run (the 24 entries of TOP_N4_TESTS in 27 processes plus the 7 tests of the flow, seed 1,
+nothing excluded) gave 2,010 of 2,151 lines (93.4%), 515 of 640 branches (80.5%) and 30 of 32 cover
+points. The latest run (``make coverage JOBS=2``, the same tests, 22 minutes of wall clock on a
+machine shared with other builds) has the exclusions below, the corrected mode A to B point and
+three unreachable defaults fewer in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -469,13 +471,13 @@ Nothing is excluded yet.
      - Result
      - Target
    * - Lines of rtl/
-     - 2,010 of 2,151 (93.4%)
+     - 2,010 of 2,132 (94.3%), 18 excluded
      - 90%
    * - Branches of rtl/
-     - 515 of 640 (80.5%)
+     - 515 of 631 (81.6%)
      - 90%
    * - Cover points
-     - 30 of 32 hit (c_mode_a_to_b_results_queued and c_nonfinite_last_lane_fence never)
+     - 31 of 32 hit (c_nonfinite_last_lane_fence never)
      - every point
 
 Exclusions
@@ -496,7 +498,7 @@ instead of excluding it (the load engine of qn_dist_ktrans and the walk of qn_up
 The lines and branches that stay uncovered outside the seed table are reachable at N = 4 and wait
 for top-level tests. These are the subnormal path of the norm in COMMIT (prescale by 2^64 and
 postscale by 2^32) and the step to the fifth column tile in the preload stream of an accumulating
-OUTER with more than 64 features. The 110 uncovered branches of rtl/upd/qn_upd_seed_table.vh need a
+OUTER with at least 80 features (five full tiles of 16). The 110 uncovered branches of rtl/upd/qn_upd_seed_table.vh need a
 COMMIT for every one of the 128 seed indices, so branch coverage stays under 90% until that sweep
 is in the list.
 
@@ -515,6 +517,11 @@ credit, and the array returns the credit only after the writeback has taken the 
 block. Mode A results can therefore only be waiting inside the writeback, so the point now tracks
 mode A commands whose last descriptor the writeback has taken and whose done it has not yet
 reported.
+
+``c_nonfinite_last_lane_fence`` is not hit by the N = 4 list. A block leaves the array last row
+first, so the word a command writes last is the one of the first row and the first column tile of
+its last block, and no test of the list puts a NaN or infinity in its top lane yet. An OUTER of one
+neuron and 8 features with x[7] infinite is the smallest stream that does.
 
 .. list-table::
    :header-rows: 1
