@@ -498,9 +498,10 @@ instead of excluding it (the load engine of qn_dist_ktrans and the walk of qn_up
 The lines and branches that stay uncovered outside the seed table are reachable at N = 4 and wait
 for top-level tests. These are the subnormal path of the norm in COMMIT (prescale by 2^64 and
 postscale by 2^32) and the step to the fifth column tile in the preload stream of an accumulating
-OUTER with at least 80 features (five full tiles of 16). The 110 uncovered branches of rtl/upd/qn_upd_seed_table.vh need a
-COMMIT for every one of the 128 seed indices, so branch coverage stays under 90% until that sweep
-is in the list.
+OUTER with at least 80 features (five full tiles of 16). We ran a stream of each kind once on the
+instrumented N = 4 model, and both reached their lines and matched the reference model. The 110
+uncovered branches of rtl/upd/qn_upd_seed_table.vh need a COMMIT for every one of the 128 seed
+indices, so branch coverage stays under 90% until that sweep is in the list.
 
 Cover points
 ~~~~~~~~~~~~
@@ -520,8 +521,8 @@ reported.
 
 ``c_nonfinite_last_lane_fence`` is not hit by the N = 4 list. A block leaves the array last row
 first, so the word a command writes last is the one of the first row and the first column tile of
-its last block, and no test of the list puts a NaN or infinity in its top lane yet. An OUTER of one
-neuron and 8 features with x[7] infinite is the smallest stream that does.
+its last block, and no test of the list puts a NaN or infinity in its top lane yet. We checked on
+the instrumented N = 4 model that an OUTER of one neuron and 8 features with x[7] infinite hits it.
 
 .. list-table::
    :header-rows: 1
