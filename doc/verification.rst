@@ -460,7 +460,7 @@ any other miss does, and so does a listed miss that is met again, so the list st
 
 The first run (the 24 entries of TOP_N4_TESTS in 27 processes plus the 7 tests of the flow, seed 1,
 nothing excluded) gave 2,010 of 2,151 lines (93.4%), 515 of 640 branches (80.5%) and 30 of 32 cover
-points. The latest run (``make coverage JOBS=2``, the same tests, 22 minutes of wall clock on a
+points. The latest run (``make coverage JOBS=2``, the same tests, 17 minutes of wall clock on a
 machine shared with other builds) has the exclusions below, the corrected mode A to B point and
 three unreachable defaults fewer in the RTL.
 

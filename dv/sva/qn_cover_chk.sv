@@ -103,12 +103,9 @@ module qn_top_cover (
       mode_before    <= 1'b0;
     end else begin
       mode_before <= dist_arr_mode;
-      for (int tag = 0; tag < 8; tag++) begin
-        if (dist_wb_desc_valid && wb_dist_desc_ready && dist_wb_desc_last &&
-            dist_wb_desc_tag == 3'(tag))
-          mode_a_pending[tag] <= 1'b1;
-        else if (wb_cmd_arr_done && wb_cmd_arr_tag == 3'(tag)) mode_a_pending[tag] <= 1'b0;
-      end
+      if (wb_cmd_arr_done) mode_a_pending[wb_cmd_arr_tag] <= 1'b0;
+      if (dist_wb_desc_valid && wb_dist_desc_ready && dist_wb_desc_last)
+        mode_a_pending[dist_wb_desc_tag] <= 1'b1;
     end
   end
 
