@@ -52,10 +52,34 @@ module qn_wb_b #(
 
   localparam integer VEC_W = N * 32;
   localparam integer FEATS = 16;
-  localparam integer HDR_W = 13 + 8 + 5 + 5 + 2 + 1 + 1 + 1 + 3;
+  localparam integer AW = QN_SPAD_AW;
+  localparam integer TAG_W = QN_TAG_W;
+  localparam integer STRIDE_W = 8;
+  localparam integer COUNT_W = 5;
+  localparam integer GROUPS_W = 2;
+  localparam integer NF_W = 5;
+  localparam integer SLOT_W = 5;
+
+  // column header fields
+  localparam integer HDR_TAG = 0;
+  localparam integer HDR_LAST = HDR_TAG + TAG_W;
+  localparam integer HDR_ACC = HDR_LAST + 1;
+  localparam integer HDR_FP32 = HDR_ACC + 1;
+  localparam integer HDR_GROUPS = HDR_FP32 + 1;
+  localparam integer HDR_COLS = HDR_GROUPS + GROUPS_W;
+  localparam integer HDR_FEATS = HDR_COLS + COUNT_W;
+  localparam integer HDR_STRIDE = HDR_FEATS + COUNT_W;
+  localparam integer HDR_BASE = HDR_STRIDE + STRIDE_W;
+  localparam integer HDR_W = HDR_BASE + AW;
+
+  // group-add tags
+  localparam integer ADD_SLOT = 0;
+  localparam integer ADD_END = ADD_SLOT + SLOT_W;
+  localparam integer ADD_LOWER = ADD_END + 1;
+  localparam integer ADD_TAG_W = ADD_LOWER + 1;
   localparam integer WORD_DEPTH = 16;
   localparam integer OUT_DEPTH = 8;
-  localparam integer OUT_W = 1 + 1 + 3 + 13 + 256 + 1 + 5 + 1;
+  localparam integer OUT_W = 1 + 1 + TAG_W + AW + QN_WORD_W + 1 + NF_W + 1;
   localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam integer DRAIN_LAT = QN_FADD_LAT + 1;
   localparam [31:0] NEG_ZERO = 32'h8000_0000;
@@ -116,11 +140,11 @@ module qn_wb_b #(
   reg  [      1:0] fill_group;
 
   wire [HDR_W-1:0] fill_hdr = hdr[fill_tile];
-  wire [      4:0] fill_feats = fill_hdr[17:13];
-  wire [      1:0] fill_groups = (N >= 16) ? 2'd0 : fill_hdr[7:6];
+  wire [COUNT_W-1:0] fill_feats = fill_hdr[HDR_FEATS+:COUNT_W];
+  wire [GROUPS_W-1:0] fill_groups = (N >= 16) ? 2'd0 : fill_hdr[HDR_GROUPS+:GROUPS_W];
   wire             fill_end_feat = ({1'b0, fill_feat} == fill_feats - 5'd1);
   wire             fill_end = fill_end_feat && (fill_group == fill_groups);
-  wire [      4:0] fill_slot = {fill_tile, fill_feat};
+  wire [ SLOT_W-1:0] fill_slot = {fill_tile, fill_feat};
 
   // Group adds. The first adder takes T1 + T0 and T3 + T2 (or T2 alone when there are three
   // groups), the second adds the upper pair into the lower one. A tile is full once its last
@@ -134,15 +158,15 @@ module qn_wb_b #(
   wire            direct = arr_wb_b_valid && !add1_in && !(fill_group == 2'd2);
   reg [QN_FADD_LAT-1:0] add1_pipe;
   reg [QN_FADD_LAT-1:0] add2_pipe;
-  reg [            6:0] add1_tag [0:QN_FADD_LAT-1];
-  reg [            6:0] add2_tag [0:QN_FADD_LAT-1];
+  reg [   ADD_TAG_W-1:0] add1_tag [0:QN_FADD_LAT-1];
+  reg [   ADD_TAG_W-1:0] add2_tag [0:QN_FADD_LAT-1];
   wire [VEC_W-1:0] add1_sum;
   wire [VEC_W-1:0] add2_sum;
-  wire [      6:0] add1_out_tag = add1_tag[QN_FADD_LAT-1];
-  wire [      6:0] add2_out_tag = add2_tag[QN_FADD_LAT-1];
+  wire [ADD_TAG_W-1:0] add1_out_tag = add1_tag[QN_FADD_LAT-1];
+  wire [ADD_TAG_W-1:0] add2_out_tag = add2_tag[QN_FADD_LAT-1];
   wire             add1_out = add1_pipe[QN_FADD_LAT-1];
   wire             add2_out = add2_pipe[QN_FADD_LAT-1];
-  wire             add1_to_lower = add1_out && add1_out_tag[6];
+  wire             add1_to_lower = add1_out && add1_out_tag[ADD_LOWER];
 
   genvar lane;
   generate
@@ -159,7 +183,7 @@ module qn_wb_b #(
         qn_fp_add u_add2 (
             .clk    (clk),
             .en     (1'b1),
-            .in_a   (tile[add1_out_tag[4:0]][lane*32+:32]),
+            .in_a   (tile[add1_out_tag[ADD_SLOT+:SLOT_W]][lane*32+:32]),
             .in_b   (add1_sum[lane*32+:32]),
             .out_sum(add2_sum[lane*32+:32])
         );
@@ -178,11 +202,10 @@ module qn_wb_b #(
       add2_pipe <= {QN_FADD_LAT{1'b0}};
     end else begin
       add1_pipe <= {add1_pipe[QN_FADD_LAT-2:0], (N < 16) && add1_in};
-      add2_pipe <= {add2_pipe[QN_FADD_LAT-2:0], (N < 16) && add1_out && !add1_out_tag[6]};
+      add2_pipe <= {add2_pipe[QN_FADD_LAT-2:0], (N < 16) && add1_out && !add1_out_tag[ADD_LOWER]};
     end
   end
 
-  // tag: [6] the sum goes straight into the lower buffer, [5] it ends the tile, [4:0] the slot
   always @(posedge clk) begin
     add1_tag[0] <= {fill_group == 2'd1, fill_end, fill_slot};
     add2_tag[0] <= add1_out_tag;
@@ -194,16 +217,18 @@ module qn_wb_b #(
 
   always @(posedge clk) begin
     if (direct) tile[fill_slot] <= arr_wb_b_data;
-    if (arr_wb_b_valid && fill_group == 2'd2 && fill_groups == 2'd3) upper[fill_slot] <= arr_wb_b_data;
-    if (add1_to_lower) tile[add1_out_tag[4:0]] <= add1_sum;
-    if (add2_out) tile[add2_out_tag[4:0]] <= add2_sum;
+    if (arr_wb_b_valid && fill_group == 2'd2 && fill_groups == 2'd3)
+      upper[fill_slot] <= arr_wb_b_data;
+    if (add1_to_lower) tile[add1_out_tag[ADD_SLOT+:SLOT_W]] <= add1_sum;
+    if (add2_out) tile[add2_out_tag[ADD_SLOT+:SLOT_W]] <= add2_sum;
   end
 
   wire tile_done_direct = direct && fill_end;
-  wire tile_done_add1 = add1_to_lower && add1_out_tag[5];
-  wire tile_done_add2 = add2_out && add2_out_tag[5];
+  wire tile_done_add1 = add1_to_lower && add1_out_tag[ADD_END];
+  wire tile_done_add2 = add2_out && add2_out_tag[ADD_END];
   wire tile_done = tile_done_direct || tile_done_add1 || tile_done_add2;
-  wire tile_done_tile = tile_done_direct ? fill_tile : tile_done_add1 ? add1_out_tag[4] : add2_out_tag[4];
+  wire tile_done_tile = tile_done_direct ? fill_tile :
+      tile_done_add1 ? add1_out_tag[ADD_SLOT+SLOT_W-1] : add2_out_tag[ADD_SLOT+SLOT_W-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,19 +253,19 @@ module qn_wb_b #(
   reg              drain_tile;
   reg  [      4:0] drain_col;
   reg              drain_half;
-  reg  [     12:0] drain_row;
+  reg  [   AW-1:0] drain_row;
   reg  [DRAIN_LAT-1:0] drain_pipe;
   wire [OUT_CNT_W-1:0] out_count;
 
   wire [HDR_W-1:0] drain_hdr = hdr[drain_tile];
-  wire [     12:0] d_base = drain_hdr[38:26];
-  wire [      7:0] d_stride = drain_hdr[25:18];
-  wire [      4:0] d_feats = drain_hdr[17:13];
-  wire [      4:0] d_cols = drain_hdr[12:8];
-  wire             d_fp32 = drain_hdr[5];
-  wire             d_acc = drain_hdr[4];
-  wire             d_last = drain_hdr[3];
-  wire [      2:0] d_tag = drain_hdr[2:0];
+  wire [     AW-1:0] d_base = drain_hdr[HDR_BASE+:AW];
+  wire [STRIDE_W-1:0] d_stride = drain_hdr[HDR_STRIDE+:STRIDE_W];
+  wire [ COUNT_W-1:0] d_feats = drain_hdr[HDR_FEATS+:COUNT_W];
+  wire [ COUNT_W-1:0] d_cols = drain_hdr[HDR_COLS+:COUNT_W];
+  wire               d_fp32 = drain_hdr[HDR_FP32];
+  wire               d_acc = drain_hdr[HDR_ACC];
+  wire               d_last = drain_hdr[HDR_LAST];
+  wire [   TAG_W-1:0] d_tag = drain_hdr[HDR_TAG+:TAG_W];
   wire             d_two = d_fp32 && (d_feats > 5'd8);
   wire             d_end_col = !d_two || drain_half;
   wire             d_end = d_end_col && (drain_col == d_cols - 5'd1);
@@ -248,11 +273,12 @@ module qn_wb_b #(
   // We start a word only with room in the output queue for every word in flight, and we send the
   // fence of the last column through the same queue.
   reg              fence_due;
-  reg  [      2:0] fence_tag;
+  reg  [  TAG_W-1:0] fence_tag;
   reg  [OUT_CNT_W-1:0] in_flight;
   wire [OUT_CNT_W:0] out_claim = {1'b0, out_count} + {1'b0, in_flight};
   wire             out_room = out_claim < OUT_DEPTH[OUT_CNT_W:0];
-  wire             drain_go = tile_full[drain_tile] && out_room && !fence_due && (!d_acc || word_valid);
+  wire             drain_go = tile_full[drain_tile] && out_room && !fence_due &&
+      (!d_acc || word_valid);
   wire             fence_go = fence_due && out_room && (drain_pipe == {DRAIN_LAT{1'b0}});
 
   assign word_pop = drain_go && d_acc;
@@ -287,12 +313,13 @@ module qn_wb_b #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight <= {OUT_CNT_W{1'b0}};
-      drain_row <= 13'd0;
+      drain_row <= {AW{1'b0}};
     end else begin
       in_flight <= in_flight + {{(OUT_CNT_W - 1) {1'b0}}, drain_go} -
           {{(OUT_CNT_W - 1) {1'b0}}, drain_pipe[DRAIN_LAT-1]};
-      if (drain_go && d_end) drain_row <= 13'd0;
-      else if (drain_go && d_end_col) drain_row <= drain_row + {5'd0, d_stride};
+      if (drain_go && d_end) drain_row <= {AW{1'b0}};
+      else if (drain_go && d_end_col)
+        drain_row <= drain_row + {{(AW - STRIDE_W) {1'b0}}, d_stride};
     end
   end
 
@@ -300,7 +327,7 @@ module qn_wb_b #(
     if (drain_go && d_end && d_last) fence_tag <= d_tag;
   end
 
-  wire [12:0] drain_addr = d_base + drain_row + {12'd0, drain_half};
+  wire [AW-1:0] drain_addr = d_base + drain_row + {{(AW - 1) {1'b0}}, drain_half};
 
   // word stage: the values of one image and up to 16 features
   reg  [  16*32-1:0] word_vals;
@@ -313,7 +340,8 @@ module qn_wb_b #(
     for (feat = 0; feat < FEATS; feat = feat + 1) begin
       if (d_fp32) begin
         if (feat < 8) begin
-          word_vals[feat*32+:32] = tile[{drain_tile, drain_half, feat[2:0]}][drain_col[$clog2(N)-1:0]*32+:32];
+          word_vals[feat*32+:32] =
+              tile[{drain_tile, drain_half, feat[2:0]}][drain_col[$clog2(N)-1:0]*32+:32];
           word_on[feat] = {1'b0, drain_half, feat[2:0]} < d_feats;
         end
       end else begin
@@ -328,8 +356,8 @@ module qn_wb_b #(
   reg [    255:0] dv_part;
   reg             dv_fp32;
   reg             dv_acc;
-  reg [     12:0] dv_addr;
-  reg [      2:0] dv_tag;
+  reg [   AW-1:0] dv_addr;
+  reg [TAG_W-1:0] dv_tag;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) drain_pipe <= {DRAIN_LAT{1'b0}};
@@ -367,8 +395,8 @@ module qn_wb_b #(
   reg [     15:0] dl_on   [0:QN_FADD_LAT-1];
   reg             dl_fp32 [0:QN_FADD_LAT-1];
   reg             dl_acc  [0:QN_FADD_LAT-1];
-  reg [     12:0] dl_addr [0:QN_FADD_LAT-1];
-  reg [      2:0] dl_tag  [0:QN_FADD_LAT-1];
+  reg [   AW-1:0] dl_addr [0:QN_FADD_LAT-1];
+  reg [TAG_W-1:0] dl_tag  [0:QN_FADD_LAT-1];
 
   always @(posedge clk) begin
     dl_vals[0] <= dv_vals;
@@ -411,7 +439,8 @@ module qn_wb_b #(
     for (out_lane = 0; out_lane < 16; out_lane = out_lane + 1) begin
       if (fin_fp32) begin
         if (out_lane < 8 && fin_on[out_lane]) begin
-          fin_word[out_lane*32+:32] = fin_acc ? acc_sum[out_lane*32+:32] : fin_vals[out_lane*32+:32];
+          fin_word[out_lane*32+:32] = fin_acc ? acc_sum[out_lane*32+:32] :
+              fin_vals[out_lane*32+:32];
         end
       end else if (fin_on[out_lane]) begin
         fin_word[out_lane*16+:16] = fin_bf16[out_lane*16+:16];
@@ -438,6 +467,19 @@ module qn_wb_b #(
   wire           out_valid;
   wire [OUT_W-1:0] out_head;
   wire           out_pop;
+  wire [OUT_W-1:0] fence_entry = {
+    1'b0, 1'b1, fence_tag, {AW{1'b0}}, {QN_WORD_W{1'b0}}, 1'b0, {NF_W{1'b0}}, 1'b0
+  };
+  wire [OUT_W-1:0] word_entry = {
+    1'b1,
+    1'b0,
+    dl_tag[QN_FADD_LAT-1],
+    dl_addr[QN_FADD_LAT-1],
+    fin_word,
+    fin_numeric,
+    fin_nonfinite,
+    fin_overflow
+  };
 
   /* verilator lint_off PINCONNECTEMPTY */
   // room is reserved before a word enters the drain pipeline
@@ -449,9 +491,7 @@ module qn_wb_b #(
       .rst_n     (rst_n),
       .push_valid(drain_pipe[DRAIN_LAT-1] || fence_go),
       .push_ready(),
-      .push_data (fence_go ? {1'b0, 1'b1, fence_tag, 13'd0, 256'd0, 1'b0, 5'd0, 1'b0} :
-                   {1'b1, 1'b0, dl_tag[QN_FADD_LAT-1], dl_addr[QN_FADD_LAT-1], fin_word, fin_numeric,
-                    fin_nonfinite, fin_overflow}),
+      .push_data (fence_go ? fence_entry : word_entry),
       .pop_valid (out_valid),
       .pop_ready (out_pop),
       .pop_data  (out_head),
@@ -459,7 +499,8 @@ module qn_wb_b #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign {ent_word, ent_fence, ent_tag, ent_addr, ent_data, ent_numeric, ent_nonfinite, ent_overflow} = out_head;
+  assign {ent_word, ent_fence, ent_tag, ent_addr, ent_data, ent_numeric, ent_nonfinite,
+          ent_overflow} = out_head;
 
   wire [1:0] port_free = port_ready & ~port_busy;
   wire       to_port1 = ent_addr[0];
@@ -470,7 +511,7 @@ module qn_wb_b #(
   assign out_pop = |ent_push;
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused = &{1'b0, drain_hdr[7:6], fill_hdr, add2_out_tag[6]};
+  wire unused = &{1'b0, drain_hdr[HDR_GROUPS+:GROUPS_W], fill_hdr, add2_out_tag[ADD_LOWER]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
