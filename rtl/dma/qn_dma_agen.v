@@ -95,7 +95,8 @@ module qn_dma_agen (
 
   // Only the low seven bits carry inside a burst, because bursts stop at 4 KiB edges. We add
   // there and select a precomputed upper increment to keep the adder short.
-  wire [EDGE_BIT:0] low_sum = {1'b0, addr[EDGE_BIT-1:0]} + {{(EDGE_BIT + 1 - BEAT_W) {1'b0}}, beats};
+  wire [EDGE_BIT:0] low_sum = {1'b0, addr[EDGE_BIT-1:0]} +
+      {{(EDGE_BIT + 1 - BEAT_W) {1'b0}}, beats};
   wire [UNIT_W-EDGE_BIT-1:0] high_inc = addr[UNIT_W-1:EDGE_BIT] + 1'b1;
   wire [UNIT_W-1:0] addr_next = {
     low_sum[EDGE_BIT] ? high_inc : addr[UNIT_W-1:EDGE_BIT], low_sum[EDGE_BIT-1:0]

@@ -129,7 +129,8 @@ module qn_dma_hazard (
   wire [QN_F_DMA_LEN1_W-1:0] intake_last_row = intake_cmd[QN_F_DMA_LEN1_LSB+:QN_F_DMA_LEN1_W];
   wire [QN_F_DMA_LEN2_W-1:0] intake_last_plane = intake_cmd[QN_F_DMA_LEN2_LSB+:QN_F_DMA_LEN2_W];
   wire [QN_F_DMA_MSTR1_W-1:0] intake_row_stride = intake_cmd[QN_F_DMA_MSTR1_LSB+:QN_F_DMA_MSTR1_W];
-  wire [QN_F_DMA_MSTR2_W-1:0] intake_plane_stride = intake_cmd[QN_F_DMA_MSTR2_LSB+:QN_F_DMA_MSTR2_W];
+  wire [QN_F_DMA_MSTR2_W-1:0] intake_plane_stride =
+      intake_cmd[QN_F_DMA_MSTR2_LSB+:QN_F_DMA_MSTR2_W];
 
   always @(posedge clk) begin
     if (intake_move) begin
@@ -145,8 +146,9 @@ module qn_dma_hazard (
     if (extent_move) begin
       span_cmd <= extent_cmd;
       span_tag <= extent_tag;
-      span_units <= {{(SPAN_W - EXT_W) {1'b0}}, plane_extent} + {{(SPAN_W - EXT_W) {1'b0}}, row_extent}
-                + {{(SPAN_W - WORD_EXT_W) {1'b0}}, word_extent};
+      span_units <= {{(SPAN_W - EXT_W) {1'b0}}, plane_extent} +
+          {{(SPAN_W - EXT_W) {1'b0}}, row_extent} +
+          {{(SPAN_W - WORD_EXT_W) {1'b0}}, word_extent};
     end
   end
 
@@ -169,9 +171,11 @@ module qn_dma_hazard (
   always @(posedge clk) begin
     for (i = 0; i < ENTRIES; i = i + 1) begin
       if (candidate_store)
-        candidate_hit[i] <= ({1'b0, candidate_low} <= ld_high[i]) && ({1'b0, ld_low[i]} <= candidate_high);
+        candidate_hit[i] <= ({1'b0, candidate_low} <= ld_high[i]) &&
+            ({1'b0, ld_low[i]} <= candidate_high);
       else
-        candidate_hit[i] <= ({1'b0, candidate_low} <= st_high[i]) && ({1'b0, st_low[i]} <= candidate_high);
+        candidate_hit[i] <= ({1'b0, candidate_low} <= st_high[i]) &&
+            ({1'b0, st_low[i]} <= candidate_high);
     end
   end
 

@@ -472,7 +472,8 @@ module qn_dma_rd (
     end else begin
       for (e = 0; e < ENTRIES; e = e + 1) begin
         entry_pending[e] <= entry_pending[e]
-            + ((burst_fire && agen_index == e[ENTRY_W-1:0]) ? {{(PEND_W - BEAT_W) {1'b0}}, burst_words} : {PEND_W{1'b0}})
+            + ((burst_fire && agen_index == e[ENTRY_W-1:0]) ?
+               {{(PEND_W - BEAT_W) {1'b0}}, burst_words} : {PEND_W{1'b0}})
             - {{(PEND_W - 1) {1'b0}}, drop_s1 && (entry_s1 == e[ENTRY_W-1:0])}
             - {{(PEND_W - 1) {1'b0}}, retire_s1 && (retire_entry_s1 == e[ENTRY_W-1:0])};
       end
