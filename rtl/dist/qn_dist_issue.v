@@ -198,8 +198,8 @@ module qn_dist_issue #(
   wire quad_end = (next_phase == 2'd3) && quad;
   wire block_end = i_blk_last && (kx == i_kmax);
   wire i_no_kern = info[I_NO_KERN];
-  wire       go = quad_start && info_valid && (kern_valid || i_no_kern) && (kx != 4'd0 || stg_complete) &&
-      (!block_end || (chain_credit && !dist_wb_desc_valid));
+  wire go = quad_start && info_valid && (kern_valid || i_no_kern) &&
+      (kx != 4'd0 || stg_complete) && (!block_end || (chain_credit && !dist_wb_desc_valid));
   wire slot_on = quad_start ? go : quad;
   wire spend = go && block_end;
 
