@@ -1213,7 +1213,15 @@ int main(int argc, char** argv) {
   bool only_util = argc > 1 && std::string(argv[argc - 1]) == "util";
   for (int i = 1; i < argc; i++) {
     unsigned seed;
+    double grant, desc, wb;
+    int delay;
     if (sscanf(argv[i], "seed=%u", &seed) == 1) rng.seed(seed);
+    if (sscanf(argv[i], "stall=%lf,%lf,%lf,%d", &grant, &desc, &wb, &delay) == 4) {
+      tb.p_grant = grant;
+      tb.p_desc = desc;
+      tb.p_wb = wb;
+      tb.credit_delay_max = delay;
+    }
   }
   for (int i = 1; i < argc; i++) {
     int f[6];
@@ -1233,6 +1241,13 @@ int main(int argc, char** argv) {
     }
     if (sscanf(argv[i], "wcfg=%d,%d,%d,%d,%d,%d,%x,%d", &v[0], &v[1], &v[2], &v[3], &v[4], &v[5], &v[6], &v[7]) == 8) {
       run_one(tb, wgrad(v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]));
+      printf("%s errors=%d\n", tb.errors ? "FAIL" : "PASS", tb.errors);
+      return tb.errors ? 1 : 0;
+    }
+    if (sscanf(argv[i], "ocfg=%d,%d,%d,%d", &v[0], &v[1], &v[2], &v[3]) == 4) {
+      Conv c = outer(v[0], v[1], v[2]);
+      c.acc = v[3];
+      run_one(tb, c);
       printf("%s errors=%d\n", tb.errors ? "FAIL" : "PASS", tb.errors);
       return tb.errors ? 1 : 0;
     }
