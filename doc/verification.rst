@@ -346,7 +346,9 @@ Unit testbenches
      - CONV_FWD, CONV_BWD, CONV_WGRAD, OUTER, FC_FWD and FC_BWD against the formulas, with models
        of the array in both modes, of the combining and transposing writeback and of the mode B
        column buffers and credits, and the mode switch rules in any command order, at N = 4 and
-       N = 16
+       N = 16. dv/unit/dist/sweep.py runs single commands of random shape under random stall
+       rates. A case fails its watchdog after 400,000 cycles (6,400,000 at N = 4) without a new
+       MAC, so slow legal shapes such as CONV_BWD with K = 16 run to the end.
    * - Scratchpad, vector path
      - dv/unit/spad, dv/unit/vec
      - Arbitration and latency, every vector operation

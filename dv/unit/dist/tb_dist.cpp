@@ -1046,14 +1046,23 @@ static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, dou
   tb.macs_total = 0;
   tb.busy_cycles = 0;
   tb.pre_stalls = 0;
+  // The watchdog counts cycles without a new MAC, so a slow shape under heavy stalls (CONV_BWD
+  // with a large kernel) is not taken for a hang. MACs past the expected total are no progress, so
+  // a fault that keeps issuing slots still ends the case.
   uint64_t start = tb.cycle, limit = 400000ull * (16 / N) * (16 / N);
+  uint64_t last_progress = tb.cycle;
+  long long seen_macs = 0;
   while (true) {
     tb.step();
     bool done = tb.next_cmd == cmds.size() && !tb.top->dist_regs_busy && tb.chain.empty() && !tb.chain_busy &&
                 tb.descs.empty() && tb.swaps_seen == 0 && !tb.top->dist_wb_desc_valid && tb.columns.empty() &&
                 tb.acc_words.empty();
     if (done) break;
-    if (tb.cycle - start > limit) {
+    if ((long long)tb.macs_total != seen_macs && (long long)tb.macs_total <= terms) {
+      seen_macs = (long long)tb.macs_total;
+      last_progress = tb.cycle;
+    }
+    if (tb.cycle - last_progress > limit) {
       printf("  watchdog: accepted %zu/%zu busy %d chain %zu credit_busy %d descs %zu swaps %d desc_valid %d macs %llu\n",
              tb.next_cmd, cmds.size(), tb.top->dist_regs_busy, tb.chain.size(), tb.chain_busy, tb.descs.size(),
              tb.swaps_seen, tb.top->dist_wb_desc_valid, (unsigned long long)tb.macs_total);
