@@ -1046,14 +1046,23 @@ static bool run_batch(Bench& tb, std::vector<Conv>& cmds, const char* label, dou
   tb.macs_total = 0;
   tb.busy_cycles = 0;
   tb.pre_stalls = 0;
+  // The watchdog counts cycles without a new MAC, so a slow shape under heavy stalls (CONV_BWD
+  // with a large kernel) is not taken for a hang. MACs past the expected total are no progress, so
+  // a fault that keeps issuing slots still ends the case.
   uint64_t start = tb.cycle, limit = 400000ull * (16 / N) * (16 / N);
+  uint64_t last_progress = tb.cycle;
+  long long seen_macs = 0;
   while (true) {
     tb.step();
     bool done = tb.next_cmd == cmds.size() && !tb.top->dist_regs_busy && tb.chain.empty() && !tb.chain_busy &&
                 tb.descs.empty() && tb.swaps_seen == 0 && !tb.top->dist_wb_desc_valid && tb.columns.empty() &&
                 tb.acc_words.empty();
     if (done) break;
-    if (tb.cycle - start > limit) {
+    if ((long long)tb.macs_total != seen_macs && (long long)tb.macs_total <= terms) {
+      seen_macs = (long long)tb.macs_total;
+      last_progress = tb.cycle;
+    }
+    if (tb.cycle - last_progress > limit) {
       printf("  watchdog: accepted %zu/%zu busy %d chain %zu credit_busy %d descs %zu swaps %d desc_valid %d macs %llu\n",
              tb.next_cmd, cmds.size(), tb.top->dist_regs_busy, tb.chain.size(), tb.chain_busy, tb.descs.size(),
              tb.swaps_seen, tb.top->dist_wb_desc_valid, (unsigned long long)tb.macs_total);
@@ -1213,7 +1222,15 @@ int main(int argc, char** argv) {
   bool only_util = argc > 1 && std::string(argv[argc - 1]) == "util";
   for (int i = 1; i < argc; i++) {
     unsigned seed;
+    double grant, desc, wb;
+    int delay;
     if (sscanf(argv[i], "seed=%u", &seed) == 1) rng.seed(seed);
+    if (sscanf(argv[i], "stall=%lf,%lf,%lf,%d", &grant, &desc, &wb, &delay) == 4) {
+      tb.p_grant = grant;
+      tb.p_desc = desc;
+      tb.p_wb = wb;
+      tb.credit_delay_max = delay;
+    }
   }
   for (int i = 1; i < argc; i++) {
     int f[6];
@@ -1233,6 +1250,13 @@ int main(int argc, char** argv) {
     }
     if (sscanf(argv[i], "wcfg=%d,%d,%d,%d,%d,%d,%x,%d", &v[0], &v[1], &v[2], &v[3], &v[4], &v[5], &v[6], &v[7]) == 8) {
       run_one(tb, wgrad(v[0], v[1], v[2], v[3], v[4], v[5], v[6], v[7]));
+      printf("%s errors=%d\n", tb.errors ? "FAIL" : "PASS", tb.errors);
+      return tb.errors ? 1 : 0;
+    }
+    if (sscanf(argv[i], "ocfg=%d,%d,%d,%d", &v[0], &v[1], &v[2], &v[3]) == 4) {
+      Conv c = outer(v[0], v[1], v[2]);
+      c.acc = v[3];
+      run_one(tb, c);
       printf("%s errors=%d\n", tb.errors ? "FAIL" : "PASS", tb.errors);
       return tb.errors ? 1 : 0;
     }
