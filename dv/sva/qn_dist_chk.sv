@@ -56,6 +56,11 @@ module qn_dist_chk #(
     input logic [              1:0] wg_ret_valid,
     input logic [              1:0] wg_ret_expect,
     input logic [              1:0] fc_ret_valid,
+    input logic                     fc_spend,
+    input logic                     cmd_take,
+    input logic                     cmd_known,
+    input logic                     cmd_wgrad,
+    input logic                     cmd_fc,
     input logic                     cv_arr_valid,
     input logic                     cv_arr_last,
     input logic [            N-1:0] cv_arr_row_act,
@@ -274,6 +279,21 @@ module qn_dist_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       (cv_rd_req & fc_rd_req) == 2'b00 && !(cv_arr_pre_valid && fc_arr_pre_valid))
   else $error("qn_dist: convolution and fully connected sides drive one port together");
+
+  a_port_owner_wgrad :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (wg_rd_req & fc_rd_req) == 2'b00 && !(wg_arr_pre_valid && fc_arr_pre_valid))
+  else $error("qn_dist: weight-gradient and fully connected sides drive one port together");
+
+  a_one_spend_fc :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !(fc_spend && (cv_credit_spend || wg_spend)))
+  else $error("qn_dist: two sequencers spend the chain credit");
+
+  a_cmd_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      cmd_take |-> cmd_known || cmd_wgrad || cmd_fc)
+  else $error("qn_dist: command taken without an array opcode");
 
   // kernel queue and command handshake
   a_kq_room :
