@@ -623,23 +623,18 @@ void QnModel::run_behind_error(uint32_t index, const Command& cmd) {
   if (dma_opcode(op)) {
     DmaFields f(cmd);
     int span = f.beat_span();
-    for (int p = 0; p < f.len2; p++) {
-      for (int r = 0; r < f.len1; r++) {
-        for (int w = 0; w < f.len0; w++) {
-          uint64_t beat = f.mem_beat(p, r, w);
-          if (axi_error(beat, span, !f.load)) {
-            err_order_known_ = false;
-            first_fault_known_ = false;
-          }
-          if (f.load) {
-            spad_known_[f.spad_word(p, r, w)] = false;
-            wrote = true;
-          } else {
-            mem_forget(beat, span);
-          }
-        }
+    f.for_each_beat([&](int addr, uint64_t beat) {
+      if (axi_error(beat, span, !f.load)) {
+        err_order_known_ = false;
+        first_fault_known_ = false;
       }
-    }
+      if (f.load) {
+        spad_known_[addr] = false;
+        wrote = true;
+      } else {
+        mem_forget(beat, span);
+      }
+    });
   } else {
     for (const auto& operand : command_operands(cmd)) {
       if (!operand.output) continue;

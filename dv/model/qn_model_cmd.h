@@ -76,6 +76,14 @@ struct DmaFields {
     return mem_row(p, r) + static_cast<uint64_t>(w) * beat_span();
   }
   uint64_t mem_last() const { return mem_row(len2 - 1, len1 - 1) + len0 * (cvt ? 64u : 32u) - 1; }
+
+  // Calls visit(scratchpad word, first memory beat) for every word in plane, row, word order.
+  template <typename Visit>
+  void for_each_beat(Visit visit) const {
+    for (int p = 0; p < len2; p++)
+      for (int r = 0; r < len1; r++)
+        for (int w = 0; w < len0; w++) visit(spad_word(p, r, w), mem_beat(p, r, w));
+  }
 };
 
 // convolution

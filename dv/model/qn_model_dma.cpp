@@ -15,31 +15,26 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
     int format = f.cvt ? QN_FMT_BF16 : f.fmt;
     std::vector<Output> outputs;
 
-    for (int p = 0; p < f.len2; p++) {
-      for (int r = 0; r < f.len1; r++) {
-        for (int w = 0; w < f.len0; w++) {
-          Output out{f.spad_word(p, r, w), Word{}, format, true};
-          uint64_t beat = f.mem_beat(p, r, w);
-          int span = f.beat_span();
-          int error = axi_error(beat, span, false);
-          if (error && !resp) resp = error;
-          for (int b = 0; b < span; b++) out.known = out.known && mem_known(beat + b);
+    f.for_each_beat([&](int addr, uint64_t beat) {
+      Output out{addr, Word{}, format, true};
+      int span = f.beat_span();
+      int error = axi_error(beat, span, false);
+      if (error && !resp) resp = error;
+      for (int b = 0; b < span; b++) out.known = out.known && mem_known(beat + b);
 
-          if (f.cvt) {
-            uint8_t raw[64];
-            mem_read(beat, raw, 64);
-            for (int lane = 0; lane < 16; lane++) {
-              uint32_t value = raw[4 * lane] | raw[4 * lane + 1] << 8 | raw[4 * lane + 2] << 16 |
-                               static_cast<uint32_t>(raw[4 * lane + 3]) << 24;
-              put16(out.word, lane, f32_to_bf16(from_bits(value)));
-            }
-          } else {
-            mem_read(beat, out.word.data(), 32);
-          }
-          outputs.push_back(out);
+      if (f.cvt) {
+        uint8_t raw[64];
+        mem_read(beat, raw, 64);
+        for (int lane = 0; lane < 16; lane++) {
+          uint32_t value = raw[4 * lane] | raw[4 * lane + 1] << 8 | raw[4 * lane + 2] << 16 |
+                           static_cast<uint32_t>(raw[4 * lane + 3]) << 24;
+          put16(out.word, lane, f32_to_bf16(from_bits(value)));
         }
+      } else {
+        mem_read(beat, out.word.data(), 32);
       }
-    }
+      outputs.push_back(out);
+    });
 
     if (resp) {
       fault(index, resp == 3 ? QN_CAUSE_AXI_DECERR : QN_CAUSE_AXI_SLVERR);
@@ -76,38 +71,32 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
   // stores
   std::map<uint64_t, std::pair<Word, bool>> beats;
   std::map<uint64_t, bool> conflict;
-  for (int p = 0; p < f.len2; p++) {
-    for (int r = 0; r < f.len1; r++) {
-      for (int w = 0; w < f.len0; w++) {
-        int addr = f.spad_word(p, r, w);
-        const Word& word = spad_[addr];
-        bool known = spad_known_[addr];
-        uint64_t base = f.mem_beat(p, r, w);
-        int error = axi_error(base, f.beat_span(), true);
-        if (error && !resp) resp = error;
+  f.for_each_beat([&](int addr, uint64_t base) {
+    const Word& word = spad_[addr];
+    bool known = spad_known_[addr];
+    int error = axi_error(base, f.beat_span(), true);
+    if (error && !resp) resp = error;
 
-        std::vector<std::pair<uint64_t, Word>> pieces;
-        if (f.cvt) {
-          Word low{}, high{};
-          for (int lane = 0; lane < 8; lane++) {
-            put32(low, lane, canon_bits(bits(bf16_to_f32(get16(word, lane)))));
-            put32(high, lane, canon_bits(bits(bf16_to_f32(get16(word, lane + 8)))));
-          }
-          pieces.push_back({base, low});
-          pieces.push_back({base + 32, high});
-        } else {
-          pieces.push_back({base, word});
-        }
-
-        for (const auto& piece : pieces) {
-          auto it = beats.find(piece.first);
-          if (it != beats.end() && (it->second.first != piece.second || !it->second.second || !known))
-            conflict[piece.first] = true;
-          beats[piece.first] = {piece.second, known};
-        }
+    std::vector<std::pair<uint64_t, Word>> pieces;
+    if (f.cvt) {
+      Word low{}, high{};
+      for (int lane = 0; lane < 8; lane++) {
+        put32(low, lane, canon_bits(bits(bf16_to_f32(get16(word, lane)))));
+        put32(high, lane, canon_bits(bits(bf16_to_f32(get16(word, lane + 8)))));
       }
+      pieces.push_back({base, low});
+      pieces.push_back({base + 32, high});
+    } else {
+      pieces.push_back({base, word});
     }
-  }
+
+    for (const auto& piece : pieces) {
+      auto it = beats.find(piece.first);
+      if (it != beats.end() && (it->second.first != piece.second || !it->second.second || !known))
+        conflict[piece.first] = true;
+      beats[piece.first] = {piece.second, known};
+    }
+  });
 
   if (resp) {
     fault(index, resp == 3 ? QN_CAUSE_AXI_DECERR : QN_CAUSE_AXI_SLVERR);
