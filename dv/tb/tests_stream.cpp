@@ -11,6 +11,7 @@
 #include <unordered_set>
 #include <vector>
 
+#include "qn_model_cmd.h"
 #include "qn_step.h"
 #include "qn_tb.h"
 
@@ -67,6 +68,8 @@ struct Profile {
   bool faults;
   bool step_transfer_errors;
   uint64_t cycle_limit;
+  bool soft_resets = false;
+  bool memory_heavy = false;
 };
 
 // An array command whose DUT result is stored for the NumPy bound check.
@@ -96,8 +99,13 @@ class Stream {
   Profile profile_;
   std::vector<uint8_t> tag_;
   std::unordered_map<uint64_t, uint8_t> beat_tag_;
-  std::unordered_set<uint64_t> segment_beats_;
   std::vector<int> recent_;
+  std::vector<uint64_t> recent_beats_;
+  std::unordered_set<uint64_t> segment_stores_;
+  uint64_t stored_again_ = 0;
+  uint64_t reloaded_ = 0;
+  bool deferred_ = false;
+  std::vector<QnCmd> deferred_cmds_;
   std::vector<Sample> samples_;
   int segment_ = 0;
   bool trace_ = std::string(Verilated::commandArgsPlusMatch("trace_stream")) == "+trace_stream";
@@ -130,15 +138,18 @@ class Stream {
   void drop_unknown_tags();
   int find_input(uint8_t tag, int words);
   int place_output(int words, const std::vector<Span>& inputs);
-  bool claim_beats(const std::vector<uint64_t>& beats);
-  bool claim_span(uint64_t mem, int words) {
-    std::vector<uint64_t> beats;
-    for (int w = 0; w < words; w++) beats.push_back(mem + 32ull * w);
-    return claim_beats(beats);
-  }
+  uint64_t place_store(uint64_t bytes, uint64_t align);
+  void store_words(int first, uint64_t mem, int words, uint8_t tag);
   void remember(int addr) {
     recent_.push_back(addr);
     if (recent_.size() > 12) recent_.erase(recent_.begin());
+  }
+  void count_store(uint64_t beat) {
+    if (!segment_stores_.insert(beat).second) stored_again_++;
+  }
+  void remember_beat(uint64_t beat) {
+    recent_beats_.push_back(beat);
+    if (recent_beats_.size() > 12) recent_beats_.erase(recent_beats_.begin());
   }
 
   // setup and checks
@@ -150,6 +161,7 @@ class Stream {
   void settle();
   void audit();
   void housekeeping();
+  void soft_reset_tail();
   void check_numpy();
 
   // generators
@@ -157,6 +169,7 @@ class Stream {
   void load();
   void reload();
   void store();
+  void early_audit();
   void conv(uint32_t op);
   void fc(uint32_t op);
   void vector();
@@ -322,6 +335,20 @@ int Stream::place_output(int words, const std::vector<Span>& inputs) {
 bool Stream::emit(const QnCmd& cmd, const char* what) {
   size_t before = tb_.model->events().size();
   uint32_t index = tb_.ring->head();
+
+  // held back from the model until the soft reset tells which commands ran
+  if (deferred_) {
+    tb_.model->push_command(Harness::to_model(cmd));
+    tb_.ring->push({cmd});
+    deferred_cmds_.push_back(cmd);
+    emitted_++;
+    counts_[what]++;
+    if (trace_)
+      printf("  [%d.%d] ring %u %s %016" PRIx64 "_%016" PRIx64 " deferred\n", segment_, emitted_,
+             index, what, cmd.hi, cmd.lo);
+    return false;
+  }
+
   bool behind_error = tb_.model->behind_error();
   tb_.push({cmd});
   if (behind_error) drop_unknown_tags();
@@ -415,6 +442,7 @@ void Stream::load() {
 // Loads back beats that earlier stores wrote, so a load depends on a store of the stream.
 void Stream::reload() {
   uint64_t start = kArena + 32 * (rng_() % (kArenaBytes / 32));
+  if (!recent_beats_.empty() && chance(60)) start = recent_beats_[rng_() % recent_beats_.size()];
   uint8_t tag = beat_tag_[start];
   int beats = 1;
   while (beats < 32 && start + 32ull * beats < kArena + kArenaBytes &&
@@ -430,9 +458,12 @@ void Stream::reload() {
   QnCmd cmd = cvt ? qn_load_cvt(uint32_t(first), start, uint32_t(words))
                   : qn_load(fmt, uint32_t(first), start, uint32_t(words));
   if (!emit(cmd, "reload")) return;
+  for (int b = 0; b < (cvt ? 2 * words : words); b++)
+    reloaded_ += segment_stores_.count(start + 32ull * b);
   set_tags({first, words}, cvt ? kBf16 : fmt == QN_FMT_FP32 ? kFp32 : fmt == QN_FMT_RAW ? kRaw
                                                                                       : kBf16);
   remember(first);
+  remember_beat(start);
 }
 
 void Stream::store() {
@@ -456,48 +487,71 @@ void Stream::store() {
     if (known) break;
   }
 
+  // Rows that overlap in memory now and then. The specification leaves open which value a beat
+  // named twice by one command ends up with, so such beats become unknown to the generator.
+  if (s.len1 > 1 && s.len0 > 1 && chance(8)) s.mstr1 = uint32_t(beats * pick(1, s.len0 - 1));
+  if (s.len2 > 1 && chance(5)) s.mstr2 = s.mstr1;
+
   uint64_t bytes = mem_extent(s, beats);
   if (bytes > kArenaBytes) return;
-  auto beat_of = [&](uint64_t mem, int p, int r, int w) {
-    return mem + 32ull * (uint64_t(p) * s.mstr2 + uint64_t(r) * s.mstr1) + 32ull * beats * w;
-  };
-  for (int attempt = 0; attempt < 10; attempt++) {
-    uint64_t mem = kArena + 64 * (rng_() % ((kArenaBytes - bytes) / 64 + 1));
-    std::vector<uint64_t> written;
-    for (int p = 0; p < s.len2; p++)
-      for (int r = 0; r < s.len1; r++)
-        for (int w = 0; w < s.len0; w++)
-          for (int b = 0; b < beats; b++) written.push_back(beat_of(mem, p, r, w) + 32ull * b);
-    if (!claim_beats(written)) continue;
-
-    if (!emit(dma_command(cvt ? QN_OP_STORE_CVT : QN_OP_STORE, 0, first, mem, s),
-              cvt ? "STORE_CVT" : "STORE"))
-      return;
-    for (int p = 0; p < s.len2; p++)
-      for (int r = 0; r < s.len1; r++)
-        for (int w = 0; w < s.len0; w++) {
-          uint8_t tag = tag_[first + s.spad_word(p, r, w)];
-          uint64_t beat = beat_of(mem, p, r, w);
-          if (cvt) {
-            uint8_t wide = tag == kBf16 ? kFp32 : kDirty;
-            beat_tag_[beat] = wide;
-            beat_tag_[beat + 32] = wide;
-          } else {
-            beat_tag_[beat] = tag == kMaster ? uint8_t(kFp32) : tag;
-          }
-        }
+  uint64_t mem = place_store(bytes, cvt ? 64 : 32);
+  if (!emit(dma_command(cvt ? QN_OP_STORE_CVT : QN_OP_STORE, 0, first, mem, s),
+            cvt ? "STORE_CVT" : "STORE"))
     return;
+
+  std::unordered_map<uint64_t, int> named;
+  std::unordered_map<uint64_t, uint8_t> written;
+  for (int p = 0; p < s.len2; p++)
+    for (int r = 0; r < s.len1; r++)
+      for (int w = 0; w < s.len0; w++) {
+        uint8_t tag = tag_[first + s.spad_word(p, r, w)];
+        uint64_t beat = mem + 32ull * (uint64_t(p) * s.mstr2 + uint64_t(r) * s.mstr1) +
+                        32ull * beats * w;
+        if (cvt) {
+          uint8_t wide = tag == kBf16 ? kFp32 : kDirty;
+          for (int b = 0; b < 2; b++) {
+            named[beat + 32ull * b]++;
+            written[beat + 32ull * b] = wide;
+          }
+        } else {
+          named[beat]++;
+          written[beat] = tag == kMaster ? uint8_t(kFp32) : tag;
+        }
+      }
+  for (const auto& entry : written) {
+    beat_tag_[entry.first] = named[entry.first] > 1 ? uint8_t(kUnknown) : entry.second;
+    count_store(entry.first);
   }
+  remember_beat(mem);
 }
 
-// A store writes no beat that an earlier store of the same segment wrote, and the engine is idle
-// between segments. The streams therefore leave write-after-write order in memory to the
-// directed tests. The rule dates from an AXI memory that landed overlapping writes out of order.
-bool Stream::claim_beats(const std::vector<uint64_t>& beats) {
-  for (uint64_t beat : beats)
-    if (segment_beats_.count(beat)) return false;
-  segment_beats_.insert(beats.begin(), beats.end());
-  return true;
+// Half of the stores land on or next to beats that the stream stored or reloaded lately, so
+// memory sees write-after-write and write-after-read between commands in flight.
+uint64_t Stream::place_store(uint64_t bytes, uint64_t align) {
+  uint64_t slots = (kArenaBytes - bytes) / align + 1;
+  if (recent_beats_.empty() || !chance(50)) return kArena + align * (rng_() % slots);
+  int64_t near = int64_t(recent_beats_[rng_() % recent_beats_.size()] - kArena) +
+                 int64_t(align) * pick(-3, 3);
+  near = std::max<int64_t>(0, std::min<int64_t>(near, int64_t(kArenaBytes - bytes)));
+  return kArena + uint64_t(near) / align * align;
+}
+
+// One contiguous STORE whose beats take the given tag, or the word tags when the tag is kUnknown.
+void Stream::store_words(int first, uint64_t mem, int words, uint8_t tag) {
+  if (!emit(qn_store(uint32_t(first), mem, uint32_t(words)), "STORE")) return;
+  for (int w = 0; w < words; w++) {
+    beat_tag_[mem + 32ull * w] = tag == kUnknown ? tag_[first + w] : tag;
+    count_store(mem + 32ull * w);
+  }
+  remember_beat(mem);
+}
+
+// A slice of the arena goes to its audit place early, so the audit at the end of the segment
+// writes the same beats again, usually with other data.
+void Stream::early_audit() {
+  int first = pick(0, kSpadArena - 64);
+  uint64_t mem = kAudit + 32ull * uint64_t(first);
+  emit(qn_store(uint32_t(first), mem, uint32_t(pick(1, 64))), "audit");
 }
 
 // array commands
@@ -812,6 +866,16 @@ void Stream::commit() {
     table.push_back(qn_table_entry(kGrad, kMasterBase, kCopy, 16, 0x3C23D70Au));
   }
 
+  // The masters go out before the COMMIT as well, to the beats they go to after it, so the
+  // store behind the barrier must land last.
+  std::vector<uint64_t> early_masters;
+  if (chance(25))
+    for (const auto& span : masters) {
+      uint64_t dest = place_store(32ull * uint64_t(span.words), 32);
+      early_masters.push_back(dest);
+      store_words(span.first, dest, span.words, kFp32);
+    }
+
   int table_words = int(table.size());
   int where = place_output(table_words, taken);
   if (where < 0) where = kSpadArena;
@@ -834,18 +898,13 @@ void Stream::commit() {
       if (span.first < kSpadArena) set_tags(span, kBf16);
 
   // read back the masters and copies now and then
-  if (chance(50)) {
-    for (const auto& span : copies) {
-      uint64_t dest = kArena + 32 * (rng_() % (kArenaBytes / 32 - uint64_t(span.words)));
-      if (claim_span(dest, span.words) &&
-          emit(qn_store(uint32_t(span.first), dest, uint32_t(span.words)), "STORE"))
-        for (int w = 0; w < span.words; w++) beat_tag_[dest + 32ull * w] = tag_[span.first + w];
-    }
-    for (const auto& span : masters) {
-      uint64_t dest = kArena + 32 * (rng_() % (kArenaBytes / 32 - uint64_t(span.words)));
-      if (claim_span(dest, span.words) &&
-          emit(qn_store(uint32_t(span.first), dest, uint32_t(span.words)), "STORE"))
-        for (int w = 0; w < span.words; w++) beat_tag_[dest + 32ull * w] = kFp32;
+  if (chance(50) || !early_masters.empty()) {
+    for (const auto& span : copies)
+      store_words(span.first, place_store(32ull * uint64_t(span.words), 32), span.words, kUnknown);
+    for (size_t i = 0; i < masters.size(); i++) {
+      uint64_t bytes = 32ull * uint64_t(masters[i].words);
+      uint64_t dest = i < early_masters.size() ? early_masters[i] : place_store(bytes, 32);
+      store_words(masters[i].first, dest, masters[i].words, kFp32);
     }
   }
 }
@@ -921,7 +980,7 @@ bool model_known(Harness& tb, int base, int words) {
 }
 
 void Stream::sample_array(const QnCmd& cmd, const Span& out) {
-  if (int(samples_.size()) >= kNumpySamples || !live() || !chance(30)) return;
+  if (int(samples_.size()) >= kNumpySamples || !live() || deferred_ || !chance(30)) return;
   uint32_t op = cmd.opcode();
   bool acc = cmd.get(QN_F_ARR_ACC) != 0;
   Sample s;
@@ -1082,7 +1141,7 @@ void Stream::check_numpy() {
 
 void Stream::settle() {
   audit();
-  segment_beats_.clear();
+  segment_stores_.clear();
   transfer_error_open_ = false;
   std::string what = std::string("segment ") + std::to_string(segment_) + " of " + profile_.name;
   tb_.wait_idle_or_fail(2000000, what);
@@ -1114,9 +1173,97 @@ void Stream::housekeeping() {
   if (chance(40)) configure_axi();
 }
 
+// A soft reset lands while a short tail of commands runs. The engine is idle before the tail,
+// so the reset can only drop tail commands, and the model runs exactly the ones before the
+// RING_TAIL that the reset leaves. Outputs of the tail become unknown to the generator whether
+// they ran or not.
+void Stream::soft_reset_tail() {
+  if (!live() || tb_.model->behind_error()) return;
+  uint32_t start = tb_.ring->head();
+  size_t count = size_t(pick(2, 8));
+  tb_.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+
+  // no faults, barriers or NumPy samples in the tail
+  deferred_ = true;
+  deferred_cmds_.clear();
+  for (int attempt = 0; attempt < 40 && deferred_cmds_.size() < count; attempt++) {
+    int roll = pick(0, 99);
+    if (roll < 25)
+      load();
+    else if (roll < 35)
+      reload();
+    else if (roll < 55)
+      store();
+    else if (roll < 65)
+      conv(QN_OP_CONV_FWD + uint32_t(pick(0, 2)));
+    else if (roll < 75)
+      fc(QN_OP_FC_FWD + uint32_t(pick(0, 2)));
+    else
+      vector();
+  }
+  deferred_ = false;
+  int roll = pick(0, 9);
+  tb_.run_cycles(uint64_t(roll < 4 ? pick(0, 300) : roll < 8 ? pick(300, 1500) : pick(1500, 4000)));
+
+  std::string what = "soft reset in segment " + std::to_string(segment_);
+  tb_.apb->write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  uint64_t end = tb_.cycles + 1000000;
+  while (tb_.apb->read(QN_REG_STATUS) & QN_STAT_SOFT_RESET) {
+    tb_.check(tb_.cycles < end, what + " never finished");
+    tb_.run_cycles(16);
+  }
+  tb_.check(tb_.mem->idle(), what + ": AXI transactions outstanding after it finished");
+  uint32_t mask = tb_.ring->size() - 1;
+  uint32_t ran = (tb_.apb->read(QN_REG_RING_TAIL) - start) & mask;
+  tb_.check(ran <= deferred_cmds_.size(), what + ": RING_TAIL outside the tail");
+  tb_.note(what + " ran " + std::to_string(ran) + " of " +
+           std::to_string(deferred_cmds_.size()) + " commands");
+  tb_.run_model(int(ran));
+  tb_.model->apb_write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+
+  // The model stops at the dispatched count and never sees BUSY fall, so IDLE is cleared on
+  // the DUT once it has been seen.
+  uint32_t causes = tb_.apb->read(QN_REG_IRQ_STATUS);
+  tb_.check(causes & QN_IRQ_IDLE, what + ": IDLE cause not raised by the drain");
+  if (!(tb_.model->apb_read(QN_REG_IRQ_STATUS) & QN_IRQ_IDLE))
+    tb_.apb->write(QN_REG_IRQ_STATUS, QN_IRQ_IDLE);
+
+  for (const auto& cmd : deferred_cmds_) {
+    qn::Command model_cmd = Harness::to_model(cmd);
+    uint32_t op = cmd.opcode();
+    if (op == QN_OP_LOAD || op == QN_OP_LOAD_CVT) {
+      qn::DmaFields f(model_cmd);
+      f.for_each_beat([&](int addr, uint64_t) { tag_[addr] = kUnknown; });
+    } else if (op == QN_OP_STORE || op == QN_OP_STORE_CVT) {
+      qn::DmaFields f(model_cmd);
+      f.for_each_beat([&](int, uint64_t beat) {
+        for (int b = 0; b < f.beat_span(); b += 32) beat_tag_[beat + b] = kUnknown;
+      });
+    } else {
+      for (const auto& operand : qn::command_operands(model_cmd))
+        if (operand.output) set_tags({operand.first, operand.last - operand.first + 1}, kUnknown);
+    }
+  }
+  deferred_cmds_.clear();
+
+  // firmware drops the rest of the tail and carries on
+  tb_.write_reg(QN_REG_RING_TAIL, tb_.ring->head());
+  tb_.enable();
+  tb_.check_regs();
+  tb_.check(bool(tb_.top->irq) == tb_.model->irq(), what + ": irq differs from the model");
+  tb_.check_memory();
+}
+
 // A transfer error outside a step is recorded when its response arrives, so ERR_INDEX takes
 // whichever fault comes last in time. No other fault follows it before the next barrier.
 void Stream::action() {
+  if (profile_.memory_heavy && chance(35)) {
+    if (chance(55))
+      store();
+    else
+      reload();
+    return;
+  }
   int roll = pick(0, 99);
   bool faults = profile_.faults && !transfer_error_open_;
   if (faults && roll < 4)
@@ -1127,8 +1274,10 @@ void Stream::action() {
     load();
   else if (roll < 27)
     reload();
-  else if (roll < 38)
+  else if (roll < 37)
     store();
+  else if (roll < 38)
+    early_audit();
   else if (roll < 50)
     conv(QN_OP_CONV_FWD + uint32_t(pick(0, 2)));
   else if (roll < 60)
@@ -1166,6 +1315,10 @@ void Stream::run() {
     if (in_step() && chance(70)) commit();
     settle();
     housekeeping();
+    if (profile_.soft_resets && chance(50)) {
+      soft_reset_tail();
+      housekeeping();
+    }
     if (profile_.faults && !in_step() && chance(30)) {
       fetch_fault();
       housekeeping();
@@ -1175,7 +1328,8 @@ void Stream::run() {
   settle();
 
   std::string summary = std::to_string(emitted_) + " commands, " + std::to_string(macs_) +
-                        " products:";
+                        " products, " + std::to_string(stored_again_) + " beats stored again and " +
+                        std::to_string(reloaded_) + " reloaded within a segment:";
   std::vector<std::pair<std::string, int>> sorted(counts_.begin(), counts_.end());
   std::sort(sorted.begin(), sorted.end());
   for (const auto& entry : sorted)
@@ -1216,6 +1370,20 @@ QN_TEST(stream_faults_b) { run_stream(tb, 5, {"faults_b", 6, 30, true, true, 600
 // transfer errors only outside steps, so the other faults are still exercised
 QN_TEST(stream_faults_c) { run_stream(tb, 6, {"faults_c", 6, 30, true, false, 6000000}); }
 QN_TEST(stream_faults_d) { run_stream(tb, 7, {"faults_d", 6, 30, true, false, 6000000}); }
+
+// soft resets while a tail of commands runs, at the end of half of the segments
+QN_TEST(stream_reset_a) {
+  run_stream(tb, 10, {"reset_a", 6, 30, false, false, 6000000, true});
+}
+QN_TEST(stream_reset_b) { run_stream(tb, 11, {"reset_b", 6, 30, true, false, 6000000, true}); }
+
+// a third more stores and reloads, most of them on beats used a few commands earlier
+QN_TEST(stream_memory_a) {
+  run_stream(tb, 12, {"memory_a", 6, 30, false, false, 6000000, false, true});
+}
+QN_TEST(stream_memory_b) {
+  run_stream(tb, 13, {"memory_b", 6, 30, true, true, 6000000, true, true});
+}
 
 QN_TEST(stream_soak) { run_stream(tb, 8, {"soak", 60, 40, true, false, 80000000}); }
 QN_TEST(stream_soak_step_errors) {

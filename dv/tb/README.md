@@ -118,9 +118,11 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | corner_reset_commit | rst_n halfway through a COMMIT of 16384 elements, masters reloaded, a clean step afterwards |
 | corner_commit_table | Every bad commit table entry (non-finite eta, COUNT, ranges) and a COMMIT with a bad table address, masters kept |
 | corner_loss_scale_limits | Loss-scale exponent down to -126 and up to 127, subnormal gradients and scale factors |
-| stream_mixed_a, stream_mixed_b, stream_mixed_c | Random mixed streams of about 250 commands (loads and stores with 2-D and 3-D strides and conversion, every array and vector command, steps with commit tables) on overlapping scratchpad regions, random AXI stalls and latencies, model, scratchpad audit and NumPy checks |
+| stream_mixed_a, stream_mixed_b, stream_mixed_c | Random mixed streams of about 250 commands (loads and stores with 2-D and 3-D strides and conversion, every array and vector command, steps with commit tables) on overlapping scratchpad regions, stores and reloads that hit the same memory beats again within a segment, random AXI stalls and latencies, model, scratchpad audit and NumPy checks |
 | stream_faults_c, stream_faults_d | The same with malformed commands, non-finite and oversized gradients, bad commit table entries, failed record writes, ring fetch errors between segments, and SLVERR and DECERR on loads and stores outside steps |
 | stream_faults_a, stream_faults_b | The same with SLVERR and DECERR inside steps too |
+| stream_reset_a, stream_reset_b | Mixed streams, the second with faults, where half of the segments end in a soft reset while a tail of two to eight commands runs |
+| stream_memory_a, stream_memory_b | Mixed streams with a third more stores and reloads on recently used beats, the second with transfer errors inside steps and soft resets |
 | stream_case_load_error_in_step, stream_case_store_error_in_step | A RELU and a STORE behind a load or store that fails inside a step may run. The step must skip with its cause recorded and the masters unchanged |
 | stream_case_fault_in_pending_step | A malformed command inside a step that the pending-fault flag already faulted still discards the commands behind it |
 | stream_case_partial_overlap | ADD with C 40 words above A. Every output word is unspecified |
