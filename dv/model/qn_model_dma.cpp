@@ -10,6 +10,21 @@ namespace qn {
 void QnModel::run_dma(uint32_t index, const Command& cmd) {
   DmaFields f(cmd);
   int resp = 0;
+  bool mixed = false;
+  auto note_error = [&](int error) {
+    if (error && !resp) resp = error;
+    if (error && error != resp) mixed = true;
+  };
+
+  // The bursts of one command complete in any order, so a command that meets both SLVERR and
+  // DECERR may record either cause, as ERR_CAUSE and as the first fault of its step.
+  auto transfer_fault = [&]() {
+    bool first = in_step_ && first_fault_cause_ == 0;
+    fault(index, resp == 3 ? QN_CAUSE_AXI_DECERR : QN_CAUSE_AXI_SLVERR);
+    if (!mixed) return;
+    err_order_known_ = false;
+    if (first) first_fault_known_ = false;
+  };
 
   if (f.load) {
     int format = f.cvt ? QN_FMT_BF16 : f.fmt;
@@ -18,8 +33,7 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
     f.for_each_beat([&](int addr, uint64_t beat) {
       Output out{addr, Word{}, format, true};
       int span = f.beat_span();
-      int error = axi_error(beat, span, false);
-      if (error && !resp) resp = error;
+      note_error(axi_error(beat, span, false));
       for (int b = 0; b < span; b++) out.known = out.known && mem_known(beat + b);
 
       if (f.cvt) {
@@ -37,7 +51,7 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
     });
 
     if (resp) {
-      fault(index, resp == 3 ? QN_CAUSE_AXI_DECERR : QN_CAUSE_AXI_SLVERR);
+      transfer_fault();
       for (const auto& out : outputs) spad_known_[out.addr] = false;
       if (in_step_) step_uncertain_ = true;
       if (in_step_) behind_error_ = true;
@@ -74,8 +88,7 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
   f.for_each_beat([&](int addr, uint64_t base) {
     const Word& word = spad_[addr];
     bool known = spad_known_[addr];
-    int error = axi_error(base, f.beat_span(), true);
-    if (error && !resp) resp = error;
+    note_error(axi_error(base, f.beat_span(), true));
 
     std::vector<std::pair<uint64_t, Word>> pieces;
     if (f.cvt) {
@@ -99,7 +112,7 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
   });
 
   if (resp) {
-    fault(index, resp == 3 ? QN_CAUSE_AXI_DECERR : QN_CAUSE_AXI_SLVERR);
+    transfer_fault();
     for (const auto& beat : beats) mem_forget(beat.first, 32);
     if (in_step_) behind_error_ = true;
     return;
