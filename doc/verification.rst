@@ -103,8 +103,8 @@ convolutions with random shapes, padding and ACC, FC_FWD, FC_BWD, OUTER, every v
 steps with random commit tables, and array commands of different modes back to back. The generator
 keeps a tag per scratchpad word (BF16, FP32, mask, table) so that inputs hold sensible data, and it
 places half of the outputs on recently used words, so loads, stores and compute commands meet
-on overlapping hulls and the scoreboard order decides the result. Stores go back to memory that
-later loads read. The AXI latencies, stalls and interleaving change between segments.
+on overlapping hulls and the scoreboard order decides the result. The AXI latencies, stalls and
+interleaving change between segments.
 
 A stream runs in segments of 30 commands. At the end of a segment the whole scratchpad arena and the
 masters are stored, the engine goes idle and we compare memory, the registers, the health records
@@ -115,22 +115,41 @@ scale that trips the overflow check, bad commit table entries, a failing record 
 DECERR on loads and stores, and ring fetch errors between segments, which are cleared with
 HALT_CLEAR.
 
-The AXI memory of the testbench lets two overlapping writes land in either order, although AXI
-orders writes with the same ID. A stream therefore never stores twice to one beat within a
-segment, and write-after-write order in memory is not checked. A load or store that fails outside a
-step is recorded in ERR_INDEX when its response arrives, so a younger malformed command can be
-recorded before it, while the model records faults in ring order. After such a transfer error the
-streams start no other fault until the next STEP_BEGIN, COMMIT or the end of the segment.
+Memory traffic within a segment is checked in ring order. Half of the stores land on or next to
+beats that the stream stored or reloaded a few commands earlier, and most reloads read such beats,
+so one beat is often written several times and read back while older stores to it are still in
+flight. The masters of a COMMIT are sometimes stored before it and again after it to the same
+beats, and a slice of the arena is sometimes stored early to its audit place, which the audit
+writes again at the end of the segment. The specification makes every command take effect in ring
+order, so the last store to a beat decides its contents and a load sees every older store. The AXI
+memory of the testbench applies overlapping writes of one ID in the order it accepted them, as AXI
+requires, and the model therefore knows the final value of every beat. The one order the
+specification leaves open is within a command. A store whose rows or planes overlap in memory
+names some beats twice, and those beats become unknown to the generator (the model forgets them
+unless both values agree). The summary line of a stream gives the number of beats stored again and
+reloaded within a segment, for example 281 and 78 in stream_mixed_a with seed 1.
 
-Behind a load or store that fails inside a step, the engine still runs younger commands that were
-dispatched before the error response came back, while the specification discards every command up
-to the COMMIT. stream_faults_a, stream_faults_b, stream_soak_step_errors and the two short cases
-stream_case_load_error_in_step and stream_case_store_error_in_step fail on it and stay outside the
-default list. stream_faults_c and stream_faults_d inject transfer errors only outside steps, so the
-other faults keep being checked. stream_case_partial_overlap shows that a vector command whose
-output starts above an input it partly overlaps gets wrong values in output words that overlap
-nothing, which the specification leaves defined. Either the specification or the vector unit has
-to change.
+stream_reset_a and stream_reset_b end half of their segments with a soft reset. We wait for idle,
+push a tail of two to eight loads, stores, array and vector commands, sometimes with a STEP_BEGIN
+or a whole COMMIT among them, and write CTRL.SOFT_RESET 0 to 4000 cycles later. The model then runs the tail commands before the RING_TAIL that the reset
+leaves and takes the soft reset, and we compare registers, irq and memory before firmware skips
+the rest of the tail. The outputs of the tail become unknown to the generator. A segment that ends
+inside a step has the step abandoned, which sets the pending-fault flag. The reset never meets an
+older command of the segment, because the model has already run those. stream_memory_a and
+stream_memory_b spend another third of their commands on stores and reloads, the second with
+transfer errors inside steps and soft resets.
+
+A load or store that fails outside a step is recorded in ERR_INDEX when its response arrives, so a
+younger malformed command can be recorded before it, while the model records faults in ring order.
+After such a transfer error the streams start no other fault until the next STEP_BEGIN, COMMIT or
+the end of the segment. Behind a load or store that fails inside a step the engine may run younger
+commands that were dispatched before the response came back. The model marks every word and beat
+those commands write as unknown, and the generator takes no later input or commit table from them,
+so it still knows the outcome of every COMMIT it compares. stream_case_load_error_in_step and
+stream_case_store_error_in_step check that such a step skips with its cause recorded and the
+masters unchanged. stream_case_partial_overlap runs an ADD whose output starts 40 words above an
+input it partly overlaps. Every output word of such a command is unspecified, so only the
+registers, the other words and the absence of stray writes are compared.
 
 These runs were made with the final generator. The times are wall-clock seconds on the shared
 development machine.

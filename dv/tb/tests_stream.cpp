@@ -106,6 +106,7 @@ class Stream {
   uint64_t reloaded_ = 0;
   bool deferred_ = false;
   std::vector<QnCmd> deferred_cmds_;
+  std::vector<Span> deferred_spans_;
   std::vector<Sample> samples_;
   int segment_ = 0;
   bool trace_ = std::string(Verilated::commandArgsPlusMatch("trace_stream")) == "+trace_stream";
@@ -896,6 +897,7 @@ void Stream::commit() {
   if (committed)
     for (const auto& span : copies)
       if (span.first < kSpadArena) set_tags(span, kBf16);
+  if (deferred_) deferred_spans_.insert(deferred_spans_.end(), copies.begin(), copies.end());
 
   // read back the masters and copies now and then
   if (chance(50) || !early_masters.empty()) {
@@ -1183,12 +1185,25 @@ void Stream::soft_reset_tail() {
   size_t count = size_t(pick(2, 8));
   tb_.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
 
-  // no faults, barriers or NumPy samples in the tail
+  // No faults other than a bad commit table, and no NumPy samples, in the tail. A COMMIT in
+  // the tail lets the reset meet a running COMMIT, which must finish with its record.
   deferred_ = true;
   deferred_cmds_.clear();
+  deferred_spans_.clear();
+  // The model holds the whole tail in its ring without running it, so the tail must fit.
+  bool step_open = in_step();
+  size_t room = tb_.ring->size() - 2;
   for (int attempt = 0; attempt < 40 && deferred_cmds_.size() < count; attempt++) {
     int roll = pick(0, 99);
-    if (roll < 25)
+    if (roll < 10 && deferred_cmds_.size() + 14 > room) {
+      continue;
+    } else if (roll < 10 && step_open) {
+      commit();
+      step_open = false;
+    } else if (roll < 10) {
+      step_begin();
+      step_open = true;
+    } else if (roll < 25)
       load();
     else if (roll < 35)
       reload();
@@ -1244,7 +1259,9 @@ void Stream::soft_reset_tail() {
         if (operand.output) set_tags({operand.first, operand.last - operand.first + 1}, kUnknown);
     }
   }
+  for (const auto& span : deferred_spans_) set_tags(span, kUnknown);
   deferred_cmds_.clear();
+  deferred_spans_.clear();
 
   // firmware drops the rest of the tail and carries on
   tb_.write_reg(QN_REG_RING_TAIL, tb_.ring->head());
@@ -1389,6 +1406,9 @@ QN_TEST(stream_soak) { run_stream(tb, 8, {"soak", 60, 40, true, false, 80000000}
 QN_TEST(stream_soak_step_errors) {
   run_stream(tb, 9, {"soak_step_errors", 60, 40, true, true, 80000000});
 }
+QN_TEST(stream_soak_reset) {
+  run_stream(tb, 14, {"soak_reset", 60, 40, true, true, 80000000, true, true});
+}
 
 // Short cases taken from failing streams
 
@@ -1455,4 +1475,16 @@ QN_TEST(stream_case_store_error_in_step) {
                 qn_relu({0, false}, {200, false}, 1, 1, 16), qn_store(300, kArena + 0x1000, 1),
                 commit_table_load(310, kTables, tb, 1100, 320), qn_commit(310, 1)});
   check_error_skip(tb, QN_CAUSE_AXI_SLVERR);
+}
+
+// The load meets SLVERR on its first six beats and DECERR on the rest. Its bursts complete in any
+// order, so either cause may be recorded, and the step must skip with the masters kept.
+QN_TEST(stream_case_mixed_responses) {
+  uint64_t straddle = kPoisonLoad + kPoisonBytes / 2 - 192;
+  run_case(tb, {qn_step_begin(), qn_load(QN_FMT_BF16, 100, straddle, 14),
+                commit_table_load(310, kTables, tb, 1100, 320), qn_commit(310, 1)});
+  uint32_t cause = tb.apb->read(QN_REG_ERR_CAUSE);
+  tb.check(cause == QN_CAUSE_AXI_SLVERR || cause == QN_CAUSE_AXI_DECERR,
+           "ERR_CAUSE " + step::hex(cause) + " is neither SLVERR nor DECERR");
+  check_error_skip(tb, cause);
 }
