@@ -60,15 +60,17 @@ endif
 DEFAULT_TESTS := conv_layer review_commit_late_fault step_conv conv_random/3 \
   conv_random_bwd_wide/3 conv_bwd_large_k/3 speed stream_mixed_a stream_mixed_b stream_mixed_c \
   stream_faults_c stream_faults_d stream_case_fault_in_pending_step stream_faults_a \
-  stream_faults_b stream_case_load_error_in_step stream_case_store_error_in_step \
-  stream_case_partial_overlap corner_reset_commit soft_reset hard_reset conv_wgrad outer \
+  stream_faults_b stream_reset_a stream_memory_b stream_case_load_error_in_step \
+  stream_case_store_error_in_step stream_case_partial_overlap stream_case_mixed_responses \
+  corner_reset_commit soft_reset hard_reset conv_wgrad outer \
   corner_kernel_map review_soft_reset_queue review_loss_scale review_fetch_room fc_bwd \
   corner_mode_switch malformed fc_fwd conv_fwd_fp32 step_fc regs_perf corner_slverr_weight_wb \
   corner_commit_table axi_errors mode_switch mode_switch_fc corner_loss_scale_limits regs_held \
   corner_nan_last_lane review_stale_nan_gradient regs skip_latency review_step_order \
   review_cvt_align pooling review_skip_latency review_raw_not_screened regs_collide regs_irq \
   skip_latency_wgrad review_first_fault checker_sanity
-LONG_TESTS := conv_layer_long sigmoid_sweep util_step train200 stream_soak stream_soak_step_errors
+LONG_TESTS := conv_layer_long sigmoid_sweep util_step train200 stream_soak stream_soak_step_errors \
+  stream_soak_reset
 
 .PHONY: build run tests long selftest modelcheck clean
 

@@ -1194,7 +1194,7 @@ void Stream::soft_reset_tail() {
   bool step_open = in_step();
   size_t room = tb_.ring->size() - 2;
   for (int attempt = 0; attempt < 40 && deferred_cmds_.size() < count; attempt++) {
-    int roll = pick(0, 99);
+    int roll = attempt == 0 && step_open && chance(40) ? 0 : pick(0, 99);
     if (roll < 10 && deferred_cmds_.size() + 14 > room) {
       continue;
     } else if (roll < 10 && step_open) {
@@ -1221,6 +1221,7 @@ void Stream::soft_reset_tail() {
   tb_.run_cycles(uint64_t(roll < 4 ? pick(0, 300) : roll < 8 ? pick(300, 1500) : pick(1500, 4000)));
 
   std::string what = "soft reset in segment " + std::to_string(segment_);
+  bool committing = tb_.apb->read(QN_REG_STATUS) & QN_STAT_COMMITTING;
   tb_.apb->write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
   uint64_t end = tb_.cycles + 1000000;
   while (tb_.apb->read(QN_REG_STATUS) & QN_STAT_SOFT_RESET) {
@@ -1232,7 +1233,8 @@ void Stream::soft_reset_tail() {
   uint32_t ran = (tb_.apb->read(QN_REG_RING_TAIL) - start) & mask;
   tb_.check(ran <= deferred_cmds_.size(), what + ": RING_TAIL outside the tail");
   tb_.note(what + " ran " + std::to_string(ran) + " of " +
-           std::to_string(deferred_cmds_.size()) + " commands");
+           std::to_string(deferred_cmds_.size()) + " commands" +
+           (committing ? ", COMMIT running" : ""));
   tb_.run_model(int(ran));
   tb_.model->apb_write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
 

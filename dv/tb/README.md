@@ -126,7 +126,9 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | stream_case_load_error_in_step, stream_case_store_error_in_step | A RELU and a STORE behind a load or store that fails inside a step may run. The step must skip with its cause recorded and the masters unchanged |
 | stream_case_fault_in_pending_step | A malformed command inside a step that the pending-fault flag already faulted still discards the commands behind it |
 | stream_case_partial_overlap | ADD with C 40 words above A. Every output word is unspecified |
+| stream_case_mixed_responses | A load inside a step whose beats meet SLVERR and then DECERR. Either cause may be recorded, and the step must skip with the masters unchanged |
 | stream_soak, stream_soak_step_errors | 60 segments of 40 commands, without and with transfer errors inside steps (long list) |
+| stream_soak_reset | 60 segments of 40 commands with transfer errors inside steps, soft resets and a third more stores and reloads (long list) |
 
 Each layer step loads the input band with its halo rows, runs CONV_FWD, BIAS_ADD, RELU,
 MSE_GRAD, RELU_BWD and BIAS_GRAD (into alternating FP32 buffers), and stores every result. The
