@@ -33,7 +33,7 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
     f.for_each_beat([&](int addr, uint64_t beat) {
       Output out{addr, Word{}, format, true};
       int span = f.beat_span();
-      note_error(axi_error(beat, span, false));
+      for (int b = 0; b < span; b += kWordBytes) note_error(axi_error(beat + b, kWordBytes, false));
       for (int b = 0; b < span; b++) out.known = out.known && mem_known(beat + b);
 
       if (f.cvt) {
@@ -88,7 +88,8 @@ void QnModel::run_dma(uint32_t index, const Command& cmd) {
   f.for_each_beat([&](int addr, uint64_t base) {
     const Word& word = spad_[addr];
     bool known = spad_known_[addr];
-    note_error(axi_error(base, f.beat_span(), true));
+    for (int b = 0; b < f.beat_span(); b += kWordBytes)
+      note_error(axi_error(base + b, kWordBytes, true));
 
     std::vector<std::pair<uint64_t, Word>> pieces;
     if (f.cvt) {
