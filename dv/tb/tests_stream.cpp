@@ -1190,8 +1190,9 @@ void Stream::soft_reset_tail() {
   deferred_ = true;
   deferred_cmds_.clear();
   deferred_spans_.clear();
-  // The model holds the whole tail in its ring without running it, so the tail must fit.
   bool step_open = in_step();
+
+  // The model holds the whole tail in its ring without running it, so the tail must fit.
   size_t room = tb_.ring->size() - 2;
   for (int attempt = 0; attempt < 40 && deferred_cmds_.size() < count; attempt++) {
     int roll = attempt == 0 && step_open && chance(40) ? 0 : pick(0, 99);
