@@ -136,7 +136,8 @@ runs the tail commands before the RING_TAIL that the reset leaves and takes the 
 compare registers, irq and memory before firmware skips the rest of the tail. The outputs of the
 tail become unknown to the generator. A segment that ends
 inside a step has the step abandoned, which sets the pending-fault flag. The reset never meets an
-older command of the segment, because the model has already run those. stream_memory_a and
+older command of the segment, because the model has already run those. In the runs below 262 of
+487 soft resets dropped part of their tail, and 8 came while a COMMIT was running. stream_memory_a and
 stream_memory_b spend another third of their commands on stores and reloads, the second with
 transfer errors inside steps and soft resets.
 
@@ -172,6 +173,10 @@ and stream_memory_b 26 s and 30 s.
      - 4
      - 1 and 11 to 16
      - 28 of 28 pass
+   * - stream_memory_b, stream_reset_b, stream_faults_a
+     - 4
+     - 17 to 44
+     - 84 of 84 pass
    * - stream_memory_b, stream_reset_b, stream_mixed_a, stream_faults_a
      - 16
      - 1 and 2
