@@ -130,16 +130,15 @@ values agree). The summary line of a stream gives the number of beats stored aga
 reloaded within a segment, for example 281 and 78 in stream_mixed_a with seed 1.
 
 stream_reset_a and stream_reset_b end half of their segments with a soft reset. We wait for idle,
-push a tail of two to eight loads, stores, array and vector commands, sometimes with a STEP_BEGIN
-or a whole COMMIT among them, and write CTRL.SOFT_RESET 0 to 4000 cycles later. The model then
-runs the tail commands before the RING_TAIL that the reset leaves and takes the soft reset, and we
-compare registers, irq and memory before firmware skips the rest of the tail. The outputs of the
-tail become unknown to the generator. A segment that ends
-inside a step has the step abandoned, which sets the pending-fault flag. The reset never meets an
-older command of the segment, because the model has already run those. In the runs below 262 of
-487 soft resets dropped part of their tail, and 8 came while a COMMIT was running. stream_memory_a and
-stream_memory_b spend another third of their commands on stores and reloads, the second with
-transfer errors inside steps and soft resets.
+push a tail of two to eight loads, stores, array and vector commands, sometimes with a STEP_BEGIN or
+a whole COMMIT among them, and write CTRL.SOFT_RESET 0 to 4000 cycles later. The model then runs the
+tail commands before the RING_TAIL that the reset leaves and takes the soft reset, and we compare
+registers, irq and memory before firmware skips the rest of the tail. The outputs of the tail become
+unknown to the generator. A segment that ends inside a step has the step abandoned, which sets the
+pending-fault flag. The reset never meets an older command of the segment, because the model has
+already run those. In the runs below 262 of 487 soft resets dropped part of their tail, and 8 came
+while a COMMIT was running. stream_memory_a and stream_memory_b spend another third of their
+commands on stores and reloads, the second with transfer errors inside steps and soft resets.
 
 A load or store that fails outside a step is recorded in ERR_INDEX when its response arrives, so a
 younger malformed command can be recorded before it, while the model records faults in ring order.
