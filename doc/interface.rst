@@ -1019,7 +1019,7 @@ its COMMIT skips. Commands discarded after a fault are not checked and record no
      - AXI_SLVERR, AXI_DECERR
      - A load or store got SLVERR or DECERR. The DMA stops issuing bursts for the command, completes
        every outstanding transaction, drops error data and completes the command with the error.
-       The words a failed load writes and the memory a failed store writes are unspecified. The
+       A command whose bursts get both responses records either cause. The words a failed load writes and the memory a failed store writes are unspecified. The
        engine keeps accepting commands.
    * - 0x12, 0x13
      - FETCH_SLVERR, FETCH_DECERR
