@@ -478,6 +478,61 @@ Nothing is excluded yet.
      - 30 of 32 hit (c_mode_a_to_b_results_queued and c_nonfinite_last_lane_fence never)
      - every point
 
+Directed coverage tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Most branches missed by the first run were entries of the reciprocal square root seed table.
+commit_norm_seeds runs one step per seed index, each with a COMMIT of one or two table entries of
+16 elements. The gradients are chosen so that the scaled sum of squares x lands in the middle of
+the wanted bucket at a random exponent between −60 and 61, and the test recomputes x in the
+reduction order of the specification and fails unless all 128 indices are reached. Six more steps
+have subnormal sums, among them one with every gradient at ±2^−54 and e = 16 (x = 2^−136), and one
+step has a zero sum. CLIP is set for each step to +infinity, +0, or 0.25, 0.9, 1 or 3 times the
+norm, so the clip factor falls on both sides of 1, and e is 0, 7, 16 or 24. Every step must commit.
+The registers are compared with the model after each step, and the masters, BF16 copies and health
+records at the end. Note that three Newton iterations hide a small seed error. With the model's
+seed 77 changed by 1% the test still passed, and with 10% it failed at H_NORM, so the test shows
+that every entry is used and close to its value, not that it is bit-exact.
+
+cov_nonfinite_last_lane runs 23 steps, each with one command that writes a NaN or infinity into the
+top lane of its output words, with the operands loaded before STEP_BEGIN. It covers OUTER, FC_BWD,
+FC_FWD, CONV_FWD, CONV_BWD and CONV_WGRAD in BF16 and FP32 and with ACC, and seven vector
+commands. Each step must skip with the non-finite cause alone, and the outputs and health registers
+are compared with the model. corner_nan_last_lane misses c_nonfinite_last_lane_fence at N = 4
+because the word with the highest address is not the last one written. Each block leaves the array
+last row first, so the last word written is the one of the first row and first column tile of the
+last block. We therefore put the value in the top lane of every output word where we can.
+
+cov_mode_a_to_b issues FC_BWD right behind CONV_FWD, CONV_BWD, CONV_WGRAD, OUTER and FC_FWD in nine
+shapes, with a small and a large FC_BWD, and with and without a 512-word load and a 256-word ADD
+running beside them to keep the scratchpad banks busy. The memory latency is cut to 12 cycles so
+that the load data arrives while the array drains. cov_outer_acc_tiles runs OUTER with 72 to 144
+features, most of them with ACC, so that the preload stream moves to a fifth column tile inside one
+neuron tile. Both compare every result with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles at N = 4, seed 1
+     - Result
+   * - commit_norm_seeds
+     - 118,834
+     - Pass, 128 of 128 seed indices reached
+   * - cov_nonfinite_last_lane
+     - 37,310
+     - Pass, c_nonfinite_last_lane_fence hit 11 times
+   * - cov_mode_a_to_b
+     - 466,960
+     - Pass, c_mode_a_to_b_results_queued not hit
+   * - cov_outer_acc_tiles
+     - 9,414
+     - Pass
+
+c_mode_a_to_b_results_queued may not be reachable as written. The distributor switches from mode A
+to mode B only with the chain credit back, and the array returns the credit after the writeback has
+taken the last result of the block, so arr_wb_valid should be low at the first mode B slot.
+
 Cover points
 ~~~~~~~~~~~~
 
