@@ -529,6 +529,31 @@ neuron tile. Both compare every result with the model.
      - 9,414
      - Pass
 
+We ran the coverage flow with these four tests added to TOP_N4_TESTS (``make -C dv/cov coverage``,
+seed 1, 38 processes with two jobs). Every test passed on the instrumented model. The counts of the
+same run without the four tests are the figures of the first run above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Without the four tests
+     - With them
+   * - Lines of rtl/
+     - 2,010 of 2,151 (93.4%)
+     - 2,131 of 2,151 (99.1%)
+   * - Branches of rtl/
+     - 515 of 640 (80.5%)
+     - 630 of 640 (98.4%)
+   * - Cover points
+     - 30 of 32
+     - 31 of 32 (c_mode_a_to_b_results_queued never)
+
+The seed table now misses one branch, and the other nine missed branches are single arms in
+qn_dist_conv, qn_dist_ktrans, qn_dist_pre, qn_upd, qn_upd_norm, qn_upd_pass and the sigmoid table.
+With the branch target met and c_nonfinite_last_lane_fence hit, the flow reports both as listed
+misses that are met again and fails until they are taken off dv/cov/known_misses.txt.
+
 c_mode_a_to_b_results_queued may not be reachable as written. The distributor switches from mode A
 to mode B only with the chain credit back, and the array returns the credit after the writeback has
 taken the last result of the block, so arr_wb_valid should be low at the first mode B slot.
