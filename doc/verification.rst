@@ -504,9 +504,10 @@ last row first, so the last word written is the one of the first row and first c
 last block. We therefore put the value in the top lane of every output word where we can.
 
 cov_mode_a_to_b issues FC_BWD right behind CONV_FWD, CONV_BWD, CONV_WGRAD, OUTER and FC_FWD in nine
-shapes, with a small and a large FC_BWD, and with and without a 512-word load and a 256-word ADD
-running beside them to keep the scratchpad banks busy. The memory latency is cut to 12 cycles so
-that the load data arrives while the array drains. cov_outer_acc_tiles runs OUTER with 72 to 144
+shapes, with a small and a large FC_BWD. Each pair runs alone, behind a 512-word load and a
+256-word ADD, and with a 512-word store, a 512-word load and a 1,024-word ADD placed between the
+mode A command and FC_BWD, so that other units read and write the scratchpad banks while the array
+drains. The memory latency is cut to 12 cycles so that the load data arrives in that window. cov_outer_acc_tiles runs OUTER with 72 to 144
 features, most of them with ACC, so that the preload stream moves to a fifth column tile inside one
 neuron tile. Both compare every result with the model.
 
@@ -523,7 +524,7 @@ neuron tile. Both compare every result with the model.
      - 37,310
      - Pass, c_nonfinite_last_lane_fence hit 11 times
    * - cov_mode_a_to_b
-     - 466,960
+     - 710,394
      - Pass, c_mode_a_to_b_results_queued not hit
    * - cov_outer_acc_tiles
      - 9,414

@@ -514,7 +514,7 @@ QN_TEST(cov_nonfinite_last_lane) {
 // A load and a vector command run beside them, so the writeback competes for the banks.
 QN_TEST(cov_mode_a_to_b) {
   constexpr uint32_t kSpWeights = 0, kSpActs = 1024, kSpKernel = 1536, kSpFwd = 2048;
-  constexpr uint32_t kSpBwd = 3072, kSpVec = 3328, kSpLoad = 4096;
+  constexpr uint32_t kSpBwd = 3072, kSpVec = 3328, kSpLoad = 4096, kSpWide = 4608;
   constexpr uint64_t kArena = kData, kBackground = kData + 0x10000;
   tb.watchdog = 40000000;
   setup(tb, 6);
@@ -560,15 +560,24 @@ QN_TEST(cov_mode_a_to_b) {
   int run = 0;
   for (const auto& variant : variants) {
     for (int size = 0; size < 2; size++) {
-      for (int busy = 0; busy < 2; busy++) {
-        std::string name = variant.name + ", FC_BWD case " + std::to_string(size) +
-                           (busy ? ", with a load and ADD beside" : "");
-        std::vector<QnCmd> cmds;
+      for (int busy = 0; busy < 3; busy++) {
+        const char* const besides[] = {"", ", with a load and ADD before", ", with traffic between"};
+        std::string name = variant.name + ", FC_BWD case " + std::to_string(size) + besides[busy];
         const QnMap first{kSpWeights + 512, false}, second{kSpWeights + 768, false};
-        if (busy)
+        const QnMap left{kSpWeights, false}, right{kSpActs, false};
+        std::vector<QnCmd> cmds;
+        if (busy == 1)
           cmds = {qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, kSpLoad, kBackground, 512),
                   qn_add(first, second, {kSpVec, false}, 1, 64, 64)};
         cmds.push_back(variant.mode_a);
+
+        // A store, a load and a long ADD between the two, so reads and writes of the other units
+        // meet the writeback at the banks while the array drains.
+        if (busy == 2)
+          cmds.insert(cmds.end(),
+                      {qn_dma_block(QN_OP_STORE, 0, kSpWeights + 512, kOut + 0xC000, 512),
+                       qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, kSpLoad, kBackground, 512),
+                       qn_add(left, right, {kSpWide, false}, 4, 64, 64)});
         cmds.push_back(fc_bwds[size]);
         cmds.push_back(variant.mode_a);
         cmds.push_back(fc_bwds[size]);
@@ -580,7 +589,7 @@ QN_TEST(cov_mode_a_to_b) {
         tb.push({qn_dma_block(QN_OP_STORE, 0, kSpFwd, out, variant.a_words),
                  qn_dma_block(QN_OP_STORE, 0, kSpBwd, out + 0x4000, bwd_words[size])});
         if (busy)
-          tb.push({qn_dma_block(QN_OP_STORE, 0, kSpVec, out + 0x8000, 256),
+          tb.push({qn_dma_block(QN_OP_STORE, 0, busy == 1 ? kSpVec : kSpWide, out + 0x8000, 256),
                    qn_dma_block(QN_OP_STORE, 0, kSpLoad, out + 0xA000, 64)});
         settle(tb, "the stores of " + name);
         try {
