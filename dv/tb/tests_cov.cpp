@@ -374,6 +374,9 @@ void run_lane_case(Harness& tb, const LaneCase& entry, uint32_t table, uint64_t 
   clear_faults(tb);
 }
 
+// At N = 4 the word an array command writes last is not its highest word, because every block
+// leaves the array last row first. We therefore put the value in the top lane of every output
+// word where the shape allows.
 std::vector<LaneCase> lane_cases(Harness& tb) {
   std::vector<LaneCase> cases;
   auto add = [&](const std::string& name, Words a, Words b, Words c, QnCmd cmd, uint32_t out_words) {
@@ -483,6 +486,7 @@ std::vector<LaneCase> lane_cases(Harness& tb) {
 
 }  // namespace
 
+// Each case runs in a step of its own, which must skip on the non-finite count alone.
 QN_TEST(cov_nonfinite_last_lane) {
   constexpr uint32_t kSpGrad = 0, kSpCopy = 2, kSpTable = 3, kSpMaster = kMasterRegion;
   constexpr uint64_t kGradMem = kData, kMasterMem = kData + 0x100, kTableMem = kData + 0x200;
