@@ -531,8 +531,9 @@ neuron tile. Both compare every result with the model.
      - Pass
 
 We ran the coverage flow with these four tests added to TOP_N4_TESTS (``make -C dv/cov coverage``,
-seed 1, 38 processes with two jobs). Every test passed on the instrumented model. The counts of the
-same run without the four tests are the figures of the first run above.
+seed 1, 38 processes, two jobs, 14 minutes on the shared machine). Every test passed on the
+instrumented model. The counts of the same run without the four tests are the figures of the
+first run above.
 
 .. list-table::
    :header-rows: 1
@@ -555,9 +556,10 @@ qn_dist_conv, qn_dist_ktrans, qn_dist_pre, qn_upd, qn_upd_norm, qn_upd_pass and 
 With the branch target met and c_nonfinite_last_lane_fence hit, the flow reports both as listed
 misses that are met again and fails until they are taken off dv/cov/known_misses.txt.
 
-c_mode_a_to_b_results_queued may not be reachable as written. The distributor switches from mode A
-to mode B only with the chain credit back, and the array returns the credit after the writeback has
-taken the last result of the block, so arr_wb_valid should be low at the first mode B slot.
+No test hit c_mode_a_to_b_results_queued with its condition as bound in these runs (arr_wb_valid at
+the first mode B slot), and it may not be reachable. The distributor switches from mode A to mode B
+only with the chain credit back, and the array returns the credit after the writeback has taken the
+last result of the block, so arr_wb_valid should be low at the first mode B slot.
 
 Cover points
 ~~~~~~~~~~~~
