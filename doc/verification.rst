@@ -490,13 +490,13 @@ have subnormal sums, among them one with every gradient at ±2^−54 and e = 16 
 step has a zero sum. CLIP is set for each step to +infinity, +0, or 0.25, 0.9, 1 or 3 times the
 norm, so the clip factor falls on both sides of 1, and e is 0, 7, 16 or 24. Every step must commit.
 The registers are compared with the model after each step, and the masters, BF16 copies and health
-records at the end. Note that three Newton iterations hide a small seed error. With the model's
-seed 77 changed by 1% the test still passed, and with 10% it failed at H_NORM, so the test shows
-that every entry is used and close to its value, not that it is bit-exact.
+records at the end. Note that three Newton iterations hide a small seed error. With entry 77 of
+the model's seed table changed by 1% the test still passed, and with 10% it failed at H_NORM, so
+the test shows that every entry is used and close to its value, not that it is bit-exact.
 
 cov_nonfinite_last_lane runs 23 steps, each with one command that writes a NaN or infinity into the
 top lane of its output words, with the operands loaded before STEP_BEGIN. It covers OUTER, FC_BWD,
-FC_FWD, CONV_FWD, CONV_BWD and CONV_WGRAD in BF16 and FP32 and with ACC, and seven vector
+FC_FWD, CONV_FWD, CONV_BWD and CONV_WGRAD in BF16 and FP32 and with ACC, and eight vector
 commands. Each step must skip with the non-finite cause alone, and the outputs and health registers
 are compared with the model. corner_nan_last_lane misses c_nonfinite_last_lane_fence at N = 4
 because the word with the highest address is not the last one written. Each block leaves the array
@@ -507,9 +507,10 @@ cov_mode_a_to_b issues FC_BWD right behind CONV_FWD, CONV_BWD, CONV_WGRAD, OUTER
 shapes, with a small and a large FC_BWD. Each pair runs alone, behind a 512-word load and a
 256-word ADD, and with a 512-word store, a 512-word load and a 1,024-word ADD placed between the
 mode A command and FC_BWD, so that other units read and write the scratchpad banks while the array
-drains. The memory latency is cut to 12 cycles so that the load data arrives in that window. cov_outer_acc_tiles runs OUTER with 72 to 144
-features, most of them with ACC, so that the preload stream moves to a fifth column tile inside one
-neuron tile. Both compare every result with the model.
+drains. The memory latency is cut to 12 cycles so that the load data arrives in that window.
+cov_outer_acc_tiles runs OUTER with 72 to 144 features, most of them with ACC, so that the preload
+stream moves to a fifth column tile inside one neuron tile. Both compare every result with the
+model.
 
 .. list-table::
    :header-rows: 1

@@ -126,8 +126,8 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | stream_case_partial_overlap | ADD with C 40 words above A. Every output word is unspecified |
 | stream_soak, stream_soak_step_errors | 60 segments of 40 commands, without and with transfer errors inside steps (long list) |
 | commit_norm_seeds | One COMMIT with norm clipping per reciprocal square root seed index, plus subnormal and zero sums, CLIP on both sides of the norm |
-| cov_nonfinite_last_lane | A NaN or infinity in the top lane of the output words of every array command and seven vector commands, each in its own step |
-| cov_mode_a_to_b | FC_BWD right behind mode A commands of nine shapes, with a load and an ADD beside them |
+| cov_nonfinite_last_lane | A NaN or infinity in the top lane of the output words of every array command and eight vector commands, each in its own step |
+| cov_mode_a_to_b | FC_BWD right behind mode A commands of nine shapes, alone and with loads, a store and ADDs beside them |
 | cov_outer_acc_tiles | OUTER with ACC over more than four full feature tiles |
 
 Each layer step loads the input band with its halo rows, runs CONV_FWD, BIAS_ADD, RELU,
