@@ -485,7 +485,7 @@ Most branches missed by the first run were entries of the reciprocal square root
 commit_norm_seeds runs one step per seed index, each with a COMMIT of one or two table entries of
 16 elements. The gradients are chosen so that the scaled sum of squares x lands in the middle of
 the wanted bucket at a random exponent between −60 and 61, and the test recomputes x in the
-reduction order of the specification and fails unless all 128 indices are reached. Six more steps
+reduction order of the specification and fails unless all 128 indices are reached. Eight more steps
 have subnormal sums, among them one with every gradient at ±2^−54 and e = 16 (x = 2^−136), and one
 step has a zero sum. CLIP is set for each step to +infinity, +0, or 0.25, 0.9, 1 or 3 times the
 norm, so the clip factor falls on both sides of 1, and e is 0, 7, 16 or 24. Every step must commit.
