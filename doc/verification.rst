@@ -617,13 +617,60 @@ counter in a scratch copy of qn_dist_pre (828 two-word preloads over the whole t
 Where a case already lists every value of its state register, we removed the default from the RTL
 instead of excluding it (the load engine of qn_dist_ktrans and the walk of qn_upd_pass).
 
-The lines and branches that stay uncovered outside the seed table are reachable at N = 4 and wait
-for top-level tests. These are the subnormal path of the norm in COMMIT (prescale by 2^64 and
-postscale by 2^32) and the step to the fifth column tile in the preload stream of an accumulating
-OUTER with at least 80 features (five full tiles of 16). We ran a stream of each kind once on the
-instrumented N = 4 model, and both reached their lines and matched the reference model. The 110
-uncovered branches of rtl/upd/qn_upd_seed_table.vh need a COMMIT for every one of the 128 seed
-indices, so branch coverage stays under 90% until that sweep is in the list.
+Directed coverage tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Most branches missed by the first run were entries of the reciprocal square root seed table.
+commit_norm_seeds runs one step per seed index, each with a COMMIT of one or two table entries of
+16 elements. The gradients are chosen so that the scaled sum of squares x lands in the middle of
+the wanted bucket at a random exponent between −60 and 61, and the test recomputes x in the
+reduction order of the specification and fails unless all 128 indices are reached. Eight more steps
+have subnormal sums, among them one with every gradient at ±2^−54 and e = 16 (x = 2^−136), and one
+step has a zero sum. CLIP is set for each step to +infinity, +0, or 0.25, 0.9, 1 or 3 times the
+norm, so the clip factor falls on both sides of 1, and e is 0, 7, 16 or 24. Every step must commit.
+The registers are compared with the model after each step, and the masters, BF16 copies and health
+records at the end. Note that three Newton iterations hide a small seed error. With entry 77 of
+the model's seed table changed by 1% the test still passed, and with 10% it failed at H_NORM, so
+the test shows that every entry is used and close to its value, not that it is bit-exact.
+
+cov_nonfinite_last_lane runs 23 steps, each with one command that writes a NaN or infinity into the
+top lane of its output words, with the operands loaded before STEP_BEGIN. It covers OUTER, FC_BWD,
+FC_FWD, CONV_FWD, CONV_BWD and CONV_WGRAD in BF16 and FP32 and with ACC, and eight vector
+commands. Each step must skip with the non-finite cause alone, and the outputs and health registers
+are compared with the model. corner_nan_last_lane misses c_nonfinite_last_lane_fence at N = 4
+because the word with the highest address is not the last one written. Each block leaves the array
+last row first, so the last word written is the one of the first row and first column tile of the
+last block. We therefore put the value in the top lane of every output word where we can.
+
+cov_mode_a_to_b issues FC_BWD right behind CONV_FWD, CONV_BWD, CONV_WGRAD, OUTER and FC_FWD in nine
+shapes, with a small and a large FC_BWD. Each pair runs alone, behind a 512-word load and a
+256-word ADD, and with a 512-word store, a 512-word load and a 1,024-word ADD placed between the
+mode A command and FC_BWD, so that other units read and write the scratchpad banks while the array
+drains. The memory latency is cut to 12 cycles so that the load data arrives in that window.
+cov_outer_acc_tiles runs OUTER with 72 to 144 features, most of them with ACC, so that the preload
+stream moves to a fifth column tile inside one neuron tile. Both compare every result with the
+model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles at N = 4, seed 1
+     - Result
+   * - commit_norm_seeds
+     - 118,834
+     - Pass, 128 of 128 seed indices reached
+   * - cov_nonfinite_last_lane
+     - 37,310
+     - Pass, c_nonfinite_last_lane_fence hit 11 times
+   * - cov_mode_a_to_b
+     - 710,394
+     - Pass, c_mode_a_to_b_results_queued not hit
+   * - cov_outer_acc_tiles
+     - 9,414
+     - Pass
+
+COVRESULT
 
 Cover points
 ~~~~~~~~~~~~
