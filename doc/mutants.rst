@@ -154,8 +154,8 @@ build/mutants/results.tsv. The object files are kept only for survivors.
 Survivors
 ---------
 
-A survivor gets a new test that kills it, or it is proved equivalent with eqy and its status
-becomes ``equivalent`` followed by the proof. When the proof shows that the mutated line is
+A survivor gets a new test that kills it, or it is proved equivalent with eqy or SymbiYosys and
+its status becomes ``equivalent`` followed by the proof. When the proof shows that the mutated line is
 redundant logic, the status says so and the line stays in the RTL. At most two rows may be ``waived``, each with
 a reason in the status column. run.sh reports these rows without running them and refuses a table
 with more than two waivers. A survivor that has neither a killing test nor a proof yet is marked
@@ -191,24 +191,55 @@ entry registers, which is what our first attempt showed. With it, all 2,727 part
 read_valid_pipe is redundant logic. run.sh proves every ``equivalent`` row again in each run, so a
 later RTL change cannot leave a stale proof. The eqy run takes about ten minutes of CPU time.
 
-m13 stays open. It clears the grad flag of the descriptor of a discard group. The flag is plain
-data on its way through the writeback. It travels with its descriptor through the info queue of
-qn_dist_issue, the descriptor queue of qn_wb_seq, the combine and transpose stages and the word
-stage of qn_wb_pack, and its only reader is the overflow screen at the end. The screen result goes
-into a port queue only with a word that writes or fences. A discard group does neither, because
-qn_wb_seq clears write for it and a discard group is never the last group of its command. No port,
-register or scratchpad word can therefore tell the two versions apart, and no test can kill the
-row.
+m13 clears the grad flag of the descriptor of a discard group. It is proved equivalent with
+SymbiYosys, so the flag of a discard group is redundant logic, and the line stays.
 
-eqy cannot prove it either. It proves each partition by induction from any state, including queue
-and pipeline contents that no run reaches, and it can only assume that matched signals are equal.
-While the flag waits in a queue or in a stalled stage, the two versions hold different flags in an
-entry whose discard bit is set, and the induction cannot express that the flags may differ only
-there. We checked this on the smallest cut that holds the claim, qn_wb_pack at N = 4 with the
-flag cleared in the gate version on every word that neither writes nor fences. The pushed overflow
-bits are proved for every base case up to depth 8, but the induction step fails at every length
-up to 8. Its counterexample starts with a word in the word stage whose flag differs between the
-two versions and whose write bit is set, and a stalled stage can keep such a word for any number
-of cycles, so a longer induction does not help. A proof needs a model checker that starts from
-reset and spans qn_dist_issue and the writeback,
-which we have not run.
+The proof has two parts. The first is read from the RTL. The flag is never read on its way from
+qn_dist_conv to the writeback, and it always travels in the same register or queue entry as its
+discard bit:
+
+- qn_dist_conv loads grp_desc_grad and grp_desc_discard together, from the same record (the
+  ``emit`` and ``emit_discard`` branches at the end of the file), and reads neither.
+- qn_dist_conv_path passes both ports only to qn_dist_issue.
+- qn_dist_issue packs both into one entry of its info queue (I_GRAD and I_DISCARD) and copies them
+  into the descriptor register under the same ``spend``. info[I_GRAD] has no other reader.
+- qn_dist selects both with the same ``cv_desc_valid``, and qn_top wires both straight to qn_wb.
+
+So at the port of qn_wb the mutant differs from the RTL only in dist_wb_desc_grad, and only while
+dist_wb_desc_discard is set.
+
+The second part is a model check of qn_wb from reset. dv/mutants/sby/qn_wb_grad_miter.sv holds two
+copies of qn_wb that share the clock, the reset and every input, except that copy B takes a free
+input (free_grad) in place of dist_wb_desc_grad whenever dist_wb_desc_discard is set. The mutant is
+the case free_grad = 0. Both copies start in reset, and no other input is constrained, so the
+check covers every stream of descriptors, drained vectors, mode B results, vector and update words
+and scratchpad grants, including streams that no real producer sends. Every output of the two
+copies must agree in every cycle. The seq, combine, transpose, pack and port stages are inside the
+check, so it does not rely on reading how they pass the flag on.
+
+Both copies must start from the same state. Registers without a reset start at zero in both, and
+the undefined values that Yosys leaves in mapped memories and out-of-range selects are zero in both
+too. Other power-up values of those registers are not covered.
+
+The task ``prove`` of dv/mutants/sby/m13.sby runs at N = 4. ABC first proves that the two copies
+hold the same value in every register off the flag's path (lcorr, then &scorr) and merges them.
+That leaves the flag itself, which may differ between the copies wherever a discard vector can be.
+pdr alone did not decide the overflow report in over 10 minutes, so the miter asserts the report
+together with the places the flag passes. In each of them (the descriptor queue, the next and
+current group of qn_wb_seq, the combine stages, the lines and output of the transpose store, the
+word and assembly stages of qn_wb_pack, the port entries, the port queues and the request
+registers) the two flags agree unless the vector is a discard or neither writes nor is transposed.
+These are assertions, not assumptions, so they only add to what is proved. pdr proves the whole
+property at frame 18 in under 3 seconds, and every other output is merged away before pdr starts.
+The task takes about 9 minutes on one core, most of it in Yosys building the AIG.
+
+The task ``check`` gives copy B the free flag on the descriptors that are not discarded and asserts
+only the overflow report. bmc3 finds a counterexample at frame 24, so the miter can fail. The task
+``prove_n16`` is the same proof at N = 16, where qn_wb_pack has no assembly stage.
+dv/mutants/prove.sh runs only ``prove``, on the RTL as it is, after checking that the row still
+applies.
+
+eqy could not prove this row. It proves each partition by induction from any state, including
+queue and pipeline contents that no run reaches. On qn_wb_pack alone every base case to depth 8
+passed and every induction step failed, because a stalled stage can hold a word whose flag differs
+between the versions and whose write bit is set.
