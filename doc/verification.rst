@@ -432,6 +432,8 @@ Mutants and formal proofs
 -------------------------
 
 The mutation table and its rules are in doc/mutants.rst, the proofs in doc/formal.rst.
+Two rows are proved equivalent instead of killed (m24 with eqy, m13 with a SymbiYosys miter of
+the writeback from reset), and run.sh proves them again in every run.
 
 Coverage
 --------
