@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Prove a row of dv/mutants/mutants.tsv equivalent, with dv/mutants/eqy/<id>.eqy or dv/mutants/sby/<id>.sby
+# Prove a row of dv/mutants/mutants.tsv equivalent with its script in dv/mutants/eqy or dv/mutants/sby
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
