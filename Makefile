@@ -12,7 +12,7 @@ SVA_F      := dv/sva/qn_sva.f
 export TMPDIR ?= /tmp
 
 .PHONY: ci lint elab test test-unit test-top test-top-16 test-top-4 test-model tools coverage mutants \
-  formal synth pnr clean
+  formal synth synth-timing pnr clean
 
 # Each step prints its wall-clock time, so a slow step shows in the CI log.
 CI_STEPS := tools lint elab test coverage formal mutants
@@ -144,7 +144,23 @@ FLOW_ARGS   = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk QN_RO
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(MAKE) $(FLOW_ARGS) synth-report
+	$(MAKE) $(FLOW_ARGS) synth
+	$(MAKE) synth-timing
+
+# Setup timing of the synthesized unit at the slow corner once high-fanout nets are buffered
+SYNTH_RUN     = $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)
+SYNTH_RESULTS = $(SYNTH_RUN)/results/asap7/$(UNIT)_n$(ARRAY_DIM)/base
+SYNTH_TIMING  = $(SYNTH_RUN)/reports/asap7/$(UNIT)_n$(ARRAY_DIM)/base/synth_timing.rpt
+
+synth-timing:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || { echo "run make synth UNIT=$(UNIT) first"; exit 1; }
+	UNIT=$(UNIT) RESULTS=$(SYNTH_RESULTS) \
+	  SRAM_MACROS=$(if $(filter qn_top qn_spad qn_dist qn_dma,$(UNIT)),1,0) \
+	  openroad -exit -no_splash -threads $(JOBS) $(ROOT)/syn/synth_timing.tcl > $(SYNTH_TIMING).log 2>&1 \
+	  || { tail -20 $(SYNTH_TIMING).log; exit 1; }
+	grep -v STA-1111 $(SYNTH_TIMING).log > $(SYNTH_TIMING)
+	@sed -n '/^Unbuffered netlist/,$$p' $(SYNTH_TIMING) | grep -E '^(Unbuffered|Buffered|worst|tns)'
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }

@@ -6,7 +6,6 @@ export VERILOG_FILES       = $(UNIT_FILES)
 export VERILOG_INCLUDE_DIRS = $(QN_ROOT)/rtl/include $(QN_ROOT)/rtl/upd $(QN_ROOT)/rtl/vec
 export VERILOG_DEFINES     = -DQN_ASAP7_MACROS
 export SDC_FILE            = $(QN_ROOT)/syn/constraint.sdc
-export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export SYNTH_HIERARCHICAL  = 1
 export VERILOG_TOP_PARAMS  = $(UNIT_PARAMS)
@@ -21,6 +20,15 @@ export GDS_ALLOW_EMPTY     = fake.*
 export ADDER_MAP_FILE      :=
 export HOLD_SLACK_MARGIN   = 0
 export SKIP_LAST_GASP      = 1
+
+# The PE is mapped once and instantiated N * N times. We read the RTL with the Yosys Verilog
+# front end because slang turns every instance into a module of its own, which sent all 256 PEs
+# through ABC one by one. The PE is kept whole, since the flow's size estimate puts it below the
+# platform's minimum keep size and it would otherwise be flattened into the array 256 times.
+export SYNTH_HDL_FRONTEND  =
+ifneq ($(filter qn_top qn_array,$(UNIT)),)
+export SYNTH_KEEP_MODULES  = qn_pe
+endif
 
 # Staging windows, the command queue and the sigmoid coefficient tables are read in parallel or
 # every cycle, so they stay in flops. The largest is the writeback transpose tile store, 32 kbit
