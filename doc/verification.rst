@@ -392,6 +392,108 @@ We keep such paths out of the units for that reason. ``make synth`` stops after 
 the netlist without wires, and ``make pnr`` runs through detailed routing and reports the slow (WC)
 and fast (BC) corners.
 
+Synthesis
+~~~~~~~~~
+
+Yosys reads the RTL with its own Verilog front end and synthesizes hierarchically. A module keeps its
+boundary when it is above the platform's keep size of 1,000 NAND2 equivalents, and qn_pe is kept in
+any case, so the PE is mapped once and instantiated 256 times. We do not use the slang front end
+here because it turns every instance into a module of its own, and ABC then mapped all 256 PEs one
+by one.
+
+``make synth`` ends with ``make synth-timing``, which times the netlist at the slow corner (SS, RVT,
+NLDM) against syn/constraint.sdc with an ideal clock and no wires. Synthesis leaves some nets with
+thousands of loads on one gate (the array's mode bit drives 2,049 pins), which would swamp every
+other path. The script therefore caps the fan-out at 16 and lets the resizer buffer the netlist
+before placement (``repair_design -pre_placement``), which is roughly what placement will do. It
+reports the worst setup slack before and after buffering and the worst path overall, between
+registers, from an input and to an output. Cells and area are those of the Yosys netlist before
+buffering.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Worst setup slack, unbuffered / buffered (ps)
+     - Worst path after buffering, and the worst between registers
+   * - qn_array
+     - 1,120,044
+     - 139,769
+     - −6,965 / +560
+     - wb_arr_ready to out_count. Between registers +670, in a PE from tree_l2 to the adder's
+       alignment register (u_add.small_s0)
+   * - qn_cmd
+     - 68,449
+     - 9,080
+     - +363 / +298
+     - dma_cmd_fetch_valid to a command queue entry. Between registers +446, from the scoreboard
+       (u_sb.entry_valid) to the queue count
+   * - qn_dist
+     - 579,152
+     - 85,419
+     - +372 / +316
+     - arr_dist_pre_ready to a descriptor FIFO read pointer of the convolution path
+       (u_conv_path.u_pre.u_desc.rd_ptr). Between registers +405, from the weight-gradient issue
+       record FIFO to the MAC counter (u_wgrad.u_issue.dist_regs_macs)
+   * - qn_dma
+     - 105,177
+     - 14,626
+     - +552 / +491
+     - axi_wready to the write beat counter (u_wr.w_beat). Between registers +818
+   * - qn_regs
+     - 3,412
+     - 503
+     - −526 / −543
+     - apb_paddr to apb_prdata, the read mux with no register. Between registers +1,089, the
+       64-bit performance counters
+   * - qn_spad
+     - 63,790
+     - 96,746
+     - −579 / −671
+     - rd_addr to rd_gnt, through the bank hash, the bank arbiters and the grant OR with no
+       register. Between registers +1,242
+   * - qn_vec
+     - 273,924
+     - 37,652
+     - +315 / +250
+     - vseq_vec_a to the pooling operand register (u_pool.pre_a_s0). Between registers +435, in
+       a lane adder
+
+Every figure comes from ``make synth UNIT=<unit> ARRAY_DIM=16``. Every unit but qn_wb was
+synthesized while that target still ended in the flow's own report, and ``make synth-timing`` was
+run on it afterwards, which is the same step. The areas of qn_spad and qn_dist contain
+the SRAM macros (32 and 1 of fakeram7_256x256, 2,752 µm² each). Synthesis of a unit took from
+half a minute (qn_regs) to 26 minutes (qn_dist) of Yosys time on one core. The run of qn_wb has
+no figures yet. Its writeback tile store is 32 kbit of flops, and after half an hour ABC was still
+mapping the flattened unit (about 411,000 generic gates).
+
+Two units miss 533 MHz, and in both the failing path runs from an input port to an output port with
+no register, which the half-cycle port budgets cannot close at any size:
+
+* qn_regs decodes apb_paddr (12 bits, about 40 registers) and muxes the read value onto
+  apb_prdata in the same cycle. The path has 6 gates and 9 buffers (543 ps). Because PADDR is
+  stable from the APB setup phase, the read value can be registered in that phase without a wait
+  state.
+* qn_spad folds rd_addr into a bank number (two XNOR levels), compares it with each of the 16 bank
+  numbers, runs the round-robin arbiter of every bank and ORs the 16 bank grants into rd_gnt. The
+  path has 9 gates and 5 buffers (671 ps). The same path exists for wr_addr to wr_gnt.
+
+The buffered figures leave out wire delay, and every path that crosses the array does so on nets
+that are long after placement. Note also that Yosys merges registers with the same input, so the
+replicated fan-out registers of qn_array (mode_l1, valid_l1, tree_l1 and the others, copied once
+per block of PEs) end up as one flop each, and mode_l1 shares its flop with tree_delay[0]. The
+unbuffered −6,965 ps is that single mode bit driving 2,049 pins. Placement buffers the net again,
+but the RTL's replication is lost unless the copies carry a keep attribute.
+
+The full design (``make synth UNIT=qn_top ARRAY_DIM=16``) has not been synthesized with this
+configuration. It contains every unit above and qn_upd, so it should take somewhat more than the
+sum of their times, about an hour.
+
+Layout of the update unit
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
 .. list-table::
    :header-rows: 1
 
@@ -412,8 +514,7 @@ and fast (BC) corners.
 These figures come from a run of the state before the upd_idle feedthrough was removed and the
 writeback words were registered, and they use placement parasitics. A hold figure on an input port
 is not meaningful at unit level, because the port has a minimum delay of zero while the clock
-reaches the flops about 420 ps late. The full-size synthesis (``make synth UNIT=qn_top``) has not
-finished yet.
+reaches the flops about 420 ps late.
 
 A third run of ``make pnr UNIT=qn_upd`` took the unit with the feedthrough removed and the
 writeback words registered (before the rename and split of rtl/upd, which keep its logic). After
