@@ -466,8 +466,8 @@ synthesized while that target still ended in the flow's own report, and ``make s
 run on it afterwards, which is the same step. The areas of qn_spad and qn_dist contain
 the SRAM macros (32 and 1 of fakeram7_256x256, 2,752 µm² each). Synthesis of a unit took from
 half a minute (qn_regs) to 26 minutes (qn_dist) of Yosys time on one core. The run of qn_wb has
-no figures yet. Its writeback tile store is 32 kbit of flops, and after half an hour ABC was still
-mapping the flattened unit (about 411,000 generic gates).
+no figures. It was stopped after 39 minutes, 35 of them in ABC on the flattened unit (about
+411,000 generic gates, with the 32 kbit writeback tile store in flops).
 
 Two units miss 533 MHz, and in both the failing path runs from an input port to an output port with
 no register, which the half-cycle port budgets cannot close at any size:
