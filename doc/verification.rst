@@ -685,9 +685,9 @@ any other miss does, and so does a listed miss that is met again, so the list st
 
 The first run (the 24 entries of TOP_N4_TESTS in 27 processes plus the 7 tests of the flow, seed 1,
 nothing excluded) gave 2,010 of 2,151 lines (93.4%), 515 of 640 branches (80.5%) and 30 of 32 cover
-points. The latest run (``make coverage JOBS=2``, the same tests, 17 minutes of wall clock on a
-machine shared with other builds) has the exclusions below, the corrected mode A to B point and
-three unreachable defaults fewer in the RTL.
+points. The latest run (``make coverage JOBS=6``, seed 1) adds the directed coverage tests below to
+TOP_N4_TESTS and has the exclusions below, the corrected mode A to B point and three unreachable
+defaults fewer in the RTL. Every test passed on the instrumented model.
 
 .. list-table::
    :header-rows: 1
@@ -696,13 +696,13 @@ three unreachable defaults fewer in the RTL.
      - Result
      - Target
    * - Lines of rtl/
-     - 2,010 of 2,132 (94.3%), 18 excluded
+     - 2,137 of 2,137 (100%), 19 excluded
      - 90%
    * - Branches of rtl/
-     - 515 of 631 (81.6%)
+     - 630 of 630 (100%)
      - 90%
    * - Cover points
-     - 31 of 32 hit (c_nonfinite_last_lane_fence never)
+     - 32 of 32 hit
      - every point
 
 Exclusions
@@ -712,8 +712,8 @@ We exclude a line only when no N = 4 run can reach it, and dv/cov/exclusions.txt
 each entry. There are four kinds. The tree_level function of qn_array only runs at elaboration. The
 defaults of a state machine whose register has unused encodings (qn_dist_conv, the serve engine of
 qn_dist_ktrans, qn_upd, qn_upd_norm) are kept because they return an upset register to idle, but no
-test can get there. The default of the generated sigmoid table is never taken because every one of
-the 32 segments has a row. The two-word preload vector of qn_dist_pre needs a block of more than 8
+test can get there. The defaults of the generated sigmoid and seed tables are never taken because
+every one of the 32 segments and 128 seed indices has a row. The two-word preload vector of qn_dist_pre needs a block of more than 8
 columns and so only runs at N = 16. We checked that the N = 16 distributor unit test runs it with a
 counter in a scratch copy of qn_dist_pre (828 two-word preloads over the whole test).
 
@@ -768,12 +768,13 @@ model.
      - Pass, c_nonfinite_last_lane_fence hit 11 times
    * - cov_mode_a_to_b
      - 710,394
-     - Pass, c_mode_a_to_b_results_queued not hit
+     - Pass
    * - cov_outer_acc_tiles
      - 9,414
      - Pass
 
-COVRESULT
+c_mode_a_to_b_results_queued, with its condition on the writeback described above, was hit 119
+times in the latest run.
 
 Cover points
 ~~~~~~~~~~~~
