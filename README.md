@@ -67,11 +67,15 @@ It runs `lint` (Verilator -Wall and slang on the N = 16 and N = 4 builds, and th
 nets, and for an output port on an asynchronous reset net), `test` (the model self-check, the unit
 testbenches and the top-level tests with assertions on, several at a time), `coverage` (the N = 4
 top-level tests again on a model with line, branch and cover-point counts), `formal` (the decided
-SymbiYosys proofs and witnesses) and `mutants` (the mutation table of doc/mutants.rst, including one
-eqy proof). Verilator 5.052, slang, Yosys with read_slang, sby with yices, eqy, g++, GNU time and
-Python 3 with numpy and ml_dtypes are needed. `make -C dv/tb long` runs the long top-level tests
-(sigmoid_sweep, util_step, train200, stream_soak, stream_soak_step_errors). `make synth UNIT=qn_top` and `make pnr UNIT=<unit> ARRAY_DIM=4` run the OpenROAD flow on
-ASAP7 from `$FLOW_HOME` and are not part of CI.
+SymbiYosys proofs and witnesses) and `mutants` (the mutation table of doc/mutants.rst, including an
+eqy and a SymbiYosys proof). Verilator 5.052, slang, Yosys with read_slang, sby with yices, eqy,
+g++, GNU time and Python 3 with numpy and ml_dtypes are needed. `make -C dv/tb long` runs the long
+top-level tests (sigmoid_sweep, util_step, train200, stream_soak, stream_soak_step_errors,
+stream_soak_reset).
+
+Outside CI, `make synth UNIT=<unit> ARRAY_DIM=16` and `make pnr UNIT=<unit>` run the OpenROAD flow
+on ASAP7 from `$FLOW_HOME`, one unit at a time, and `make gls UNIT=qn_upd` runs the gate-level
+checks on the synthesized netlist of a layout run.
 
 ## Results
 
@@ -96,18 +100,22 @@ measured yet (see Known issues).
 | Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] (targets 1e-6 and 2e-6) | 2.78e-7 and 2.75e-7 | `make -C dv/tb run TEST=sigmoid_sweep` |
 | Customer corner cases: NaN in the last lane of the last tile, kernel equal to its map and one larger, SLVERR inside the master store burst, rst_n during COMMIT, every bad commit table entry, loss-scale limits | pass at N = 16 (rst_n during COMMIT at N = 16 only) and N = 4 | `make test` (corner_*) |
 | Registers: reset values, access types, PSLVERR, interrupt causes with enables, counters, same-cycle APB and hardware updates | pass | `make test` (regs, regs_*) and `make test-unit` (dv/unit/regs) |
-| Random mixed command streams (every command kind, overlapping scratchpad regions, random AXI timing, malformed commands, SLVERR and DECERR inside and outside steps, ring fetch errors, non-finite and overflowing gradients) | bit-exact against the model with a scratchpad and master check every 30 commands, sampled array results within the NumPy bound | `make test` (stream_*) |
+| Random mixed command streams (every command kind, overlapping scratchpad regions, stores and reloads that hit the same memory beats again between checks, soft resets while commands run including a running COMMIT, random AXI timing, malformed commands, SLVERR and DECERR inside and outside steps, ring fetch errors, non-finite and overflowing gradients) | bit-exact against the model with a scratchpad and master check every 30 commands, sampled array results within the NumPy bound. 135 runs at N = 4 and 20 at N = 16 passed with the final generator | `make test` (stream_*), `make -C dv/tb long` (stream_soak_reset) |
+| Firmware moving RING_TAIL or RING_BASE while a ring fetch is outstanding (ENABLE cleared and set again before the beats return) | only the commands at the new tail run, against the model. Both tests fail on the previous RTL | `make test` (review_tail_move_in_flight, review_base_move_in_flight) |
 | Writeback unit testbench with mode B (FC_BWD) columns: BF16 and FP32, ACC, partial columns, one to four neuron groups, slow and frozen ports | pass at N = 16 and N = 4, column write rate 1.000 words a cycle | `make test-unit` (unit-wb-16, unit-wb-4) |
+| Random single commands on the distributor testbench (K up to 16, COUT up to 64, IN and OUT up to 1,024, OUTER with and without ACC) under five stall profiles | 1,120 runs at N = 4 and N = 16 pass | `dv/unit/dist/sweep.py` on the binary of `make test-unit` |
 | Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4) | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
-| Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 93.4%, branches 80.5% (a miss, see Known issues), 30 of 32 cover points hit | `make coverage` |
+| Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100% (2,137 of 2,137, 19 excluded with reasons in dv/cov/exclusions.txt), branches 100% (630 of 630), 32 of 32 cover points hit | `make coverage` |
 | CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | 8 min 9 s and 25 min 40 s, every step passed | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
-| Update unit on ASAP7 at 533 MHz, third layout (qn_upd before its rename and split, same logic) | after clock tree synthesis: setup slack +6.8 ps at the slow corner (clock period minimum 1,869 ps). After global route: 78,622 cells, 10,385 µm², hold slack +1.1 ps, setup slack −166 ps on input-port paths (see Known issues). Not detail-routed | `make pnr UNIT=qn_upd` |
+| Update unit on ASAP7 at 533 MHz, fourth layout (minimum input delay of the clock insertion, slang front end as before the change of syn/config.mk) | after global route: 74,523 cells, 9,866 µm², setup slack +175 ps at the slow corner (clock period minimum 1,701 ps), no hold violation. Detailed routing did not finish (see Known issues) | `make pnr UNIT=qn_upd` |
+| Synthesized update unit (1,365 flops with and 7,942 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc and 18 reset, COMMIT, skip and stream tests pass against the model | `make gls UNIT=qn_upd` |
+| Synthesis at N = 16 on ASAP7, slow corner, ideal clock and no wires, after buffering nets to 16 loads (target 533 MHz) | setup slack qn_array +560 ps (1,120,044 cells, PE synthesized once), qn_cmd +298, qn_dist +316, qn_dma +491, qn_vec +250, qn_regs −543 and qn_spad −671 (see Known issues). qn_wb and qn_top not finished | `make synth UNIT=<unit> ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations) | proved, unbounded (k-induction) | `make formal` |
 | Scoreboard ordering, DMA read slots (each slot released two cycles after its last beat, so each read is returned exactly once) | proved, unbounded (abc pdr, k-induction) | `make formal` |
-| Mutation table, 30 deliberate one-line faults | 26 killed, 1 proved equivalent with eqy (m24), 2 waived, 1 open (m13) | `make mutants` |
+| Mutation table, 30 deliberate one-line faults | 26 killed, 2 proved equivalent (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset), 2 waived | `make mutants` |
 
 ## Known issues
 
@@ -116,14 +124,16 @@ measured yet (see Known issues).
 | CONV_BWD with K > 4 runs far below the array rate (14% at K = 5, 5% at K = 7, N = 16, distributor testbench) | The kernel transposer reloads its RAM for every block in units of fewer than 16 output channels. The 3×3 rate is unchanged. |
 | A last CONV_WGRAD pass of more than N slots that is not a multiple of N sweeps the map twice, and the split last pass stalls on its error stream | The combining writeback writes the same columns in every phase, so one block cannot describe such a pass, and the error stream keeps one word ahead. The 16-channel 3×3 layer has neither case at N = 16. |
 | FC_BWD with FP32 output runs at half rate, and FC_FWD blocks shorter than 64 slots wait for the shadow chain | The mode B column buffer writes one word a cycle and the chain needs 4N shifts per block. Not measured on a workload. |
-| The full-size synthesis (`make synth UNIT=qn_top ARRAY_DIM=16`) has no results | Two runs were made. With the slang front end every PE instance is mapped separately, and the run was stopped after two hours in ABC mapping. A second run with the Yosys Verilog front end (`SYNTH_HDL_FRONTEND=` on the make line) was stopped after 40 minutes, still in its generic optimization. No per-unit cell counts or worst paths are known. |
-| The third layout of the update unit misses 533 MHz after global route by 166 ps (best figure: +6.8 ps setup after clock tree synthesis), and no unit has been detail-routed | The failing paths start at input ports. The constraint gives every input a minimum delay of 0 against a clock tree of about 400 ps insertion delay, so hold repair put long buffer chains on the input paths, which then miss setup against the half-cycle maximum input delay. A minimum input delay that includes the parent's clock insertion delay is the likely fix and has not been run. Detailed routing of about 79,000 cells did not finish within the session. |
-| The writeback tile store (32 kbit) and the weight-gradient feed streams (about 33 kbit) are flops and have not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. |
+| `make synth UNIT=qn_top ARRAY_DIM=16` and `make synth UNIT=qn_wb` have no results | The PE is now synthesized once (Yosys Verilog front end, qn_pe kept), and the unit runs take about 45 minutes of Yosys time together. The qn_wb run was stopped after 35 minutes in ABC on the flattened unit, and qn_top was not started. |
+| qn_regs and qn_spad miss 533 MHz after synthesis (−543 ps and −671 ps) | Both paths go from an input port to an output port with no register between, apb_paddr through the read decode to apb_prdata and rd_addr through the bank arbiters to rd_gnt, and the half-cycle port budgets leave them no time. Registering the APB read data in the setup phase would fix the first but moves the sampling cycle of every register read by one. The second needs its budget from a top-level run. |
+| Yosys merges the replicated fan-out registers of qn_array into one flop each | The mode bit then drives 2,049 pins, which fan-out buffering recovers (+560 ps) without wire delay. Keeping the copies needs keep attributes. |
+| The writeback array path stalls on one combinational enable that reaches every register of its combine adders | The enable is built from the port-queue flags and the tile store occupancy. A registered stall with skid buffers would shorten it, but qn_wb has no synthesis result to show whether that is needed. |
+| No unit has been detail-routed | The fourth layout of the update unit meets setup (+175 ps) and hold after global route, but detailed routing of about 74,500 cells did not finish within the session. The third layout had missed by 166 ps on input paths, because a minimum input delay of 0 against about 400 ps of clock insertion made hold repair buffer every input. syn/constraint.sdc now gives inputs a minimum delay of 200 ps, the fast-corner insertion. syn/config.mk has since moved to the Yosys Verilog front end, and no layout has been run with it. |
+| The gate-level checks cover the synthesized netlist of the update unit only, with zero delay | The routed netlist needs models of its filler and tap cells and delays on its clock tree, and the top-level swap works only for units without an array parameter. |
+| The writeback tile store (32 kbit) is flops and has not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. The weight-gradient feed streams are synthesized as part of qn_dist. |
 | Module ports in rtl/cmd, rtl/vec, rtl/upd and the weight-gradient sequencer keep literal widths, and a few sized literals remain (`7'd1`, `[6:4]` slices in the weight-gradient walker) | A Verilog-2005 port list comes before the localparam include of its module. Every signal inside the modules uses named widths. |
-| No proved bound on a whole COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | The streaming states of pass 1 and pass 2 (walker STREAM, SETTLE, FINISH) are not bounded. The reference outcome of a table and its gradients is checked only by the bounded `long` target of dv/formal, which was not rerun on this RTL. The accounting bound covers about two loads. |
-| Mutant m13 survives | It clears the grad flag of a discard descriptor. Only the overflow screen reads the flag, and its result reaches a port only with a word that writes or fences, which a discard group never does, so no test can kill it. eqy starts its induction from unreachable states and fails even on qn_wb_pack alone (every base case to depth 8 proved, every induction step failed), so a proof needs a model checker that starts from reset and spans qn_dist_issue and the writeback. |
+| No proved bound on a whole COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | The streaming states of pass 1 and pass 2 (walker STREAM, SETTLE, FINISH) are not bounded. The reference outcome of a table and its gradients is checked only by the bounded `long` target of dv/formal. Its `full` task found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The reset synchronizer model starts released in Verilator, and the testbench pulses rst_n once at time 0 | A random start at 0 leaves the flops behind it unreset until the first clock, which an asynchronous reset in silicon does not. The line is under `ifdef VERILATOR`. Verilator applies an asynchronous reset only on its edge, so the pulse clears the hold flop that gates the unit reset and the first real assertion is an edge on every seed. |
 | qn_wb_b completes one mode B column a cycle and relies on the distributor's gap between FC_BWD commands for it | Two columns finishing in the same cycle would set only one tile-full flag and hang the writeback. The bound checker of qn_wb_b asserts that it never happens, and the writeback unit testbench fires it when the gap is removed. |
-| The stream tests store each memory beat at most once per segment, and a COMMIT whose gradients the model does not know leaves LS_EXP compared | The write-after-write order of memory is left to the directed tests. The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
-| Branch coverage of rtl/ is 80.5% against the 90% target, and two cover points are never hit (c_mode_a_to_b_results_queued, c_nonfinite_last_lane_fence) | The coverage flow is new and its gaps have not been worked through. Line coverage is 93.4%. The two points may need a test that holds mode A results in the writeback across a switch and a NaN in the last lane of a fenced word at N = 4, or a corrected condition. The misses are listed in dv/cov/known_misses.txt, so the flow fails on any other miss. |
+| The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
