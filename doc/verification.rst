@@ -1035,9 +1035,10 @@ again alone (``dv/mutants/run.sh m11 m24``), see below, and the rest of the tabl
 The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, m24 proved
 equivalent by eqy in 108 s.
 
-The run below is the first with the steps side by side, coverage and formal in ``make ci``. It
-was made with ``bash .ci/run`` on a clean clone, CI=true and an empty HOME, on 8 cores that
-carried one other single-threaded simulation at the start. Every step passed.
+The run below is the latest, made with ``bash .ci/run`` on a clean clone, CI=true and an empty
+HOME, on 8 cores. A stopped layout process held about 17 GB of the 23 GB of memory during the run
+until it was killed for memory near its end, so the figures are on the slow side. Every step
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -1047,28 +1048,29 @@ carried one other single-threaded simulation at the start. Every step passed.
      - Wall clock
    * - lint
      - ``make lint``
-     - 39 s
+     - 38 s
    * - elab
      - ``make elab``
-     - 106 s
-   * - test (model, 10 unit testbenches, 61 processes at N = 16 and 27 at N = 4)
+     - 99 s
+   * - test (model, unit testbenches, 66 processes at N = 16 and 31 at N = 4)
      - ``make test``
-     - 344 s
-   * - coverage (34 processes at N = 4 on the instrumented model)
+     - 394 s
+   * - coverage (38 processes at N = 4 on the instrumented model)
      - ``make coverage``
-     - 222 s
+     - 241 s
    * - formal (10 tasks)
      - ``make formal``
-     - 272 s
-   * - mutants (26 killed, m24 proved, m13 open, 2 waived)
+     - 196 s
+   * - mutants (26 killed, m13 and m24 proved, 2 waived; the eqy proof of m24 took 814 s)
      - ``make mutants``
-     - 548 s
+     - 905 s
    * - whole run
      - ``bash .ci/run``
-     - 25 min 40 s
+     - 31 min 20 s
 
-lint, elab and test took 8 min 9 s together, within the ten-minute aim, and the whole run stayed
-within the thirty minutes.
+lint, elab and test took 8 min 51 s together, within the ten-minute aim. The whole run took 31 min
+20 s against the thirty-minute aim. The mutants step is the longest, and its long pole is the eqy
+proof of m24, which took 108 s alone and 814 s beside the other mutants in this run.
 
 Time of lint, elab and test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -106,7 +106,7 @@ measured yet (see Known issues).
 | Random single commands on the distributor testbench (K up to 16, COUT up to 64, IN and OUT up to 1,024, OUTER with and without ACC) under five stall profiles | 1,120 runs at N = 4 and N = 16 pass | `dv/unit/dist/sweep.py` on the binary of `make test-unit` |
 | Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4) | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
 | Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100% (2,137 of 2,137, 19 excluded with reasons in dv/cov/exclusions.txt), branches 100% (630 of 630), 32 of 32 cover points hit | `make coverage` |
-| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | 8 min 9 s and 25 min 40 s, every step passed | `make ci` |
+| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | 8 min 51 s and 31 min 20 s, every step passed (memory was short during the run, see Known issues) | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Update unit on ASAP7 at 533 MHz, fourth layout (minimum input delay of the clock insertion, slang front end as before the change of syn/config.mk) | after global route: 74,523 cells, 9,866 µm², setup slack +175 ps at the slow corner (clock period minimum 1,701 ps), no hold violation. Detailed routing did not finish (see Known issues) | `make pnr UNIT=qn_upd` |
 | Synthesized update unit (1,365 flops with and 7,942 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc and 18 reset, COMMIT, skip and stream tests pass against the model | `make gls UNIT=qn_upd` |
@@ -133,6 +133,7 @@ measured yet (see Known issues).
 | The writeback tile store (32 kbit) is flops and has not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. The weight-gradient feed streams are synthesized as part of qn_dist. |
 | Module ports in rtl/cmd, rtl/vec, rtl/upd and the weight-gradient sequencer keep literal widths, and a few sized literals remain (`7'd1`, `[6:4]` slices in the weight-gradient walker) | A Verilog-2005 port list comes before the localparam include of its module. Every signal inside the modules uses named widths. |
 | No proved bound on a whole COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | The streaming states of pass 1 and pass 2 (walker STREAM, SETTLE, FINISH) are not bounded. The reference outcome of a table and its gradients is checked only by the bounded `long` target of dv/formal. Its `full` task found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
+| The whole CI run took 31 min 20 s against the thirty-minute aim | The mutants step took 905 s, most of it the eqy proof of m24 (814 s beside the other mutants, 108 s alone). A stopped layout process held about 17 GB of memory during that run. The run was not repeated without it. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The reset synchronizer model starts released in Verilator, and the testbench pulses rst_n once at time 0 | A random start at 0 leaves the flops behind it unreset until the first clock, which an asynchronous reset in silicon does not. The line is under `ifdef VERILATOR`. Verilator applies an asynchronous reset only on its edge, so the pulse clears the hold flop that gates the unit reset and the first real assertion is an edge on every seed. |
 | qn_wb_b completes one mode B column a cycle and relies on the distributor's gap between FC_BWD commands for it | Two columns finishing in the same cycle would set only one tile-full flag and hang the writeback. The bound checker of qn_wb_b asserts that it never happens, and the writeback unit testbench fires it when the gap is removed. |
