@@ -128,7 +128,7 @@ measured yet (see Known issues).
 | qn_regs and qn_spad miss 533 MHz after synthesis (−543 ps and −671 ps) | Both paths go from an input port to an output port with no register between, apb_paddr through the read decode to apb_prdata and rd_addr through the bank arbiters to rd_gnt, and the half-cycle port budgets leave them no time. Registering the APB read data in the setup phase would fix the first but moves the sampling cycle of every register read by one. The second needs its budget from a top-level run. |
 | Yosys merges the replicated fan-out registers of qn_array into one flop each | The mode bit then drives 2,049 pins, which fan-out buffering recovers (+560 ps) without wire delay. Keeping the copies needs keep attributes. |
 | The writeback array path stalls on one combinational enable that reaches every register of its combine adders | The enable is built from the port-queue flags and the tile store occupancy. A registered stall with skid buffers would shorten it, but qn_wb has no synthesis result to show whether that is needed. |
-| No unit has been detail-routed | The fourth layout of the update unit meets setup (+175 ps) and hold after global route, but detailed routing of about 74,500 cells did not finish within the session. The third layout had missed by 166 ps on input paths, because a minimum input delay of 0 against about 400 ps of clock insertion made hold repair buffer every input. syn/constraint.sdc now gives inputs a minimum delay of 200 ps, the fast-corner insertion. syn/config.mk has since moved to the Yosys Verilog front end, and no layout has been run with it. |
+| No unit has been detail-routed | The fourth layout of the update unit meets setup (+175 ps) and hold after global route, but its detailed routing of about 74,500 cells was killed for memory (19.5 GB peak on a 23 GB machine that also ran CI), and a restart did not finish within the session. The third layout had missed by 166 ps on input paths, because a minimum input delay of 0 against about 400 ps of clock insertion made hold repair buffer every input. syn/constraint.sdc now gives inputs a minimum delay of 200 ps, the fast-corner insertion. syn/config.mk has since moved to the Yosys Verilog front end, and no layout has been run with it. |
 | The gate-level checks cover the synthesized netlist of the update unit only, with zero delay | The routed netlist needs models of its filler and tap cells and delays on its clock tree, and the top-level swap works only for units without an array parameter. |
 | The writeback tile store (32 kbit) is flops and has not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. The weight-gradient feed streams are synthesized as part of qn_dist. |
 | Module ports in rtl/cmd, rtl/vec, rtl/upd and the weight-gradient sequencer keep literal widths, and a few sized literals remain (`7'd1`, `[6:4]` slices in the weight-gradient walker) | A Verilog-2005 port list comes before the localparam include of its module. Every signal inside the modules uses named widths. |
