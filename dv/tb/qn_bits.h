@@ -26,11 +26,16 @@ inline uint16_t qn_f32_to_bf16(float value) {
   return uint16_t(raw >> 16);
 }
 
+// uniform in [0, 1) from the top 53 bits
+template <typename Rng>
+double qn_random_unit(Rng& rng) {
+  return double(rng() >> 11) / double(1ull << 53);
+}
+
 // uniform in [-scale, scale), rounded to BF16
 template <typename Rng>
 uint16_t qn_random_bf16(Rng& rng, float scale) {
-  double unit = double(rng() >> 11) / double(1ull << 53);
-  return qn_f32_to_bf16(float((2.0 * unit - 1.0) * scale));
+  return qn_f32_to_bf16(float((2.0 * qn_random_unit(rng) - 1.0) * scale));
 }
 
 #endif

@@ -128,7 +128,7 @@ int seed_index(float x) {
 }
 
 double uniform(Harness& tb, double low, double high) {
-  return low + (high - low) * double(tb.rng() >> 11) * 0x1.0p-53;
+  return low + (high - low) * qn_random_unit(tb.rng);
 }
 
 // Gradients whose sum of squares lands in the middle of the seed bucket at 2^exponent. Most of x

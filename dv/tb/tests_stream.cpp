@@ -506,17 +506,13 @@ void Stream::store() {
     for (int r = 0; r < s.len1; r++)
       for (int w = 0; w < s.len0; w++) {
         uint8_t tag = tag_[first + s.spad_word(p, r, w)];
+        uint8_t value = cvt ? (tag == kBf16 ? uint8_t(kFp32) : uint8_t(kDirty))
+                            : tag == kMaster ? uint8_t(kFp32) : tag;
         uint64_t beat = mem + 32ull * (uint64_t(p) * s.mstr2 + uint64_t(r) * s.mstr1) +
                         32ull * beats * w;
-        if (cvt) {
-          uint8_t wide = tag == kBf16 ? kFp32 : kDirty;
-          for (int b = 0; b < 2; b++) {
-            named[beat + 32ull * b]++;
-            written[beat + 32ull * b] = wide;
-          }
-        } else {
-          named[beat]++;
-          written[beat] = tag == kMaster ? uint8_t(kFp32) : tag;
+        for (int b = 0; b < beats; b++) {
+          named[beat + 32ull * b]++;
+          written[beat + 32ull * b] = value;
         }
       }
   for (const auto& entry : written) {
