@@ -167,6 +167,8 @@ module qn_wb_b #(
   wire             add1_out = add1_pipe[QN_FADD_LAT-1];
   wire             add2_out = add2_pipe[QN_FADD_LAT-1];
   wire             add1_to_lower = add1_out && add1_out_tag[ADD_LOWER];
+  wire             add1_tile = add1_out_tag[ADD_SLOT+SLOT_W-1];
+  wire             add2_tile = add2_out_tag[ADD_SLOT+SLOT_W-1];
 
   genvar lane;
   generate
@@ -223,12 +225,13 @@ module qn_wb_b #(
     if (add2_out) tile[add2_out_tag[ADD_SLOT+:SLOT_W]] <= add2_sum;
   end
 
+  // Each source sets the flag of the tile it names, because a column that ends in the group adders
+  // and a younger column with fewer groups can finish in the same cycle or ahead of it.
   wire tile_done_direct = direct && fill_end;
   wire tile_done_add1 = add1_to_lower && add1_out_tag[ADD_END];
   wire tile_done_add2 = add2_out && add2_out_tag[ADD_END];
-  wire tile_done = tile_done_direct || tile_done_add1 || tile_done_add2;
-  wire tile_done_tile = tile_done_direct ? fill_tile :
-      tile_done_add1 ? add1_out_tag[ADD_SLOT+SLOT_W-1] : add2_out_tag[ADD_SLOT+SLOT_W-1];
+  wire [1:0] tile_set = ({1'b0, tile_done_direct} << fill_tile) |
+      ({1'b0, tile_done_add1} << add1_tile) | ({1'b0, tile_done_add2} << add2_tile);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,6 +283,7 @@ module qn_wb_b #(
   wire             drain_go = tile_full[drain_tile] && out_room && !fence_due &&
       (!d_acc || word_valid);
   wire             fence_go = fence_due && out_room && (drain_pipe == {DRAIN_LAT{1'b0}});
+  wire [1:0] tile_clear = {1'b0, drain_go && d_end} << drain_tile;
 
   assign word_pop = drain_go && d_acc;
 
@@ -295,12 +299,11 @@ module qn_wb_b #(
     end else begin
       wb_dist_b_credit      <= drain_go && d_end;
       wb_dist_b_word_credit <= word_pop;
-      if (tile_done) tile_full[tile_done_tile] <= 1'b1;
+      tile_full             <= (tile_full & ~tile_clear) | tile_set;
       if (drain_go) begin
         drain_half <= d_two && !drain_half;
         if (d_end_col) drain_col <= d_end ? 5'd0 : drain_col + 5'd1;
         if (d_end) begin
-          tile_full[drain_tile] <= 1'b0;
           drain_tile <= !drain_tile;
           fence_due <= d_last;
         end
