@@ -202,6 +202,7 @@ struct BKnobs {
   int partial_pct;
   int vec_gap_pct;
   int channel_pct;
+  bool command_gap = true;
 };
 
 class Bench {
@@ -253,6 +254,21 @@ class Bench {
     }
     for (int i = 0; i < 8; i++) step();
     if (!exp_.empty()) fail("expected writes never happened");
+  }
+
+  // FC_BWD pairs for a run without the command gap. The older command of a pair ends in the
+  // group adders and the younger one takes fewer groups and 1 to 16 features, so at N < 16 some
+  // pairs finish two columns in the same cycle.
+  void gen_b_pairs() {
+    int max_groups = kN == 16 ? 0 : 3;
+    for (int older = std::min(1, max_groups); older <= max_groups; older++) {
+      for (int younger = 0; younger <= std::max(0, older - 1); younger++) {
+        for (int features = 1; features <= 16; features++) {
+          add_b_cmd(rnd(2), false, kN, 16, (older + 1) * kN);
+          add_b_cmd(rnd(2), false, kN, features, (younger + 1) * kN);
+        }
+      }
+    }
   }
 
   int errors() const { return errors_; }
@@ -543,16 +559,8 @@ class Bench {
     return is_nan32(v) ? kFp32Qnan : v;
   }
 
-  // FC_BWD: columns of N images by 16 features, image tiles outermost
+  // FC_BWD of a random shape
   void gen_b_cmd() {
-    int cmd = int(arr_cmds_.size());
-    Cmd c;
-    c.tag = arr_tag_;
-    c.mode_b = true;
-    arr_tag_ = (arr_tag_ + 1) % 8;
-    arr_cmds_.push_back(c);
-    b_cmds_++;
-
     bool fp32 = rnd(100) < bknobs_.fp32_pct;
     bool acc = fp32 && rnd(100) < bknobs_.acc_pct;
     // partial shapes, half of them next to a word or tile edge
@@ -564,6 +572,19 @@ class Bench {
     int images = !partial ? 16 : edge ? kEdgeImages[rnd(5)] : 1 + rnd(16);
     int features = !partial ? 16 * (1 + rnd(2)) : edge ? kEdgeFeatures[rnd(10)] : 1 + rnd(40);
     int neurons = partial ? 1 + rnd(16) : 16;
+    add_b_cmd(fp32, acc, images, features, neurons);
+  }
+
+  // FC_BWD: columns of N images by 16 features, image tiles outermost
+  void add_b_cmd(bool fp32, bool acc, int images, int features, int neurons) {
+    int cmd = int(arr_cmds_.size());
+    Cmd c;
+    c.tag = arr_tag_;
+    c.mode_b = true;
+    arr_tag_ = (arr_tag_ + 1) % 8;
+    arr_cmds_.push_back(c);
+    b_cmds_++;
+
     int groups = kN == 16 ? 0 : (neurons + kN - 1) / kN - 1;
     int stride = (features + (fp32 ? 7 : 15)) / (fp32 ? 8 : 16);
     int base = kModeBRegion + rnd(kModeBSpan - 16 * stride);
@@ -757,7 +778,8 @@ class Bench {
   // One header or word at C a cycle on the distributor channel, each within its credits. A column's
   // words and vectors follow its header, and its vectors come with random gaps after the tree
   // latency. A mode B command waits for the mode A traffic of earlier commands, and its vectors
-  // keep the command gap of the distributor after those of the previous mode B command.
+  // keep the command gap of the distributor after those of the previous mode B command unless the
+  // knobs drop it.
   void drive_mode_b() {
     top_->dist_wb_b_valid = 0;
     top_->dist_wb_b_head = 0;
@@ -798,7 +820,7 @@ class Bench {
     if (b_vec_col_ < b_head_next_) {
       const BColumn& col = b_cols_[b_vec_col_];
       bool due = cycle_ >= col.head_cycle + kModeBLatency && drains_taken_ >= col.after_drains;
-      if (col.first && b_vec_idx_ == 0 && b_vecs_sent_ > 0)
+      if (bknobs_.command_gap && col.first && b_vec_idx_ == 0 && b_vecs_sent_ > 0)
         due = due && cycle_ >= b_last_vector_ + kModeBCommandGap;
       if (due && rnd(100) >= bknobs_.vec_gap_pct) {
         top_->arr_wb_b_valid = 1;
@@ -1099,8 +1121,22 @@ int main(int argc, char** argv) {
   bench.run(2, 0, 0, frozen_odd, 8, b_mixed);
   bench.run(1, 0, 0, slow_ports, 8, b_full);
 
+  // Mode B without the distributor's command gap, first FC_BWD pairs whose columns finish
+  // together at N < 16 with every grant given, then random shapes among mode A commands
+  BKnobs b_no_gap{50, 0, 0, 0, 100, false};
+  BKnobs b_mixed_no_gap{60, 50, 60, 0, 80, false};
+  bench.column_rate();  // drops the rates of the stalled runs
+  bench.gen_b_pairs();
+  bench.run(0, 0, 0, drain, 0, b_no_gap);
+  double no_gap_rate = bench.column_rate();
+  std::printf("mode B column write rate without the command gap %.3f words per cycle\n",
+              no_gap_rate);
+  if (no_gap_rate < 0.99) std::printf("ERROR: mode B column rate not sustained without the gap\n");
+  bench.run(4, 4, 4, stalls, 12, b_mixed_no_gap);
+
   bench.report();
-  if (bench.errors() || rate < 0.99 || transposed_rate < 0.95 || column_rate < 0.99) {
+  if (bench.errors() || rate < 0.99 || transposed_rate < 0.95 || column_rate < 0.99 ||
+      no_gap_rate < 0.99) {
     std::printf("FAIL tb_wb: %d errors\n", bench.errors());
     return 1;
   }
