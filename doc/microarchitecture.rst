@@ -620,16 +620,20 @@ N = 4 gives four blocks per neuron tile, with cols = 4, 4, 4 and 1, and the seco
 block complete the two words of the row. With ACC set, each block preloads its accumulators from the
 lanes of the target word that it covers.
 
-Mode B results go through qn_wb_b. It fills one of two column buffers with the vectors of a
-header's features (and, for N < 16, adds their neuron groups), then writes the column one word a
-cycle, image by image, adding the words at C with 8 FP32 adders when the header asks for it. Mode B
-therefore keeps full rate for BF16 output, and an FP32 column (two words per image) takes twice as
-many cycles as it has features. The words enter the array port queues of their address bit 0 in
-cycles where the mode A path does not push. The fence of a FC_BWD command goes to both queues only
-after every mode A fence that the distributor has promised so far has been pushed. That includes
-the fences of younger mode A commands already in flight, so a younger mode A command can complete
-before an older FC_BWD command. The scoreboard releases its entries by tag, so this order does not
-matter to it.
+Mode B results go through qn_wb_b. It fills one of two column buffers with the vectors of a header's
+features (and, for N < 16, adds their neuron groups), then writes the column one word a cycle, image
+by image, adding the words at C with 8 FP32 adders when the header asks for it. Mode B therefore
+keeps full rate for BF16 output, and an FP32 column (two words per image) takes twice as many cycles
+as it has features. A column is complete once its last value has landed, either written directly or
+by the group adders one or two adder latencies later. A column that ends in the adders can finish in
+the same cycle as a younger column with fewer neuron groups, or after it. We keep one full flag per
+buffer, set by every path that can finish a column, and drain the buffers in column order, so
+qn_wb_b needs no gap between FC_BWD commands. The words enter the array port queues of their address
+bit 0 in cycles where the mode A path does not push. The fence of a FC_BWD command goes to both
+queues only after every mode A fence that the distributor has promised so far has been pushed. That
+includes the fences of younger mode A commands already in flight, so a younger mode A command can
+complete before an older FC_BWD command. The scoreboard releases its entries by tag, so this order
+does not matter to it.
 
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent

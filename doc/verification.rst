@@ -408,13 +408,17 @@ Unit testbenches
        neuron groups at N = 4, headers and words at C within their credits, and grants slowed to
        5 and 10 percent so that the column queue fills. The testbench adds the group sums as
        ((T0 + T1) + (T2 + T3)) and then the word at C. With every grant given, a column without
-       ACC must write at least 0.99 words a cycle from its first word to its last. The vectors of
-       a FC_BWD command start at least 4·log2 N + N + 1 cycles after those of the previous one,
-       which is the distributor's own gap. qn_wb_b relies on it, because a column finished by the
-       group adders and a column of the next command finished in the same cycle would set only
-       one tile-full flag, and the writeback would hang. A younger mode A command may complete
-       before an older FC_BWD command, because the mode B fence waits for every mode A fence the
-       writeback has been promised, and that is the only reordering accepted.
+       ACC must write at least 0.99 words a cycle from its first word to its last. Most runs start
+       the vectors of a FC_BWD command at least 4·log2 N + N + 1 cycles after those of the previous
+       one, which is the distributor's own gap. Two runs drop that gap. The first sends pairs of
+       FC_BWD commands in which the older one ends in the group adders and the younger one has
+       fewer neuron groups and 1 to 16 features, so that at N = 4 some pairs finish two columns in
+       the same cycle. Its columns must also write at least 0.99 words a cycle. The second mixes
+       random FC_BWD shapes among mode A commands with stalled ports. The bound checker of qn_wb_b
+       counts the columns finished and not yet drained and compares the count with the tile-full
+       flags. A younger mode A command may complete before an older FC_BWD command, because the
+       mode B fence waits for every mode A fence the writeback has been promised, and that is the
+       only reordering accepted.
 
 Simulation speed
 ----------------

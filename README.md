@@ -102,7 +102,7 @@ measured yet (see Known issues).
 | Registers: reset values, access types, PSLVERR, interrupt causes with enables, counters, same-cycle APB and hardware updates | pass | `make test` (regs, regs_*) and `make test-unit` (dv/unit/regs) |
 | Random mixed command streams (every command kind, overlapping scratchpad regions, stores and reloads that hit the same memory beats again between checks, soft resets while commands run including a running COMMIT, random AXI timing, malformed commands, SLVERR and DECERR inside and outside steps, ring fetch errors, non-finite and overflowing gradients) | bit-exact against the model with a scratchpad and master check every 30 commands, sampled array results within the NumPy bound. 135 runs at N = 4 and 20 at N = 16 passed with the final generator | `make test` (stream_*), `make -C dv/tb long` (stream_soak_reset) |
 | Firmware moving RING_TAIL or RING_BASE while a ring fetch is outstanding (ENABLE cleared and set again before the beats return) | only the commands at the new tail run, against the model. Both tests fail on the previous RTL | `make test` (review_tail_move_in_flight, review_base_move_in_flight) |
-| Writeback unit testbench with mode B (FC_BWD) columns: BF16 and FP32, ACC, partial columns, one to four neuron groups, slow and frozen ports | pass at N = 16 and N = 4, column write rate 1.000 words a cycle | `make test-unit` (unit-wb-16, unit-wb-4) |
+| Writeback unit testbench with mode B (FC_BWD) columns: BF16 and FP32, ACC, partial columns, one to four neuron groups, slow and frozen ports, FC_BWD commands with and without the distributor's gap between them | pass at N = 16 and N = 4, column write rate 1.000 words a cycle with and without the gap | `make test-unit` (unit-wb-16, unit-wb-4) |
 | Random single commands on the distributor testbench (K up to 16, COUT up to 64, IN and OUT up to 1,024, OUTER with and without ACC) under five stall profiles | 1,120 runs at N = 4 and N = 16 pass | `dv/unit/dist/sweep.py` on the binary of `make test-unit` |
 | Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4) | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
 | Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100% (2,137 of 2,137, 19 excluded with reasons in dv/cov/exclusions.txt), branches 100% (630 of 630), 32 of 32 cover points hit | `make coverage` |
@@ -136,5 +136,4 @@ measured yet (see Known issues).
 | The whole CI run took 31 min 20 s against the thirty-minute aim | The mutants step took 905 s, most of it the eqy proof of m24 (814 s beside the other mutants, 108 s alone). A stopped layout process held about 17 GB of memory during that run. The run was not repeated without it. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The reset synchronizer model starts released in Verilator, and the testbench pulses rst_n once at time 0 | A random start at 0 leaves the flops behind it unreset until the first clock, which an asynchronous reset in silicon does not. The line is under `ifdef VERILATOR`. Verilator applies an asynchronous reset only on its edge, so the pulse clears the hold flop that gates the unit reset and the first real assertion is an edge on every seed. |
-| qn_wb_b completes one mode B column a cycle and relies on the distributor's gap between FC_BWD commands for it | Two columns finishing in the same cycle would set only one tile-full flag and hang the writeback. The bound checker of qn_wb_b asserts that it never happens, and the writeback unit testbench fires it when the gap is removed. |
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
