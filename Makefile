@@ -71,8 +71,8 @@ test-model:
 	@$(MAKE) -s -C dv/model run BUILD=$(BUILD)/model
 
 # unit testbenches, independent of each other
-UNIT_RUNS := unit-array unit-spad unit-wb-16 unit-wb-4 unit-dist-16 unit-dist-4 unit-vec unit-dma unit-cmd \
-  unit-regs
+UNIT_RUNS := unit-array unit-spad unit-wb-16 unit-wb-4 unit-wbt-16 unit-wbt-4 unit-dist-16 unit-dist-4 \
+  unit-vec unit-dma unit-cmd unit-regs
 
 test-unit:
 	@mkdir -p $(BUILD)/unit
@@ -87,6 +87,9 @@ unit-spad:
 
 unit-wb-%:
 	@$(MAKE) -s -f dv/unit/wb/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/wb run N=$*
+
+unit-wbt-%:
+	@$(MAKE) -s -f dv/unit/wbt/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/unit/wbt run N=$*
 
 unit-dist-%:
 	@$(MAKE) -s -f dv/unit/dist/Makefile run BUILD=$(BUILD)/unit/dist N=$*

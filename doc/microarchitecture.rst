@@ -600,6 +600,46 @@ done. For example, at N = 16 an FP32 group with combine and transpose and words 
 vectors and writes 32 words, rows 0 to 7 of column c at base + c × row_stride and rows 8 to 15 at
 the next address.
 
+The tile store is made of N banks, each a qn_ram_rf of 4N words of 32 bits (a fakeregfile_64x64
+macro with QN_ASAP7_MACROS). Value (row r, column c) of phase p is placed in bank (r + c) mod N at
+address p × N + r. A row then finds its N values in N different banks at one address, and a column
+finds them in N different banks at addresses that step with the bank, so every write and every read
+takes exactly one word of each bank. In both cases lane i of line x sits in bank (x + i) mod N, so
+we rotate a stored row by x lanes on its way to the banks and rotate a read column back by x lanes.
+The orientation only decides which of the two accesses uses the stepped address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access to line x of phase p
+     - Lane i holds
+     - Bank b
+     - Address in bank b
+   * - write in orientation 0, read in orientation 1
+     - row x, column i
+     - (x + i) mod N
+     - p × N + x
+   * - read in orientation 0, write in orientation 1
+     - row i, column x
+     - (x + i) mod N
+     - p × N + (b − x) mod N
+
+For example, at N = 4 column 2 of phase 1 holds rows 0 to 3 in banks 2, 3, 0 and 1 at addresses
+4, 5, 6 and 7, and the next group writes its row 2 of phase 1 to the same four words, lane i going
+to bank (2 + i) mod 4.
+
+A stored row is registered with its bank addresses and written to the banks one cycle after it was
+taken. The write to a line therefore always comes after the read that freed it, since the wrapper
+does not allow a read of a word in the cycle it is written. A bank read takes one cycle, and the
+column is rotated into lane order on its way to the output register, so a column leaves two cycles
+after its read. A vector that is not transposed waits in the write register for one cycle, which
+keeps it behind the columns ahead of it. The first column read of a combine group needs one value of
+the group's last row, which is written in that same cycle in one bank. We skip the read of that bank
+and forward the value from the write register instead. The line metadata (the sequencer's address
+and flags of each line) stays in flops. The store keeps the rate of one column a cycle across
+back-to-back transposed groups, and every vector leaves the store one cycle later than it did with
+the store in flops.
+
 With N < 16 a drained vector fills only part of a word (4 of the 16 BF16 lanes, or half of an
 FP32 word, for N = 4), and the scratchpad has no write mask. The distributor therefore issues the
 column tiles that share a word as consecutive blocks, starting with lane_tile 0, and marks the last

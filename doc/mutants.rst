@@ -226,8 +226,8 @@ hold the same value in every register off the flag's path (lcorr, then &scorr) a
 That leaves the flag itself, which may differ between the copies wherever a discard vector can be.
 pdr alone did not decide the overflow report in over 10 minutes, so the miter asserts the report
 together with the places the flag passes. In each of them (the descriptor queue, the next and
-current group of qn_wb_seq, the combine stages, the lines and output of the transpose store, the
-word and assembly stages of qn_wb_pack, the port entries, the port queues and the request
+current group of qn_wb_seq, the combine stages, the lines, stages and output of the transpose
+store, the word and assembly stages of qn_wb_pack, the port entries, the port queues and the request
 registers) the two copies hold the same flag, or past the screen the same overflow bit, unless
 the entry belongs to a discard descriptor or to a vector or word that neither writes nor is
 transposed.

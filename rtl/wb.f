@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/qn_fifo.v
 rtl/common/qn_rr_arb.v
+rtl/common/qn_ram_rf.v
 rtl/common/qn_fp_add.v
 rtl/common/qn_f32_to_bf16.v
 rtl/wb/qn_wb_screen.v

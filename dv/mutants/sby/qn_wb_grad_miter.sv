@@ -233,8 +233,8 @@ module qn_wb_grad_miter #(
            g_copy[1].u_wb.u_combine.second_track[i][META_GRAD]);
     end
     for (i = 0; i < LINES; i = i + 1) begin : g_line
-      assign line_agree[i] = g_copy[0].u_wb.u_transpose.line_meta[i][META_GRAD] ==
-          g_copy[1].u_wb.u_transpose.line_meta[i][META_GRAD];
+      assign line_agree[i] = g_copy[0].u_wb.u_transpose.line_meta[i*WORD_META_W+META_GRAD] ==
+          g_copy[1].u_wb.u_transpose.line_meta[i*WORD_META_W+META_GRAD];
     end
     for (i = 0; i < 4; i = i + 1) begin : g_port_queue
       assign port_queue_agree[i] =
@@ -283,9 +283,15 @@ module qn_wb_grad_miter #(
        (g_copy[0].u_wb.u_combine.second_meta_s6[META_GRAD] ==
         g_copy[1].u_wb.u_combine.second_meta_s6[META_GRAD]));
 
-  wire transpose_agree = !g_copy[0].u_wb.u_transpose.out_meta[META_WRITE] ||
-      (g_copy[0].u_wb.u_transpose.out_meta[META_GRAD] ==
-       g_copy[1].u_wb.u_transpose.out_meta[META_GRAD]);
+  wire transpose_agree =
+      (g_copy[0].u_wb.u_transpose.read_meta_s1[META_GRAD] ==
+       g_copy[1].u_wb.u_transpose.read_meta_s1[META_GRAD]) &&
+      (!g_copy[0].u_wb.u_transpose.pass_meta_s1[META_WRITE] ||
+       (g_copy[0].u_wb.u_transpose.pass_meta_s1[META_GRAD] ==
+        g_copy[1].u_wb.u_transpose.pass_meta_s1[META_GRAD])) &&
+      (!g_copy[0].u_wb.u_transpose.out_meta[META_WRITE] ||
+       (g_copy[0].u_wb.u_transpose.out_meta[META_GRAD] ==
+        g_copy[1].u_wb.u_transpose.out_meta[META_GRAD]));
 
   wire entry_agree =
       (!g_copy[0].u_wb.u_pack.entry_word[0] ||
