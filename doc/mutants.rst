@@ -232,14 +232,15 @@ registers) the two copies hold the same flag, or past the screen the same overfl
 the entry belongs to a discard descriptor or to a vector or word that neither writes nor is
 transposed.
 These are assertions, not assumptions, so they only add to what is proved. pdr proves the whole
-property at frame 18 in under 3 seconds, and every other output is merged away before pdr starts.
+property at frame 20 in under 3 seconds, and every other output is merged away before pdr starts.
 The task takes about 9 minutes on one core, most of it in Yosys building the AIG.
 
 The task ``check`` gives copy B the free flag on the descriptors that are not discarded and asserts
-only the overflow report. bmc3 finds a counterexample at frame 24, so the miter can fail. The task
+only the overflow report. bmc3 finds a counterexample at frame 25, so the miter can fail. The task
 ``prove_n16`` is the same proof at N = 16, where qn_wb_pack has no assembly stage. It passed once
-in 21 minutes (twice the latches of N = 4), also at frame 18. dv/mutants/prove.sh runs only
-``prove``, on the RTL as it is, after checking that the row still applies.
+in 21 minutes (twice the latches of N = 4), at frame 18, when the transpose tile store was still
+in flops. dv/mutants/prove.sh runs only ``prove``, on the RTL as it is, after checking that the row
+still applies.
 
 eqy could not prove this row. It proves each partition by induction from any state, including
 queue and pipeline contents that no run reaches. On qn_wb_pack alone every base case to depth 8
