@@ -628,8 +628,8 @@ For example, at N = 4 column 2 of phase 1 holds rows 0 to 3 in banks 2, 3, 0 and
 4, 5, 6 and 7, and the next group writes its row 2 of phase 1 to the same four words, lane i going
 to bank (2 + i) mod 4.
 
-A stored row is registered with its bank addresses and written to the banks one cycle after it was
-taken. The write to a line therefore always comes after the read that freed it, since the wrapper
+A stored row is rotated into bank order, registered, and written to the banks one cycle after it
+was taken. The write to a line therefore always comes after the read that freed it, since the wrapper
 does not allow a read of a word in the cycle it is written. A bank read takes one cycle, and the
 column is rotated into lane order on its way to the output register, so a column leaves two cycles
 after its read. A vector that is not transposed waits in the write register for one cycle, which
