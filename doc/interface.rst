@@ -324,6 +324,15 @@ any command is queued, in flight or being discarded. IN_STEP is set between an a
 and the end of its COMMIT. STEP_FAULTED is set when the open step will be skipped. COMMITTING is set
 while a COMMIT runs.
 
+A read samples its register at the clock edge that ends the setup phase (PSEL high, PENABLE low),
+and apb_prdata and apb_pslverr are driven from registers in the access phase. An update that takes
+effect at that edge or later, whether by hardware or by an APB write, is seen only by the next read.
+A write takes effect at the edge that ends its access phase, so a read issued back to back after a
+write returns the written value. The copy of the upper counter half by a _LO read is made at the
+same edge as the sample. For example, if STEP_DONE is raised in the setup cycle of an IRQ_STATUS
+read, or in its access cycle, that read returns bit 0 clear and the following read returns it set.
+A cause raised in the cycle before the setup cycle is returned by the read.
+
 Where an APB write and a hardware update meet on one register in the same cycle, the outcome is:
 
 .. list-table::

@@ -51,14 +51,20 @@ module qn_regs_chk (
       apb_pslverr |-> apb_psel && apb_penable && apb_pready)
   else $error("qn_regs: PSLVERR outside an access phase");
 
+  // read data and PSLVERR are registered at the end of the setup phase
   a_unaligned_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-      apb_psel && apb_penable && apb_paddr[1:0] != 2'd0 |-> apb_pslverr)
+      apb_psel && !apb_penable && apb_paddr[1:0] != 2'd0 |=> apb_pslverr)
   else $error("qn_regs: unaligned access without PSLVERR");
 
   a_error_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_prdata == 32'd0)
   else $error("qn_regs: unmapped read returned data");
+
+  a_data_only_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(apb_psel && apb_penable && !apb_pwrite) |-> apb_prdata == 32'd0)
+  else $error("qn_regs: PRDATA not zero outside a read access phase");
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !apb_pready)

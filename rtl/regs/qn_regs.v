@@ -1,8 +1,8 @@
 // APB register file with the interrupt and the performance counters.
-// Registers answer in the access phase with no wait state. Hardware events set interrupt causes
-// and win over a write-one-to-clear in the same cycle. Loss-scale writes are held here and taken
-// by the update unit at the next STEP_BEGIN, and the health record is latched in one cycle at
-// STEP_DONE so that a soft reset of the units keeps it.
+// A read is decoded in the setup phase and its data and PSLVERR are registered at the edge that
+// ends it, so the access phase still needs no wait state. Hardware events set interrupt causes
+// and win over a write-one-to-clear in the same cycle. Loss-scale writes are held until the next
+// STEP_BEGIN, and the health record is latched at STEP_DONE so that a soft reset keeps it.
 module qn_regs #(
     parameter integer MAC_W = 9
 ) (
@@ -111,18 +111,30 @@ module qn_regs #(
   reg  [ 1:0] restore_state;
   reg  [15:0] kept_tail;
   wire        restoring = (restore_state != RESTORE_IDLE);
-  wire        soft_resetting = cmd_regs_soft_reset_busy || restoring;
+  // The command processor raises its busy flag one cycle after the CTRL write, and a read
+  // right behind that write samples in this gap, so we count the request pulse in too.
+  wire        soft_resetting = regs_cmd_soft_reset || cmd_regs_soft_reset_busy || restoring;
 
   assign regs_cmd_ring_base = ring_base;
   assign regs_upd_rec_base  = rec_base;
 
   // access decode
+  // Every cycle of a transfer before its last one samples the read, which without wait states
+  // is exactly the setup cycle. After reset the first access phase can wait once, and we sample
+  // again at its end to keep the data.
   wire        access = apb_psel && apb_penable && apb_pready;
   wire        write = access && apb_pwrite;
-  wire        read = access && !apb_pwrite;
+  wire        capture = apb_psel && !access;
+  wire        read = capture && !apb_pwrite;
   wire [11:0] offset = apb_paddr;
   reg         mapped;
   reg  [31:0] read_value;
+
+  // The fetch unit takes a tail write one cycle after the APB write, so we return the written
+  // value in that cycle to keep a read behind the write coherent.
+  wire [15:0] tail_mask = ~(16'hFFFF << regs_cmd_ring_log2);
+  wire [15:0] tail_value = restoring ? kept_tail :
+                           regs_cmd_tail_wr ? (regs_cmd_tail_wdata & tail_mask) : cmd_regs_tail;
 
   always @(*) begin
     mapped     = 1'b1;
@@ -143,7 +155,7 @@ module qn_regs #(
       QN_REG_RING_BASE_HI: read_value = {24'd0, ring_base[39:32]};
       QN_REG_RING_LOG2:    read_value = {27'd0, regs_cmd_ring_log2};
       QN_REG_RING_HEAD:    read_value = {16'd0, regs_cmd_head};
-      QN_REG_RING_TAIL:    read_value = {16'd0, restoring ? kept_tail : cmd_regs_tail};
+      QN_REG_RING_TAIL:    read_value = {16'd0, tail_value};
       QN_REG_ERR_INDEX:    read_value = {16'd0, err_index};
       QN_REG_ERR_CAUSE:    read_value = {24'd0, err_cause};
       QN_REG_IRQ_STATUS:   read_value = {{(32 - QN_IRQ_W) {1'b0}}, irq_status};
@@ -174,11 +186,6 @@ module qn_regs #(
     endcase
   end
 
-  always @(*) begin
-    apb_prdata  = (read && mapped) ? read_value : 32'd0;
-    apb_pslverr = access && !mapped;
-  end
-
   wire write_ok = write && mapped;
   wire [QN_IRQ_W-1:0] irq_events;
   assign irq_events[QN_IRQ_STEP_DONE]    = upd_regs_step_done;
@@ -197,6 +204,8 @@ module qn_regs #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_pready          <= 1'b0;
+      apb_prdata          <= 32'd0;
+      apb_pslverr         <= 1'b0;
       irq                 <= 1'b0;
       regs_cmd_enable     <= 1'b0;
       ring_base           <= 32'd0;
@@ -236,6 +245,8 @@ module qn_regs #(
       kept_tail           <= 16'd0;
     end else begin
       apb_pready          <= 1'b1;
+      apb_prdata          <= (read && mapped) ? read_value : 32'd0;
+      apb_pslverr         <= capture && !mapped;
       irq                 <= |(irq_status & irq_enable);
       regs_cmd_tail_wr    <= 1'b0;
       regs_cmd_abort      <= 1'b0;

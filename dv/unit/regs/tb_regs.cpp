@@ -115,19 +115,24 @@ class Bench {
     clear_pulses();
   }
 
-  // One APB transfer. same_cycle runs with the access phase driven, before its clock edge, so
-  // hardware inputs can meet the write in that cycle.
+  uint64_t cycle() const { return cycle_; }
+
+  // One APB transfer. setup_cycle and access_cycle run with their phase driven, before the
+  // clock edge that ends it, so hardware inputs can change in that cycle.
   uint32_t access(uint32_t addr, bool write, uint32_t data, bool* error,
-                  const std::function<void()>& same_cycle = nullptr) {
+                  const std::function<void()>& access_cycle = nullptr,
+                  const std::function<void()>& setup_cycle = nullptr) {
     top_->apb_paddr = addr;
     top_->apb_pwrite = write;
     top_->apb_pwdata = write ? data : 0;
     top_->apb_psel = 1;
     top_->apb_penable = 0;
+    if (setup_cycle) setup_cycle();
     top_->eval();
+    check(!top_->apb_pslverr && top_->apb_prdata == 0, "PSLVERR or PRDATA set in the setup phase");
     tick();
     top_->apb_penable = 1;
-    if (same_cycle) same_cycle();
+    if (access_cycle) access_cycle();
     top_->eval();
     check(top_->apb_pready, "PREADY low in the access phase");
     uint32_t value = top_->apb_prdata;
@@ -137,19 +142,21 @@ class Bench {
     top_->apb_penable = 0;
     top_->apb_pwrite = 0;
     top_->eval();
+    check(!top_->apb_pslverr && top_->apb_prdata == 0, "PSLVERR or PRDATA set after the transfer");
     return value;
   }
 
-  uint32_t read(uint32_t addr) {
+  uint32_t read(uint32_t addr, const std::function<void()>& setup_cycle = nullptr,
+                const std::function<void()>& access_cycle = nullptr) {
     bool error;
-    uint32_t value = access(addr, false, 0, &error);
+    uint32_t value = access(addr, false, 0, &error, access_cycle, setup_cycle);
     check(!error, "PSLVERR on a read of a mapped register");
     return value;
   }
 
-  void write(uint32_t addr, uint32_t data, const std::function<void()>& same_cycle = nullptr) {
+  void write(uint32_t addr, uint32_t data, const std::function<void()>& access_cycle = nullptr) {
     bool error;
-    access(addr, true, data, &error, same_cycle);
+    access(addr, true, data, &error, access_cycle);
     check(!error, "PSLVERR on a write of a mapped register");
   }
 
@@ -335,6 +342,87 @@ void counters(Bench& b) {
   b.expect(b.read(QN_REG_PERF_MAC_LO), 0, "PERF_MAC_LO after a clear in a busy cycle");
 }
 
+// A read returns the register as it was in its setup cycle. An update that takes effect at the
+// edge ending the setup cycle, or later, shows only in the next read.
+void read_timing(Bench& b) {
+  Vqn_regs* t = b.top();
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+
+  // cause set in the cycle before the setup cycle
+  t->upd_regs_step_skipped = 1;
+  t->eval();
+  b.tick();
+  b.expect(b.read(QN_REG_IRQ_STATUS), QN_IRQ_STEP_SKIPPED, "IRQ_STATUS set before the setup cycle");
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+
+  // cause set in the setup cycle
+  b.expect(b.read(QN_REG_IRQ_STATUS, [t] { t->upd_regs_step_skipped = 1; }), 0,
+           "IRQ_STATUS set in the setup cycle");
+  b.expect(b.read(QN_REG_IRQ_STATUS), QN_IRQ_STEP_SKIPPED, "IRQ_STATUS on the read after");
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+
+  // cause set in the access cycle
+  b.expect(b.read(QN_REG_IRQ_STATUS, nullptr, [t] { t->cmd_regs_fetch_halt = 1; }), 0,
+           "IRQ_STATUS set in the access cycle");
+  b.expect(b.read(QN_REG_IRQ_STATUS), QN_IRQ_FETCH_HALT, "IRQ_STATUS on the read after");
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+
+  // health record latched before, in and after the setup cycle
+  auto step_done = [t](uint32_t step) {
+    return [t, step] {
+      t->upd_regs_h_step = step;
+      t->upd_regs_step_done = 1;
+    };
+  };
+  step_done(40)();
+  t->eval();
+  b.tick();
+  b.expect(b.read(QN_REG_H_STEP), 40, "H_STEP latched before the setup cycle");
+  b.expect(b.read(QN_REG_H_STEP, step_done(41)), 40, "H_STEP latched in the setup cycle");
+  b.expect(b.read(QN_REG_H_STEP), 41, "H_STEP on the read after");
+  b.expect(b.read(QN_REG_H_STEP, nullptr, step_done(42)), 41, "H_STEP latched in the access cycle");
+  b.expect(b.read(QN_REG_H_STEP), 42, "H_STEP on the read after");
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+
+  // back-to-back write then read
+  b.write(QN_REG_LS_INTERVAL, 77);
+  b.expect(b.read(QN_REG_LS_INTERVAL), 77, "LS_INTERVAL read right after its write");
+  b.write(QN_REG_LS_INTERVAL, QN_LS_INTERVAL_RESET);
+
+  // unmapped read has PSLVERR only in its access phase
+  bool error = false;
+  b.access(0x0FC, false, 0, &error, nullptr, [t] { t->upd_regs_step_done = 1; });
+  b.check(error, "no PSLVERR on a read of 0x0FC");
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+}
+
+// LO then HI with the carry into the upper half at the edge that ends the LO setup cycle
+void counter_pair(Bench& b) {
+  Vqn_regs* t = b.top();
+  const uint64_t step = 500;
+  const uint64_t target = (uint64_t(1) << 32) - step;
+  b.write(QN_REG_PERF_CTRL, QN_PERF_CLEAR);
+  uint64_t start = b.cycle();
+  t->dist_regs_macs = step;
+  while (step * (b.cycle() - start) < target) b.tick();
+
+  uint64_t setup = 0;
+  uint32_t low = b.read(QN_REG_PERF_MAC_LO, [&] { setup = b.cycle(); });
+  uint32_t high = b.read(QN_REG_PERF_MAC_HI);
+  uint64_t expected = step * (setup - start);
+  b.check(expected >> 32 == 0 && (expected + step) >> 32 == 1,
+          "PERF_MAC did not carry at the LO sampling edge");
+  b.expect(low, uint32_t(expected), "PERF_MAC_LO sampled in its setup cycle");
+  b.expect(high, uint32_t(expected >> 32), "PERF_MAC_HI after the LO read");
+
+  low = b.read(QN_REG_PERF_MAC_LO, [&] { setup = b.cycle(); });
+  high = b.read(QN_REG_PERF_MAC_HI);
+  expected = step * (setup - start);
+  b.expect(low, uint32_t(expected), "PERF_MAC_LO after the carry");
+  b.expect(high, uint32_t(expected >> 32), "PERF_MAC_HI after the carry");
+  t->dist_regs_macs = 0;
+}
+
 void loss_scale(Bench& b) {
   Vqn_regs* t = b.top();
 
@@ -385,6 +473,21 @@ void ring_tail(Bench& b) {
   t->cmd_regs_soft_reset_busy = 0;
   b.tick();
 
+  // The command processor takes the tail one cycle after the write, so a read right behind the
+  // write sees the masked value before cmd_regs_tail moves.
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MIN);
+  b.write(QN_REG_RING_TAIL, 0x15);
+  b.expect(b.read(QN_REG_RING_TAIL), 5, "RING_TAIL read right after its write");
+  t->cmd_regs_tail = 5;
+  b.expect(b.read(QN_REG_RING_TAIL), 5, "RING_TAIL read from the command processor");
+  t->cmd_regs_tail = 0;
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MAX);
+
+  // STATUS.SOFT_RESET is set for a read right behind the CTRL write
+  b.write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  b.expect(b.read(QN_REG_STATUS) & QN_STAT_SOFT_RESET, QN_STAT_SOFT_RESET,
+           "STATUS.SOFT_RESET read right after the request");
+
   // a soft reset clears ENABLE against a write of 1 in the same cycle
   b.write(QN_REG_CTRL, QN_CTRL_ENABLE, [t] { t->cmd_regs_enable_clear = 1; });
   b.expect(b.read(QN_REG_CTRL), 0, "CTRL.ENABLE after a write that met a soft reset");
@@ -415,6 +518,8 @@ int main(int argc, char** argv) {
   access_types(bench);
   interrupts(bench);
   counters(bench);
+  read_timing(bench);
+  counter_pair(bench);
   loss_scale(bench);
   ring_tail(bench);
   errors(bench);
