@@ -167,73 +167,134 @@ module qn_array #(
     end
   end
 
-  // Preload path to the top of the chains
+  // Preload path to the top of the chains, with a copy of the shift enable per lane
   reg [ENTRY_W-1:0] pre_l1;
   reg [ENTRY_W-1:0] pre_l2;
 
   always @(posedge clk) begin
     if (shift_go) pre_l1 <= {dist_arr_pre_full, dist_arr_pre_data};
-    if (shift_pipe[0]) pre_l2 <= pre_l1;
   end
 
   // Fan-out level one
-  reg [N*16-1:0] row_data_l1[0:GROUPS-1];
-  reg [N-1:0] row_act_l1[0:GROUPS-1];
-  reg [N-1:0] stat_load_l1[0:GROUPS-1];
-  reg [N*16-1:0] col_data_l1[0:GROUPS-1];
-  reg [N-1:0] col_act_l1[0:GROUPS-1];
-  reg [GROUPS*GROUPS-1:0] valid_l1;
-  reg [GROUPS*GROUPS-1:0] mode_l1;
-  reg [GROUPS*GROUPS-1:0] tree_l1;
-  reg [GROUPS*GROUPS-1:0] swap_l1;
-  reg [GROUPS*GROUPS-1:0] shift_l1;
-  reg [PHASE_W-1:0] phase_l1[0:GROUPS*GROUPS-1];
-  reg [GROUPS-1:0] restart_l1;
+  // Yosys merges flops that share their inputs, which left one flop of each kind driving every
+  // PE. We put every copy in its own process with the keep attribute, so each one keeps its own
+  // PEs. The mode bit selects all 16 operand bits inside a PE, so it gets a copy per row of a
+  // group where the other controls get one per block.
+  wire [N*16-1:0] row_data_l1[0:GROUPS-1];
+  wire [N-1:0] row_act_l1[0:GROUPS-1];
+  wire [N-1:0] stat_load_l1[0:GROUPS-1];
+  wire [N-1:0] mode_l1[0:GROUPS-1];
+  wire [N*16-1:0] col_data_l1[0:GROUPS-1];
+  wire [N-1:0] col_act_l1[0:GROUPS-1];
+  wire [GROUPS*GROUPS-1:0] valid_l1;
+  wire [GROUPS*GROUPS-1:0] tree_l1;
+  wire [GROUPS*GROUPS-1:0] swap_l1;
+  wire [GROUPS*GROUPS-1:0] shift_l1;
+  wire [PHASE_W-1:0] phase_l1[0:GROUPS*GROUPS-1];
+  wire [GROUPS-1:0] restart_l1;
 
   wire [N-1:0] stat_row_onehot = {{(N - 1) {1'b0}}, dist_arr_stat_load} << dist_arr_stat_row;
 
-  integer group;
+  genvar copy, row, col;
 
-  always @(posedge clk) begin
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      row_data_l1[group] <= dist_arr_row_data;
-      col_data_l1[group] <= dist_arr_col_data;
-    end
-  end
+  generate
+    for (copy = 0; copy < GROUPS; copy = copy + 1) begin : g_group_l1
+      reg [N*16-1:0] row_data;
+      reg [N*16-1:0] col_data;
+      reg [N-1:0] row_act;
+      reg [N-1:0] col_act;
+      reg [N-1:0] stat_load;
+      reg restart;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        row_act_l1[group]   <= {N{1'b0}};
-        col_act_l1[group]   <= {N{1'b0}};
-        stat_load_l1[group] <= {N{1'b0}};
+      (* keep *)
+      always @(posedge clk) begin
+        row_data <= dist_arr_row_data;
+        col_data <= dist_arr_col_data;
       end
-      for (group = 0; group < GROUPS * GROUPS; group = group + 1) begin
-        phase_l1[group] <= {PHASE_W{1'b0}};
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          row_act   <= {N{1'b0}};
+          col_act   <= {N{1'b0}};
+          stat_load <= {N{1'b0}};
+          restart   <= 1'b0;
+        end else begin
+          row_act   <= dist_arr_row_act;
+          col_act   <= dist_arr_col_act;
+          stat_load <= stat_row_onehot;
+          restart   <= restart_now;
+        end
       end
-      valid_l1 <= {(GROUPS * GROUPS) {1'b0}};
-      mode_l1 <= {(GROUPS * GROUPS) {1'b0}};
-      tree_l1 <= {(GROUPS * GROUPS) {1'b0}};
-      swap_l1 <= {(GROUPS * GROUPS) {1'b0}};
-      shift_l1 <= {(GROUPS * GROUPS) {1'b0}};
-      restart_l1 <= {GROUPS{1'b0}};
-    end else begin
-      for (group = 0; group < GROUPS; group = group + 1) begin
-        row_act_l1[group]   <= dist_arr_row_act;
-        col_act_l1[group]   <= dist_arr_col_act;
-        stat_load_l1[group] <= stat_row_onehot;
+
+      assign row_data_l1[copy]  = row_data;
+      assign col_data_l1[copy]  = col_data;
+      assign row_act_l1[copy]   = row_act;
+      assign col_act_l1[copy]   = col_act;
+      assign stat_load_l1[copy] = stat_load;
+      assign restart_l1[copy]   = restart;
+
+      for (row = 0; row < N; row = row + 1) begin : g_row_mode
+        reg mode;
+
+        (* keep *)
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) mode <= 1'b0;
+          else mode <= dist_arr_mode;
+        end
+
+        assign mode_l1[copy][row] = mode;
       end
-      for (group = 0; group < GROUPS * GROUPS; group = group + 1) begin
-        phase_l1[group] <= phase_now;
-      end
-      valid_l1 <= {(GROUPS * GROUPS) {dist_arr_valid}};
-      mode_l1 <= {(GROUPS * GROUPS) {dist_arr_mode}};
-      tree_l1 <= {(GROUPS * GROUPS) {tree_now}};
-      swap_l1 <= {(GROUPS * GROUPS) {swap_now}};
-      shift_l1 <= {(GROUPS * GROUPS) {shift_go}};
-      restart_l1 <= {GROUPS{restart_now}};
     end
-  end
+
+    for (copy = 0; copy < GROUPS * GROUPS; copy = copy + 1) begin : g_block_l1
+      reg valid;
+      reg tree;
+      reg swap;
+      reg shift;
+      reg [PHASE_W-1:0] phase;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          valid <= 1'b0;
+          tree  <= 1'b0;
+          swap  <= 1'b0;
+          shift <= 1'b0;
+          phase <= {PHASE_W{1'b0}};
+        end else begin
+          valid <= dist_arr_valid;
+          tree  <= tree_now;
+          swap  <= swap_now;
+          shift <= shift_go;
+          phase <= phase_now;
+        end
+      end
+
+      assign valid_l1[copy] = valid;
+      assign tree_l1[copy]  = tree;
+      assign swap_l1[copy]  = swap;
+      assign shift_l1[copy] = shift;
+      assign phase_l1[copy] = phase;
+    end
+
+    for (copy = 0; copy < N; copy = copy + 1) begin : g_pre_lane
+      reg shift;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) shift <= 1'b0;
+        else shift <= shift_go;
+      end
+
+      always @(posedge clk) begin
+        if (shift) begin
+          pre_l2[copy*32+:32] <= pre_l1[copy*32+:32];
+          pre_l2[N*32+copy]   <= pre_l1[N*32+copy];
+        end
+      end
+    end
+  endgenerate
 
   // PE grid
   wire [31:0] product[0:N-1][0:N-1];
@@ -242,8 +303,6 @@ module qn_array #(
   wire sum_empty[0:N-1][0:N-1];
   wire [31:0] chain_value[0:N][0:N-1];
   wire chain_full[0:N][0:N-1];
-
-  genvar row, col;
 
   generate
     for (col = 0; col < N; col = col + 1) begin : g_col
@@ -288,7 +347,7 @@ module qn_array #(
             .col_data_l1    (col_data_l1[row/GROUP][col*16+:16]),
             .col_act_l1     (col_act_l1[row/GROUP][col]),
             .valid_l1       (valid_l1[BLOCK]),
-            .mode_l1        (mode_l1[BLOCK]),
+            .mode_l1        (mode_l1[col/GROUP][row]),
             .stat_load_l1   (stat_load_l1[col/GROUP][row]),
             .tree_l1        (tree_l1[BLOCK]),
             .swap_l1        (swap_l1[BLOCK]),
@@ -340,16 +399,22 @@ module qn_array #(
   assign arr_wb_data  = out_entry[0][N*32-1:0];
   assign arr_wb_full  = out_entry[0][ENTRY_W-1:N*32];
 
-  // Mode B output
-  integer lane;
+  // Mode B output, with a copy of the capture strobe per lane
+  generate
+    for (col = 0; col < N; col = col + 1) begin : g_b_lane
+      reg capture;
 
-  always @(posedge clk) begin
-    if (b_capture) begin
-      for (lane = 0; lane < N; lane = lane + 1) begin
-        arr_wb_b_data[lane*32+:32] <= sum_empty[N-1][lane] ? 32'd0 : sum[N-1][lane];
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) capture <= 1'b0;
+        else capture <= b_out_delay[B_OUT_LAT-2];
+      end
+
+      always @(posedge clk) begin
+        if (capture) arr_wb_b_data[col*32+:32] <= sum_empty[N-1][col] ? 32'd0 : sum[N-1][col];
       end
     end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) arr_wb_b_valid <= 1'b0;
