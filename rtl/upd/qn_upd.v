@@ -178,6 +178,13 @@ module qn_upd (
   wire norm_done;
   wire [QN_FP32_W-1:0] norm_value;
   wire [QN_FP32_W-1:0] norm_clip;
+  wire norm_busy;
+  wire [QN_FP32_W-1:0] norm_add_a;
+  wire [QN_FP32_W-1:0] norm_add_b;
+  wire [QN_FP32_W-1:0] norm_mul_a;
+  wire [QN_FP32_W-1:0] norm_mul_b;
+  wire [QN_FP32_W-1:0] add_sum;
+  wire [QN_FP32_W-1:0] mul_product;
 
   // screening reports are registered first, because they arrive late from the ports
   reg [SCREEN_WORDS_W-1:0] screen_words_q;
@@ -268,6 +275,13 @@ module qn_upd (
       .partial_sum2     (partial_sum2),
       .partial_sum3     (partial_sum3),
       .pass_two_done    (pass_two_done),
+      .norm_busy        (norm_busy),
+      .norm_add_a       (norm_add_a),
+      .norm_add_b       (norm_add_b),
+      .norm_mul_a       (norm_mul_a),
+      .norm_mul_b       (norm_mul_b),
+      .add_sum          (add_sum),
+      .mul_product      (mul_product),
       .upd_spad_rd_req  (upd_spad_rd_req),
       .upd_spad_rd_addr (upd_spad_rd_addr),
       .spad_upd_rd_gnt  (spad_upd_rd_gnt),
@@ -292,7 +306,14 @@ module qn_upd (
       .clip_threshold(regs_upd_clip),
       .done          (norm_done),
       .norm_value    (norm_value),
-      .clip_factor   (norm_clip)
+      .clip_factor   (norm_clip),
+      .busy          (norm_busy),
+      .add_in_a      (norm_add_a),
+      .add_in_b      (norm_add_b),
+      .add_sum       (add_sum),
+      .mul_in_a      (norm_mul_a),
+      .mul_in_b      (norm_mul_b),
+      .mul_product   (mul_product)
   );
 
   // input registers

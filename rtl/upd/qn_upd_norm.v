@@ -1,8 +1,8 @@
 // Gradient norm and clip factor of COMMIT.
 // We combine the four pass 1 partial sums, take the reciprocal square root from a seed table and
-// three Newton iterations, and form norm = x * r and clip = min(1, c * r). One FP32 adder and one
-// FP32 multiplier are shared by a short sequence of dependent operations, each waiting for its
-// result, because this runs once per COMMIT.
+// three Newton iterations, and form norm = x * r and clip = min(1, c * r). The sequence borrows the
+// FP32 adder and multiplier of the walker, which are idle while it runs, and issues one dependent
+// operation at a time, each waiting for its result, because this runs once per COMMIT.
 module qn_upd_norm (
     clk,
     rst_n,
@@ -14,7 +14,14 @@ module qn_upd_norm (
     clip_threshold,
     done,
     norm_value,
-    clip_factor
+    clip_factor,
+    busy,
+    add_in_a,
+    add_in_b,
+    add_sum,
+    mul_in_a,
+    mul_in_b,
+    mul_product
 );
 
   `include "qn_params.vh"
@@ -77,6 +84,15 @@ module qn_upd_norm (
   output reg [QN_FP32_W-1:0] norm_value;
   output reg [QN_FP32_W-1:0] clip_factor;
 
+  // borrowed FP32 units
+  output wire busy;
+  output reg [QN_FP32_W-1:0] add_in_a;
+  output reg [QN_FP32_W-1:0] add_in_b;
+  input wire [QN_FP32_W-1:0] add_sum;
+  output reg [QN_FP32_W-1:0] mul_in_a;
+  output reg [QN_FP32_W-1:0] mul_in_b;
+  input wire [QN_FP32_W-1:0] mul_product;
+
   reg [STATE_W-1:0] state;
   reg [WAIT_COUNT_W-1:0] wait_count;
   reg issued;
@@ -91,12 +107,7 @@ module qn_upd_norm (
   reg [QN_FP32_W-1:0] estimate;
   reg [QN_FP32_W-1:0] interim;
 
-  reg [QN_FP32_W-1:0] add_in_a;
-  reg [QN_FP32_W-1:0] add_in_b;
-  reg [QN_FP32_W-1:0] mul_in_a;
-  reg [QN_FP32_W-1:0] mul_in_b;
-  wire [QN_FP32_W-1:0] add_sum;
-  wire [QN_FP32_W-1:0] mul_product;
+  assign busy = (state != ST_IDLE);
 
   wire op_is_add = (state == ST_ADD_LOW) || (state == ST_ADD_HIGH) || (state == ST_ADD_TOTAL) ||
       (state == ST_SUBTRACT);
@@ -172,22 +183,6 @@ module qn_upd_norm (
       end
     endcase
   end
-
-  qn_fp_add u_add (
-      .clk    (clk),
-      .en     (1'b1),
-      .in_a   (add_in_a),
-      .in_b   (add_in_b),
-      .out_sum(add_sum)
-  );
-
-  qn_fp_mul u_mul (
-      .clk        (clk),
-      .en         (1'b1),
-      .in_a       (mul_in_a),
-      .in_b       (mul_in_b),
-      .out_product(mul_product)
-  );
 
   // operation timing
   always @(posedge clk or negedge rst_n) begin

@@ -2,7 +2,8 @@
 // The walker reads the commit table one entry at a time and streams the entry's gradient words
 // (and in pass 2 its master words) into a landing FIFO with reserved room. A serializer feeds one
 // element a cycle. Pass 1 squares the descaled gradient into four partial sums that circulate
-// through one adder, each element entering in the slot of its phase (j mod 4).
+// through one adder, each element entering in the slot of its phase (j mod 4). The two multipliers
+// and the adder also serve the step factor, pass 2 and the norm sequence, which never overlap.
 module qn_upd_pass (
     clk,
     rst_n,
@@ -22,6 +23,13 @@ module qn_upd_pass (
     partial_sum2,
     partial_sum3,
     pass_two_done,
+    norm_busy,
+    norm_add_a,
+    norm_add_b,
+    norm_mul_a,
+    norm_mul_b,
+    add_sum,
+    mul_product,
     upd_spad_rd_req,
     upd_spad_rd_addr,
     spad_upd_rd_gnt,
@@ -119,6 +127,15 @@ module qn_upd_pass (
   output reg [QN_FP32_W-1:0] partial_sum3;
   output reg pass_two_done;
 
+  // norm sequence on the shared units
+  input wire norm_busy;
+  input wire [QN_FP32_W-1:0] norm_add_a;
+  input wire [QN_FP32_W-1:0] norm_add_b;
+  input wire [QN_FP32_W-1:0] norm_mul_a;
+  input wire [QN_FP32_W-1:0] norm_mul_b;
+  output wire [QN_FP32_W-1:0] add_sum;
+  output wire [QN_FP32_W-1:0] mul_product;
+
   // scratchpad read port
   output reg upd_spad_rd_req;
   output reg [QN_SPAD_AW-1:0] upd_spad_rd_addr;
@@ -150,7 +167,6 @@ module qn_upd_pass (
   reg [KIND_W-1:0] read_kind;
   reg [SCALE_COUNT_W-1:0] scale_count;
   reg [QN_FP32_W-1:0] eta_clip;
-  wire [QN_FP32_W-1:0] scale_product;
   reg [QN_FP32_W-1:0] step_factor;
   reg [QN_SPAD_AW-1:0] master_base;
   reg [QN_SPAD_AW-1:0] copy_base;
@@ -329,34 +345,16 @@ module qn_upd_pass (
   // must be a multiple of four so that phase j lands in partial sum j.
   localparam integer SQUARE_DELAY = 2 * QN_FMUL_LAT;
 
-  wire [QN_FP32_W-1:0] descaled;
   wire [QN_FP32_W-1:0] square;
-  wire [QN_FP32_W-1:0] partial_sum;
   reg [SQUARE_DELAY-1:0] square_valid;
   reg [CLEAR_W-1:0] clear_count;
-
-  qn_fp_mul u_descale (
-      .clk        (clk),
-      .en         (1'b1),
-      .in_a       (grad_s0),
-      .in_b       (descale_factor),
-      .out_product(descaled)
-  );
 
   qn_fp_mul u_square (
       .clk        (clk),
       .en         (1'b1),
-      .in_a       (descaled),
-      .in_b       (descaled),
+      .in_a       (mul_product),
+      .in_b       (mul_product),
       .out_product(square)
-  );
-
-  qn_fp_add u_partial (
-      .clk    (clk),
-      .en     (1'b1),
-      .in_a   (square_valid[SQUARE_DELAY-1] ? square : FP_NEG_ZERO),
-      .in_b   ((clear_count != {CLEAR_W{1'b0}}) ? FP_NEG_ZERO : partial_sum),
-      .out_sum(partial_sum)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -375,17 +373,18 @@ module qn_upd_pass (
 
   // pass 2
   wire pass_two_drained;
+  wire [QN_FP32_W-1:0] update_master;
 
   qn_upd_pass_two u_pass_two (
       .clk           (clk),
       .rst_n         (rst_n),
       .element_valid (valid_s0 && (mode == MODE_TWO)),
       .element_ready (pipe_advance),
-      .element_grad  (grad_s0),
       .element_master(master_s0),
       .element_lane  (lane_s0),
       .element_word  (word_s0),
-      .step_factor   (step_factor),
+      .update_master (update_master),
+      .new_master    (add_sum),
       .master_base   (master_base),
       .copy_base     (copy_base),
       .drained       (pass_two_drained),
@@ -518,14 +517,13 @@ module qn_upd_pass (
           end
         end
 
-        // k = -((eta * clip) * 2^-e)
         WALK_SCALE: begin
           scale_count <= scale_count + 1'b1;
           if (scale_count == SCALE_FIRST) begin
-            eta_clip <= scale_product;
+            eta_clip <= mul_product;
           end
           if (scale_count == SCALE_LAST) begin
-            step_factor <= {~scale_product[QN_FP32_W-1], scale_product[QN_FP32_W-2:0]};
+            step_factor <= {~mul_product[QN_FP32_W-1], mul_product[QN_FP32_W-2:0]};
             walk_state  <= WALK_STREAM;
           end
         end
@@ -565,10 +563,10 @@ module qn_upd_pass (
             drain_count <= drain_count + 1'b1;
             if (mode == MODE_ONE) begin
               case (adder_slot)
-                2'd0: partial_sum0 <= partial_sum;
-                2'd1: partial_sum1 <= partial_sum;
-                2'd2: partial_sum2 <= partial_sum;
-                default: partial_sum3 <= partial_sum;
+                2'd0: partial_sum0 <= add_sum;
+                2'd1: partial_sum1 <= add_sum;
+                2'd2: partial_sum2 <= add_sum;
+                default: partial_sum3 <= add_sum;
               endcase
             end
             if (drain_count == DRAIN_LAST) begin
@@ -586,13 +584,57 @@ module qn_upd_pass (
     end
   end
 
-  // per-entry step factor
-  qn_fp_mul u_scale (
+  // Shared multiplier and adder. The pass 2 pipeline stalls with pipe_advance, which stays high
+  // whenever pass 2 is drained, so the other users see the free-running units they expect.
+  reg [QN_FP32_W-1:0] mul_in_a;
+  reg [QN_FP32_W-1:0] mul_in_b;
+  reg [QN_FP32_W-1:0] add_in_a;
+  reg [QN_FP32_W-1:0] add_in_b;
+
+  always @(*) begin
+    if (norm_busy) begin
+      mul_in_a = norm_mul_a;
+      mul_in_b = norm_mul_b;
+    end else if (walk_state == WALK_SCALE) begin
+      // k = -((eta * clip) * 2^-e)
+      mul_in_a = (scale_count <= SCALE_FIRST) ? entry_eta : eta_clip;
+      mul_in_b = (scale_count <= SCALE_FIRST) ? clip_factor : descale_factor;
+    end else if (mode == MODE_TWO) begin
+      mul_in_a = step_factor;
+      mul_in_b = grad_s0;
+    end else begin
+      mul_in_a = grad_s0;
+      mul_in_b = descale_factor;
+    end
+  end
+
+  always @(*) begin
+    if (norm_busy) begin
+      add_in_a = norm_add_a;
+      add_in_b = norm_add_b;
+    end else if (mode == MODE_TWO) begin
+      add_in_a = update_master;
+      add_in_b = mul_product;
+    end else begin
+      add_in_a = square_valid[SQUARE_DELAY-1] ? square : FP_NEG_ZERO;
+      add_in_b = (clear_count != {CLEAR_W{1'b0}}) ? FP_NEG_ZERO : add_sum;
+    end
+  end
+
+  qn_fp_mul u_mul (
       .clk        (clk),
-      .en         (1'b1),
-      .in_a       ((scale_count <= SCALE_FIRST) ? entry_eta : eta_clip),
-      .in_b       ((scale_count <= SCALE_FIRST) ? clip_factor : descale_factor),
-      .out_product(scale_product)
+      .en         (pipe_advance),
+      .in_a       (mul_in_a),
+      .in_b       (mul_in_b),
+      .out_product(mul_product)
+  );
+
+  qn_fp_add u_add (
+      .clk    (clk),
+      .en     (pipe_advance),
+      .in_a   (add_in_a),
+      .in_b   (add_in_b),
+      .out_sum(add_sum)
   );
 
 endmodule

@@ -1,18 +1,19 @@
 // Pass 2 element pipeline of COMMIT.
-// Every element of an entry gets W + k*g from one multiplier and one adder, and we collect the
-// eight FP32 results of a word and sixteen BF16 copies of two words. Each full master word and
-// each full copy word goes into a small queue in front of the writeback port. The queue keeps
-// room for the words already in the pipeline, so element_ready stalls the pipeline early.
+// Every element of an entry gets W + k*g from the multiplier and adder of the walker, while we
+// delay its master to meet the product, and we collect the eight FP32 results of a word and
+// sixteen BF16 copies of two words. Each full master word and each full copy word goes into a
+// small queue in front of the writeback port. The queue keeps room for the words already in the
+// pipeline, so element_ready stalls the pipeline early.
 module qn_upd_pass_two (
     clk,
     rst_n,
     element_valid,
     element_ready,
-    element_grad,
     element_master,
     element_lane,
     element_word,
-    step_factor,
+    update_master,
+    new_master,
     master_base,
     copy_base,
     drained,
@@ -47,11 +48,11 @@ module qn_upd_pass_two (
   // elements
   input wire element_valid;
   output wire element_ready;
-  input wire [QN_FP32_W-1:0] element_grad;
   input wire [QN_FP32_W-1:0] element_master;
   input wire [LANE_W-1:0] element_lane;
   input wire [QN_SPAD_AW-1:0] element_word;
-  input wire [QN_FP32_W-1:0] step_factor;
+  output wire [QN_FP32_W-1:0] update_master;
+  input wire [QN_FP32_W-1:0] new_master;
   input wire [QN_SPAD_AW-1:0] master_base;
   input wire [QN_SPAD_AW-1:0] copy_base;
   output wire drained;
@@ -65,8 +66,6 @@ module qn_upd_pass_two (
   input wire wb_upd_written;
 
   // W + k*g and the BF16 copy
-  wire [QN_FP32_W-1:0] step_product;
-  wire [QN_FP32_W-1:0] new_master;
   wire [QN_BF16_W-1:0] new_copy;
   reg [QN_FP32_W-1:0] master_delay[0:QN_FMUL_LAT-1];
   reg [PIPE_DEPTH-1:0] valid_delay;
@@ -74,21 +73,7 @@ module qn_upd_pass_two (
   reg [QN_SPAD_AW-1:0] word_delay[0:PIPE_LAST];
   integer delay;
 
-  qn_fp_mul u_step (
-      .clk        (clk),
-      .en         (element_ready),
-      .in_a       (step_factor),
-      .in_b       (element_grad),
-      .out_product(step_product)
-  );
-
-  qn_fp_add u_update (
-      .clk    (clk),
-      .en     (element_ready),
-      .in_a   (master_delay[QN_FMUL_LAT-1]),
-      .in_b   (step_product),
-      .out_sum(new_master)
-  );
+  assign update_master = master_delay[QN_FMUL_LAT-1];
 
   qn_f32_to_bf16 u_copy (
       .in_value (new_master),
