@@ -5,71 +5,71 @@
 // 8-entry scoreboard. A soft reset drops every command not yet dispatched, waits for the rest to finish
 // and hands the new tail and the pending-fault request to qn_regs and qn_upd.
 module qn_cmd (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         regs_cmd_enable,
-    input  wire [ 39:8] regs_cmd_ring_base,
-    input  wire [  4:0] regs_cmd_ring_log2,
-    input  wire [ 15:0] regs_cmd_head,
-    input  wire         regs_cmd_tail_wr,
-    input  wire [ 15:0] regs_cmd_tail_wdata,
-    input  wire         regs_cmd_abort,
-    input  wire         regs_cmd_halt_clear,
-    input  wire         regs_cmd_soft_reset,
-    output wire [ 15:0] cmd_regs_tail,
-    output wire         cmd_regs_err_valid,
-    output wire [ 15:0] cmd_regs_err_index,
-    output wire [  7:0] cmd_regs_err_cause,
-    output wire         cmd_regs_fetch_halt,
-    output wire         cmd_regs_halted,
-    output reg          cmd_regs_busy,
-    output wire         cmd_regs_soft_reset_busy,
-    output wire         cmd_regs_soft_reset_done,
-    output wire         cmd_regs_tail_load,
-    output wire [ 15:0] cmd_regs_tail_value,
-    output wire         cmd_regs_enable_clear,
-    output wire         cmd_dma_fetch_valid,
-    input  wire         dma_cmd_fetch_ready,
-    output wire [ 39:0] cmd_dma_fetch_addr,
-    output wire [  3:0] cmd_dma_fetch_beats,
-    input  wire         dma_cmd_fetch_valid,
-    input  wire [255:0] dma_cmd_fetch_data,
-    input  wire [  1:0] dma_cmd_fetch_resp,
-    input  wire         dma_cmd_fetch_last,
-    output wire         cmd_dma_valid,
-    input  wire         dma_cmd_ready,
-    output wire [127:0] cmd_dma_cmd,
-    output wire [  2:0] cmd_dma_tag,
-    output wire         cmd_dist_valid,
-    input  wire         dist_cmd_ready,
-    output wire [127:0] cmd_dist_cmd,
-    output wire [  2:0] cmd_dist_tag,
-    output wire         cmd_vseq_valid,
-    input  wire         vseq_cmd_ready,
-    output wire [127:0] cmd_vseq_cmd,
-    output wire [  2:0] cmd_vseq_tag,
-    output wire         cmd_upd_valid,
-    input  wire         upd_cmd_ready,
-    output wire [127:0] cmd_upd_cmd,
-    output wire [  2:0] cmd_upd_tag,
-    output wire         cmd_upd_skip,
-    output wire [ 15:0] cmd_upd_index,
-    input  wire         dma_cmd_rd_done,
-    input  wire [  2:0] dma_cmd_rd_tag,
-    input  wire [  1:0] dma_cmd_rd_err,
-    input  wire         dma_cmd_wr_done,
-    input  wire [  2:0] dma_cmd_wr_tag,
-    input  wire [  1:0] dma_cmd_wr_err,
-    input  wire         wb_cmd_arr_done,
-    input  wire [  2:0] wb_cmd_arr_tag,
-    input  wire         wb_cmd_vec_done,
-    input  wire [  2:0] wb_cmd_vec_tag,
-    input  wire         upd_cmd_done,
-    input  wire [  2:0] upd_cmd_tag,
-    output wire         cmd_upd_fault,
-    output wire         cmd_upd_set_pending,
-    input  wire         dma_idle,
-    input  wire         upd_idle
+    clk,
+    rst_n,
+    regs_cmd_enable,
+    regs_cmd_ring_base,
+    regs_cmd_ring_log2,
+    regs_cmd_head,
+    regs_cmd_tail_wr,
+    regs_cmd_tail_wdata,
+    regs_cmd_abort,
+    regs_cmd_halt_clear,
+    regs_cmd_soft_reset,
+    cmd_regs_tail,
+    cmd_regs_err_valid,
+    cmd_regs_err_index,
+    cmd_regs_err_cause,
+    cmd_regs_fetch_halt,
+    cmd_regs_halted,
+    cmd_regs_busy,
+    cmd_regs_soft_reset_busy,
+    cmd_regs_soft_reset_done,
+    cmd_regs_tail_load,
+    cmd_regs_tail_value,
+    cmd_regs_enable_clear,
+    cmd_dma_fetch_valid,
+    dma_cmd_fetch_ready,
+    cmd_dma_fetch_addr,
+    cmd_dma_fetch_beats,
+    dma_cmd_fetch_valid,
+    dma_cmd_fetch_data,
+    dma_cmd_fetch_resp,
+    dma_cmd_fetch_last,
+    cmd_dma_valid,
+    dma_cmd_ready,
+    cmd_dma_cmd,
+    cmd_dma_tag,
+    cmd_dist_valid,
+    dist_cmd_ready,
+    cmd_dist_cmd,
+    cmd_dist_tag,
+    cmd_vseq_valid,
+    vseq_cmd_ready,
+    cmd_vseq_cmd,
+    cmd_vseq_tag,
+    cmd_upd_valid,
+    upd_cmd_ready,
+    cmd_upd_cmd,
+    cmd_upd_tag,
+    cmd_upd_skip,
+    cmd_upd_index,
+    dma_cmd_rd_done,
+    dma_cmd_rd_tag,
+    dma_cmd_rd_err,
+    dma_cmd_wr_done,
+    dma_cmd_wr_tag,
+    dma_cmd_wr_err,
+    wb_cmd_arr_done,
+    wb_cmd_arr_tag,
+    wb_cmd_vec_done,
+    wb_cmd_vec_tag,
+    upd_cmd_done,
+    upd_cmd_tag,
+    cmd_upd_fault,
+    cmd_upd_set_pending,
+    dma_idle,
+    upd_idle
 );
 
   `include "qn_params.vh"
@@ -85,6 +85,76 @@ module qn_cmd (
   localparam integer RESET_DONE = 4;
   localparam integer RESET_STATES = 5;
   localparam [RESET_STATES-1:0] RESET_IDLE_STATE = 1 << RESET_IDLE;
+  localparam integer RING_BASE_LSB = 8;
+  localparam integer RING_LOG2_W = $clog2(QN_RING_IDX_W + 1);
+  localparam integer FETCH_BEATS_W = $clog2(QN_AXI_MAX_BEATS + 1);
+  localparam integer RESP_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire regs_cmd_enable;
+  input wire [QN_AXI_AW-1:RING_BASE_LSB] regs_cmd_ring_base;
+  input wire [RING_LOG2_W-1:0] regs_cmd_ring_log2;
+  input wire [QN_RING_IDX_W-1:0] regs_cmd_head;
+  input wire regs_cmd_tail_wr;
+  input wire [QN_RING_IDX_W-1:0] regs_cmd_tail_wdata;
+  input wire regs_cmd_abort;
+  input wire regs_cmd_halt_clear;
+  input wire regs_cmd_soft_reset;
+  output wire [QN_RING_IDX_W-1:0] cmd_regs_tail;
+  output wire cmd_regs_err_valid;
+  output wire [QN_RING_IDX_W-1:0] cmd_regs_err_index;
+  output wire [QN_CAUSE_W-1:0] cmd_regs_err_cause;
+  output wire cmd_regs_fetch_halt;
+  output wire cmd_regs_halted;
+  output reg cmd_regs_busy;
+  output wire cmd_regs_soft_reset_busy;
+  output wire cmd_regs_soft_reset_done;
+  output wire cmd_regs_tail_load;
+  output wire [QN_RING_IDX_W-1:0] cmd_regs_tail_value;
+  output wire cmd_regs_enable_clear;
+  output wire cmd_dma_fetch_valid;
+  input wire dma_cmd_fetch_ready;
+  output wire [QN_AXI_AW-1:0] cmd_dma_fetch_addr;
+  output wire [FETCH_BEATS_W-1:0] cmd_dma_fetch_beats;
+  input wire dma_cmd_fetch_valid;
+  input wire [QN_AXI_DW-1:0] dma_cmd_fetch_data;
+  input wire [RESP_W-1:0] dma_cmd_fetch_resp;
+  input wire dma_cmd_fetch_last;
+  output wire cmd_dma_valid;
+  input wire dma_cmd_ready;
+  output wire [QN_CMD_W-1:0] cmd_dma_cmd;
+  output wire [QN_TAG_W-1:0] cmd_dma_tag;
+  output wire cmd_dist_valid;
+  input wire dist_cmd_ready;
+  output wire [QN_CMD_W-1:0] cmd_dist_cmd;
+  output wire [QN_TAG_W-1:0] cmd_dist_tag;
+  output wire cmd_vseq_valid;
+  input wire vseq_cmd_ready;
+  output wire [QN_CMD_W-1:0] cmd_vseq_cmd;
+  output wire [QN_TAG_W-1:0] cmd_vseq_tag;
+  output wire cmd_upd_valid;
+  input wire upd_cmd_ready;
+  output wire [QN_CMD_W-1:0] cmd_upd_cmd;
+  output wire [QN_TAG_W-1:0] cmd_upd_tag;
+  output wire cmd_upd_skip;
+  output wire [QN_RING_IDX_W-1:0] cmd_upd_index;
+  input wire dma_cmd_rd_done;
+  input wire [QN_TAG_W-1:0] dma_cmd_rd_tag;
+  input wire [RESP_W-1:0] dma_cmd_rd_err;
+  input wire dma_cmd_wr_done;
+  input wire [QN_TAG_W-1:0] dma_cmd_wr_tag;
+  input wire [RESP_W-1:0] dma_cmd_wr_err;
+  input wire wb_cmd_arr_done;
+  input wire [QN_TAG_W-1:0] wb_cmd_arr_tag;
+  input wire wb_cmd_vec_done;
+  input wire [QN_TAG_W-1:0] wb_cmd_vec_tag;
+  input wire upd_cmd_done;
+  input wire [QN_TAG_W-1:0] upd_cmd_tag;
+  output wire cmd_upd_fault;
+  output wire cmd_upd_set_pending;
+  input wire dma_idle;
+  input wire upd_idle;
 
   reg  [   RESET_STATES-1:0] reset_state;
   wire                       stop;

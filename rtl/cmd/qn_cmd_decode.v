@@ -6,29 +6,29 @@
 // word is checked against its region. Rules that depend on whether a step is open are left to the
 // dispatch point.
 module qn_cmd_decode (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         flush,
-    input  wire         queue_valid,
-    output wire         queue_pop,
-    input  wire [145:0] queue_data,
-    output wire         decode_valid,
-    input  wire         decode_take,
-    output reg  [127:0] decode_cmd,
-    output reg  [ 15:0] decode_index,
-    output reg          decode_marker,
-    output reg          decode_decerr,
-    output reg  [  1:0] decode_unit,
-    output reg          decode_nop,
-    output reg          decode_step,
-    output reg          decode_commit,
-    output reg          decode_master_load,
-    output reg  [  7:0] decode_cause,
-    output reg  [  3:0] decode_hull_valid,
-    output reg  [ 51:0] decode_hull_lo,
-    output reg  [ 51:0] decode_hull_hi,
-    output wire         front_valid,
-    output wire [ 15:0] front_index
+    clk,
+    rst_n,
+    flush,
+    queue_valid,
+    queue_pop,
+    queue_data,
+    decode_valid,
+    decode_take,
+    decode_cmd,
+    decode_index,
+    decode_marker,
+    decode_decerr,
+    decode_unit,
+    decode_nop,
+    decode_step,
+    decode_commit,
+    decode_master_load,
+    decode_cause,
+    decode_hull_valid,
+    decode_hull_lo,
+    decode_hull_hi,
+    front_valid,
+    front_index
 );
 
   `include "qn_params.vh"
@@ -87,6 +87,30 @@ module qn_cmd_decode (
   localparam [LAST_W-1:0] DATA_LIMIT = DATA_LAST_U[LAST_W-1:0];
   localparam [LAST_W-1:0] MASTER_LIMIT = MASTER_LAST_U[LAST_W-1:0];
   localparam [AW-1:0] MASTER_FIRST = MASTER_FIRST_U[AW-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire queue_valid;
+  output wire queue_pop;
+  input wire [QN_CMDQ_ENTRY_W-1:0] queue_data;
+  output wire decode_valid;
+  input wire decode_take;
+  output reg [QN_CMD_W-1:0] decode_cmd;
+  output reg [QN_RING_IDX_W-1:0] decode_index;
+  output reg decode_marker;
+  output reg decode_decerr;
+  output reg [QN_UNIT_W-1:0] decode_unit;
+  output reg decode_nop;
+  output reg decode_step;
+  output reg decode_commit;
+  output reg decode_master_load;
+  output reg [QN_CAUSE_W-1:0] decode_cause;
+  output reg [QN_HULLS-1:0] decode_hull_valid;
+  output reg [QN_HULLS_W-1:0] decode_hull_lo;
+  output reg [QN_HULLS_W-1:0] decode_hull_hi;
+  output wire front_valid;
+  output wire [QN_RING_IDX_W-1:0] front_index;
 
   wire                         advance;
 

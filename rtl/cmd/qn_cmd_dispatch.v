@@ -5,60 +5,111 @@
 // checks use the step state of the commands retired so far. Error completions and abort take the
 // dispatch point for their cycle, so every error record is raised alone and in program order.
 module qn_cmd_dispatch (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         stop,
-    input  wire         candidate_valid,
-    input  wire [127:0] candidate_cmd,
-    input  wire [ 15:0] candidate_index,
-    input  wire         candidate_marker,
-    input  wire         candidate_decerr,
-    input  wire [  1:0] candidate_unit,
-    input  wire         candidate_nop,
-    input  wire         candidate_step,
-    input  wire         candidate_commit,
-    input  wire         candidate_master_load,
-    input  wire [  7:0] candidate_cause,
-    input  wire         candidate_hazard,
-    output wire         candidate_retire,
-    output wire         candidate_alloc,
-    output reg          in_step,
-    input  wire [  2:0] alloc_tag,
-    input  wire         sb_empty,
-    input  wire         sb_full,
-    input  wire         sb_barrier,
-    input  wire         fault_valid,
-    input  wire [ 15:0] fault_index,
-    input  wire [  7:0] fault_cause,
-    input  wire         fault_in_step,
-    input  wire         abort,
-    input  wire [ 15:0] abort_index,
-    output reg          cmd_dma_valid,
-    input  wire         dma_cmd_ready,
-    output reg  [127:0] cmd_dma_cmd,
-    output reg  [  2:0] cmd_dma_tag,
-    output reg          cmd_dist_valid,
-    input  wire         dist_cmd_ready,
-    output reg  [127:0] cmd_dist_cmd,
-    output reg  [  2:0] cmd_dist_tag,
-    output reg          cmd_vseq_valid,
-    input  wire         vseq_cmd_ready,
-    output reg  [127:0] cmd_vseq_cmd,
-    output reg  [  2:0] cmd_vseq_tag,
-    output reg          cmd_upd_valid,
-    input  wire         upd_cmd_ready,
-    output reg  [127:0] cmd_upd_cmd,
-    output reg  [  2:0] cmd_upd_tag,
-    output reg          cmd_upd_skip,
-    output reg  [ 15:0] cmd_upd_index,
-    output reg          err_valid,
-    output reg  [ 15:0] err_index,
-    output reg  [  7:0] err_cause,
-    output reg          cmd_upd_fault
+    clk,
+    rst_n,
+    stop,
+    candidate_valid,
+    candidate_cmd,
+    candidate_index,
+    candidate_marker,
+    candidate_decerr,
+    candidate_unit,
+    candidate_nop,
+    candidate_step,
+    candidate_commit,
+    candidate_master_load,
+    candidate_cause,
+    candidate_hazard,
+    candidate_retire,
+    candidate_alloc,
+    in_step,
+    alloc_tag,
+    sb_empty,
+    sb_full,
+    sb_barrier,
+    fault_valid,
+    fault_index,
+    fault_cause,
+    fault_in_step,
+    abort,
+    abort_index,
+    cmd_dma_valid,
+    dma_cmd_ready,
+    cmd_dma_cmd,
+    cmd_dma_tag,
+    cmd_dist_valid,
+    dist_cmd_ready,
+    cmd_dist_cmd,
+    cmd_dist_tag,
+    cmd_vseq_valid,
+    vseq_cmd_ready,
+    cmd_vseq_cmd,
+    cmd_vseq_tag,
+    cmd_upd_valid,
+    upd_cmd_ready,
+    cmd_upd_cmd,
+    cmd_upd_tag,
+    cmd_upd_skip,
+    cmd_upd_index,
+    err_valid,
+    err_index,
+    err_cause,
+    cmd_upd_fault
 );
 
   `include "qn_params.vh"
   `include "qn_causes.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire stop;
+  input wire candidate_valid;
+  input wire [QN_CMD_W-1:0] candidate_cmd;
+  input wire [QN_RING_IDX_W-1:0] candidate_index;
+  input wire candidate_marker;
+  input wire candidate_decerr;
+  input wire [QN_UNIT_W-1:0] candidate_unit;
+  input wire candidate_nop;
+  input wire candidate_step;
+  input wire candidate_commit;
+  input wire candidate_master_load;
+  input wire [QN_CAUSE_W-1:0] candidate_cause;
+  input wire candidate_hazard;
+  output wire candidate_retire;
+  output wire candidate_alloc;
+  output reg in_step;
+  input wire [QN_TAG_W-1:0] alloc_tag;
+  input wire sb_empty;
+  input wire sb_full;
+  input wire sb_barrier;
+  input wire fault_valid;
+  input wire [QN_RING_IDX_W-1:0] fault_index;
+  input wire [QN_CAUSE_W-1:0] fault_cause;
+  input wire fault_in_step;
+  input wire abort;
+  input wire [QN_RING_IDX_W-1:0] abort_index;
+  output reg cmd_dma_valid;
+  input wire dma_cmd_ready;
+  output reg [QN_CMD_W-1:0] cmd_dma_cmd;
+  output reg [QN_TAG_W-1:0] cmd_dma_tag;
+  output reg cmd_dist_valid;
+  input wire dist_cmd_ready;
+  output reg [QN_CMD_W-1:0] cmd_dist_cmd;
+  output reg [QN_TAG_W-1:0] cmd_dist_tag;
+  output reg cmd_vseq_valid;
+  input wire vseq_cmd_ready;
+  output reg [QN_CMD_W-1:0] cmd_vseq_cmd;
+  output reg [QN_TAG_W-1:0] cmd_vseq_tag;
+  output reg cmd_upd_valid;
+  input wire upd_cmd_ready;
+  output reg [QN_CMD_W-1:0] cmd_upd_cmd;
+  output reg [QN_TAG_W-1:0] cmd_upd_tag;
+  output reg cmd_upd_skip;
+  output reg [QN_RING_IDX_W-1:0] cmd_upd_index;
+  output reg err_valid;
+  output reg [QN_RING_IDX_W-1:0] err_index;
+  output reg [QN_CAUSE_W-1:0] err_cause;
+  output reg cmd_upd_fault;
 
   reg                   abort_pending;
   reg                   discard;

@@ -6,35 +6,35 @@
 // disabled or soft reset) every later beat is dropped until nothing is outstanding, and the next
 // burst starts again at the tail.
 module qn_cmd_fetch (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         enable,
-    input  wire         stop,
-    input  wire [ 39:8] ring_base,
-    input  wire [  4:0] ring_log2,
-    input  wire [ 15:0] head,
-    input  wire         tail_write,
-    input  wire [ 15:0] tail_write_data,
-    input  wire         tail_load,
-    input  wire [ 15:0] tail_load_data,
-    input  wire         halt_clear,
-    output reg  [ 15:0] tail,
-    output reg          halted,
-    output reg          halt_pulse,
-    output wire         idle,
-    output wire         ring_pending,
-    output reg          fetch_valid,
-    input  wire         fetch_ready,
-    output reg  [ 39:0] fetch_addr,
-    output reg  [  3:0] fetch_beats,
-    input  wire         beat_valid,
-    input  wire [255:0] beat_data,
-    input  wire [  1:0] beat_resp,
-    input  wire         beat_last,
-    input  wire [  5:0] queue_count,
-    output wire [  1:0] push_count,
-    output wire [145:0] push_data_first,
-    output wire [145:0] push_data_second
+    clk,
+    rst_n,
+    enable,
+    stop,
+    ring_base,
+    ring_log2,
+    head,
+    tail_write,
+    tail_write_data,
+    tail_load,
+    tail_load_data,
+    halt_clear,
+    tail,
+    halted,
+    halt_pulse,
+    idle,
+    ring_pending,
+    fetch_valid,
+    fetch_ready,
+    fetch_addr,
+    fetch_beats,
+    beat_valid,
+    beat_data,
+    beat_resp,
+    beat_last,
+    queue_count,
+    push_count,
+    push_data_first,
+    push_data_second
 );
 
   `include "qn_params.vh"
@@ -66,6 +66,38 @@ module qn_cmd_fetch (
   localparam [BURST_PTR_W-1:0] BURST_PTR_ONE = 1;
   localparam [QN_CMDQ_PUSH_W-1:0] PUSH_NONE = 2'd0;
   localparam [QN_CMDQ_PUSH_W-1:0] PUSH_ONE = 2'd1;
+  localparam integer RING_LOG2_W = $clog2(INDEX_W + 1);
+  localparam integer RESP_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire enable;
+  input wire stop;
+  input wire [QN_AXI_AW-1:RING_BASE_LSB] ring_base;
+  input wire [RING_LOG2_W-1:0] ring_log2;
+  input wire [QN_RING_IDX_W-1:0] head;
+  input wire tail_write;
+  input wire [QN_RING_IDX_W-1:0] tail_write_data;
+  input wire tail_load;
+  input wire [QN_RING_IDX_W-1:0] tail_load_data;
+  input wire halt_clear;
+  output reg [QN_RING_IDX_W-1:0] tail;
+  output reg halted;
+  output reg halt_pulse;
+  output wire idle;
+  output wire ring_pending;
+  output reg fetch_valid;
+  input wire fetch_ready;
+  output reg [QN_AXI_AW-1:0] fetch_addr;
+  output reg [BEATS_W-1:0] fetch_beats;
+  input wire beat_valid;
+  input wire [QN_AXI_DW-1:0] beat_data;
+  input wire [RESP_W-1:0] beat_resp;
+  input wire beat_last;
+  input wire [QN_CMDQ_COUNT_W-1:0] queue_count;
+  output wire [QN_CMDQ_PUSH_W-1:0] push_count;
+  output wire [QN_CMDQ_ENTRY_W-1:0] push_data_first;
+  output wire [QN_CMDQ_ENTRY_W-1:0] push_data_second;
 
   wire [       INDEX_W-1:0] ring_mask;
   reg  [       INDEX_W-1:0] plan_mask;

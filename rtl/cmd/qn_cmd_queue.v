@@ -1,15 +1,15 @@
 // Command queue in flops, two pushes and one pop a cycle
 module qn_cmd_queue (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         flush,
-    input  wire [  1:0] push_count,
-    input  wire [145:0] push_data_first,
-    input  wire [145:0] push_data_second,
-    output wire         pop_valid,
-    input  wire         pop_ready,
-    output wire [145:0] pop_data,
-    output reg  [  5:0] count
+    clk,
+    rst_n,
+    flush,
+    push_count,
+    push_data_first,
+    push_data_second,
+    pop_valid,
+    pop_ready,
+    pop_data,
+    count
 );
 
   `include "qn_params.vh"
@@ -20,6 +20,17 @@ module qn_cmd_queue (
   localparam [PTR_W-1:0] PTR_ONE = 1;
   localparam [QN_CMDQ_PUSH_W-1:0] PUSH_NONE = 2'd0;
   localparam [QN_CMDQ_PUSH_W-1:0] PUSH_BOTH = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire [QN_CMDQ_PUSH_W-1:0] push_count;
+  input wire [QN_CMDQ_ENTRY_W-1:0] push_data_first;
+  input wire [QN_CMDQ_ENTRY_W-1:0] push_data_second;
+  output wire pop_valid;
+  input wire pop_ready;
+  output wire [QN_CMDQ_ENTRY_W-1:0] pop_data;
+  output reg [QN_CMDQ_COUNT_W-1:0] count;
 
   reg     [QN_CMDQ_ENTRY_W-1:0] storage        [0:QN_CMDQ_DEPTH-1];
   reg     [          PTR_W-1:0] write_ptr;

@@ -6,59 +6,59 @@
 // valid, which keeps the dispatch decision short. The tag of a dispatched command is its entry
 // index, and completions are registered before they free the entry.
 module qn_cmd_sb (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         flush,
-    input  wire         decode_valid,
-    output wire         decode_take,
-    input  wire [127:0] decode_cmd,
-    input  wire [ 15:0] decode_index,
-    input  wire         decode_marker,
-    input  wire         decode_decerr,
-    input  wire [  1:0] decode_unit,
-    input  wire         decode_nop,
-    input  wire         decode_step,
-    input  wire         decode_commit,
-    input  wire         decode_master_load,
-    input  wire [  7:0] decode_cause,
-    input  wire [  3:0] decode_hull_valid,
-    input  wire [ 51:0] decode_hull_lo,
-    input  wire [ 51:0] decode_hull_hi,
-    output reg          candidate_valid,
-    output reg  [127:0] candidate_cmd,
-    output reg  [ 15:0] candidate_index,
-    output reg          candidate_marker,
-    output reg          candidate_decerr,
-    output reg  [  1:0] candidate_unit,
-    output reg          candidate_nop,
-    output reg          candidate_step,
-    output reg          candidate_commit,
-    output reg          candidate_master_load,
-    output reg  [  7:0] candidate_cause,
-    output wire         candidate_hazard,
-    input  wire         candidate_retire,
-    input  wire         candidate_alloc,
-    input  wire         alloc_in_step,
-    output wire [  2:0] alloc_tag,
-    output wire         sb_empty,
-    output wire         sb_full,
-    output wire         sb_barrier,
-    input  wire         dma_cmd_rd_done,
-    input  wire [  2:0] dma_cmd_rd_tag,
-    input  wire [  1:0] dma_cmd_rd_err,
-    input  wire         dma_cmd_wr_done,
-    input  wire [  2:0] dma_cmd_wr_tag,
-    input  wire [  1:0] dma_cmd_wr_err,
-    input  wire         wb_cmd_arr_done,
-    input  wire [  2:0] wb_cmd_arr_tag,
-    input  wire         wb_cmd_vec_done,
-    input  wire [  2:0] wb_cmd_vec_tag,
-    input  wire         upd_cmd_done,
-    input  wire [  2:0] upd_cmd_tag,
-    output wire         fault_valid,
-    output wire [ 15:0] fault_index,
-    output wire [  7:0] fault_cause,
-    output wire         fault_in_step
+    clk,
+    rst_n,
+    flush,
+    decode_valid,
+    decode_take,
+    decode_cmd,
+    decode_index,
+    decode_marker,
+    decode_decerr,
+    decode_unit,
+    decode_nop,
+    decode_step,
+    decode_commit,
+    decode_master_load,
+    decode_cause,
+    decode_hull_valid,
+    decode_hull_lo,
+    decode_hull_hi,
+    candidate_valid,
+    candidate_cmd,
+    candidate_index,
+    candidate_marker,
+    candidate_decerr,
+    candidate_unit,
+    candidate_nop,
+    candidate_step,
+    candidate_commit,
+    candidate_master_load,
+    candidate_cause,
+    candidate_hazard,
+    candidate_retire,
+    candidate_alloc,
+    alloc_in_step,
+    alloc_tag,
+    sb_empty,
+    sb_full,
+    sb_barrier,
+    dma_cmd_rd_done,
+    dma_cmd_rd_tag,
+    dma_cmd_rd_err,
+    dma_cmd_wr_done,
+    dma_cmd_wr_tag,
+    dma_cmd_wr_err,
+    wb_cmd_arr_done,
+    wb_cmd_arr_tag,
+    wb_cmd_vec_done,
+    wb_cmd_vec_tag,
+    upd_cmd_done,
+    upd_cmd_tag,
+    fault_valid,
+    fault_index,
+    fault_cause,
+    fault_in_step
 );
 
   `include "qn_params.vh"
@@ -74,6 +74,60 @@ module qn_cmd_sb (
   localparam integer RESP_ERROR = 1;
   localparam integer RESP_DECERR = 0;
   localparam [SEQUENCE_W-1:0] SEQUENCE_ONE = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire decode_valid;
+  output wire decode_take;
+  input wire [QN_CMD_W-1:0] decode_cmd;
+  input wire [QN_RING_IDX_W-1:0] decode_index;
+  input wire decode_marker;
+  input wire decode_decerr;
+  input wire [QN_UNIT_W-1:0] decode_unit;
+  input wire decode_nop;
+  input wire decode_step;
+  input wire decode_commit;
+  input wire decode_master_load;
+  input wire [QN_CAUSE_W-1:0] decode_cause;
+  input wire [QN_HULLS-1:0] decode_hull_valid;
+  input wire [QN_HULLS_W-1:0] decode_hull_lo;
+  input wire [QN_HULLS_W-1:0] decode_hull_hi;
+  output reg candidate_valid;
+  output reg [QN_CMD_W-1:0] candidate_cmd;
+  output reg [QN_RING_IDX_W-1:0] candidate_index;
+  output reg candidate_marker;
+  output reg candidate_decerr;
+  output reg [QN_UNIT_W-1:0] candidate_unit;
+  output reg candidate_nop;
+  output reg candidate_step;
+  output reg candidate_commit;
+  output reg candidate_master_load;
+  output reg [QN_CAUSE_W-1:0] candidate_cause;
+  output wire candidate_hazard;
+  input wire candidate_retire;
+  input wire candidate_alloc;
+  input wire alloc_in_step;
+  output wire [QN_TAG_W-1:0] alloc_tag;
+  output wire sb_empty;
+  output wire sb_full;
+  output wire sb_barrier;
+  input wire dma_cmd_rd_done;
+  input wire [QN_TAG_W-1:0] dma_cmd_rd_tag;
+  input wire [RESP_W-1:0] dma_cmd_rd_err;
+  input wire dma_cmd_wr_done;
+  input wire [QN_TAG_W-1:0] dma_cmd_wr_tag;
+  input wire [RESP_W-1:0] dma_cmd_wr_err;
+  input wire wb_cmd_arr_done;
+  input wire [QN_TAG_W-1:0] wb_cmd_arr_tag;
+  input wire wb_cmd_vec_done;
+  input wire [QN_TAG_W-1:0] wb_cmd_vec_tag;
+  input wire upd_cmd_done;
+  input wire [QN_TAG_W-1:0] upd_cmd_tag;
+  output wire fault_valid;
+  output wire [QN_RING_IDX_W-1:0] fault_index;
+  output wire [QN_CAUSE_W-1:0] fault_cause;
+  output wire fault_in_step;
 
   reg     [      ENTRIES-1:0] entry_valid;
   reg     [      ENTRIES-1:0] entry_barrier;

@@ -1,30 +1,30 @@
 // Operand shapes and static field checks of one command
 module qn_cmd_shape (
-    input  wire [127:0] cmd,
-    input  wire         is_dma,
-    input  wire         is_load,
-    input  wire         is_cvt,
-    input  wire         is_conv,
-    input  wire         is_fc,
-    input  wire         is_vec,
-    input  wire         is_pool,
-    input  wire         is_commit,
-    input  wire [  6:0] out_rows_m1,
-    input  wire [  3:0] out_cols_m1_div8,
-    input  wire         kernel_bad,
-    input  wire         map_big,
-    output wire [  3:0] slot_valid,
-    output wire [ 51:0] slot_base,
-    output wire [ 43:0] slot_a,
-    output wire [ 31:0] slot_b,
-    output wire [ 19:0] slot_c,
-    output wire [ 19:0] slot_d,
-    output wire [  3:0] slot_double,
-    output wire [  3:0] slot_drop_last,
-    output wire [  3:0] slot_row_term,
-    output reg          field_bad,
-    output wire         align_bad,
-    output wire         master_target
+    cmd,
+    is_dma,
+    is_load,
+    is_cvt,
+    is_conv,
+    is_fc,
+    is_vec,
+    is_pool,
+    is_commit,
+    out_rows_m1,
+    out_cols_m1_div8,
+    kernel_bad,
+    map_big,
+    slot_valid,
+    slot_base,
+    slot_a,
+    slot_b,
+    slot_c,
+    slot_d,
+    slot_double,
+    slot_drop_last,
+    slot_row_term,
+    field_bad,
+    align_bad,
+    master_target
 );
 
   `include "qn_params.vh"
@@ -76,6 +76,32 @@ module qn_cmd_shape (
 
   localparam [31:0] MASTER_FIRST_U = QN_MASTER_FIRST;
   localparam [AW-1:0] MASTER_FIRST = MASTER_FIRST_U[AW-1:0];
+
+  input wire [QN_CMD_W-1:0] cmd;
+  input wire is_dma;
+  input wire is_load;
+  input wire is_cvt;
+  input wire is_conv;
+  input wire is_fc;
+  input wire is_vec;
+  input wire is_pool;
+  input wire is_commit;
+  input wire [ROWS_W-1:0] out_rows_m1;
+  input wire [OUT_COLS8_W-1:0] out_cols_m1_div8;
+  input wire kernel_bad;
+  input wire map_big;
+  output wire [QN_HULLS-1:0] slot_valid;
+  output wire [QN_HULLS_W-1:0] slot_base;
+  output wire [QN_HULLS*A_W-1:0] slot_a;
+  output wire [QN_HULLS*B_W-1:0] slot_b;
+  output wire [QN_HULLS*C_W-1:0] slot_c;
+  output wire [QN_HULLS*D_W-1:0] slot_d;
+  output wire [QN_HULLS-1:0] slot_double;
+  output wire [QN_HULLS-1:0] slot_drop_last;
+  output wire [QN_HULLS-1:0] slot_row_term;
+  output reg field_bad;
+  output wire align_bad;
+  output wire master_target;
 
   function [SLOT_W-1:0] pack;
     input [AW-1:0] base;
