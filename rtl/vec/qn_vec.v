@@ -6,32 +6,32 @@
 // once started. BIAS_GRAD groups accumulate in the lanes and each finished channel is reduced by
 // qn_vec_tree while the next one accumulates.
 module qn_vec (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         vseq_vec_valid,
-    output wire         vec_vseq_ready,
-    input  wire [  7:0] vseq_vec_op,
-    input  wire [  2:0] vseq_vec_tag,
-    input  wire [ 31:0] vseq_vec_imm,
-    input  wire [511:0] vseq_vec_a,
-    input  wire [511:0] vseq_vec_b,
-    input  wire [ 15:0] vseq_vec_act,
-    input  wire [ 12:0] vseq_vec_c_addr,
-    input  wire         vseq_vec_c_fp32,
-    input  wire [  3:0] vseq_vec_c_lane,
-    input  wire [  1:0] vseq_vec_sum_base,
-    input  wire         vseq_vec_group_first,
-    input  wire         vseq_vec_group_last,
-    input  wire         vseq_vec_cmd_last,
-    input  wire [  7:0] upd_vec_ls_exp,
-    output wire         vec_wb_valid,
-    input  wire         wb_vec_ready,
-    output wire [ 12:0] vec_wb_addr,
-    output wire [255:0] vec_wb_data,
-    output wire [  1:0] vec_wb_fmt,
-    output wire         vec_wb_grad,
-    output wire         vec_wb_last,
-    output wire [  2:0] vec_wb_tag
+    clk,
+    rst_n,
+    vseq_vec_valid,
+    vec_vseq_ready,
+    vseq_vec_op,
+    vseq_vec_tag,
+    vseq_vec_imm,
+    vseq_vec_a,
+    vseq_vec_b,
+    vseq_vec_act,
+    vseq_vec_c_addr,
+    vseq_vec_c_fp32,
+    vseq_vec_c_lane,
+    vseq_vec_sum_base,
+    vseq_vec_group_first,
+    vseq_vec_group_last,
+    vseq_vec_cmd_last,
+    upd_vec_ls_exp,
+    vec_wb_valid,
+    wb_vec_ready,
+    vec_wb_addr,
+    vec_wb_data,
+    vec_wb_fmt,
+    vec_wb_grad,
+    vec_wb_last,
+    vec_wb_tag
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -91,6 +91,35 @@ module qn_vec (
   localparam [1:0] MUL1_ONE = 2'd0;
   localparam [1:0] MUL1_IMM = 2'd1;
   localparam [1:0] MUL1_QUARTER = 2'd2;
+  localparam integer QUAD_W = $clog2(QUADS);
+  localparam integer FMT_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire vseq_vec_valid;
+  output wire vec_vseq_ready;
+  input wire [QN_F_OP_W-1:0] vseq_vec_op;
+  input wire [QN_TAG_W-1:0] vseq_vec_tag;
+  input wire [FP32_W-1:0] vseq_vec_imm;
+  input wire [2*WW-1:0] vseq_vec_a;
+  input wire [2*WW-1:0] vseq_vec_b;
+  input wire [QN_BF16_LANES-1:0] vseq_vec_act;
+  input wire [AW-1:0] vseq_vec_c_addr;
+  input wire vseq_vec_c_fp32;
+  input wire [C_LANE_W-1:0] vseq_vec_c_lane;
+  input wire [QUAD_W-1:0] vseq_vec_sum_base;
+  input wire vseq_vec_group_first;
+  input wire vseq_vec_group_last;
+  input wire vseq_vec_cmd_last;
+  input wire [QN_LS_EXP_W-1:0] upd_vec_ls_exp;
+  output wire vec_wb_valid;
+  input wire wb_vec_ready;
+  output wire [AW-1:0] vec_wb_addr;
+  output wire [WW-1:0] vec_wb_data;
+  output wire [FMT_W-1:0] vec_wb_fmt;
+  output wire vec_wb_grad;
+  output wire vec_wb_last;
+  output wire [QN_TAG_W-1:0] vec_wb_tag;
 
   // Operation classes
   wire op_acc = (vseq_vec_op == QN_OP_BIAS_GRAD);

@@ -5,28 +5,28 @@
 // later through the front operands, and SIGMOID_BWD brings its own multiplier operands. For
 // BIAS_GRAD the adder accumulates into one of four partial sums per lane instead.
 module qn_vec_lane (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 31:0] in_a,
-    input  wire [ 31:0] in_b,
-    input  wire         op_sum,
-    input  wire         op_diff,
-    input  wire         op_relu,
-    input  wire         op_relu_bwd,
-    input  wire         op_acc,
-    input  wire [  1:0] in_quad,
-    input  wire         in_chan_first,
-    input  wire         in_chan_last,
-    input  wire         in_front,
-    input  wire [ 31:0] front_x,
-    input  wire [ 31:0] front_y,
-    input  wire         front_own,
-    input  wire [ 31:0] front_mul1,
-    input  wire [ 31:0] front_mul2,
-    input  wire [ 31:0] mul1_operand,
-    input  wire [ 31:0] mul2_operand,
-    output wire [ 31:0] out_result,
-    output reg  [127:0] out_sums
+    clk,
+    rst_n,
+    in_a,
+    in_b,
+    op_sum,
+    op_diff,
+    op_relu,
+    op_relu_bwd,
+    op_acc,
+    in_quad,
+    in_chan_first,
+    in_chan_last,
+    in_front,
+    front_x,
+    front_y,
+    front_own,
+    front_mul1,
+    front_mul2,
+    mul1_operand,
+    mul2_operand,
+    out_result,
+    out_sums
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -41,6 +41,29 @@ module qn_vec_lane (
   localparam [FP32_W-1:0] POS_ZERO = 32'h0000_0000;
   localparam [FP32_W-1:0] NEG_ZERO = 32'h8000_0000;
   localparam [QN_FP32_EXP_W-1:0] EXP_ONES = {QN_FP32_EXP_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire [FP32_W-1:0] in_a;
+  input wire [FP32_W-1:0] in_b;
+  input wire op_sum;
+  input wire op_diff;
+  input wire op_relu;
+  input wire op_relu_bwd;
+  input wire op_acc;
+  input wire [QUAD_W-1:0] in_quad;
+  input wire in_chan_first;
+  input wire in_chan_last;
+  input wire in_front;
+  input wire [FP32_W-1:0] front_x;
+  input wire [FP32_W-1:0] front_y;
+  input wire front_own;
+  input wire [FP32_W-1:0] front_mul1;
+  input wire [FP32_W-1:0] front_mul2;
+  input wire [FP32_W-1:0] mul1_operand;
+  input wire [FP32_W-1:0] mul2_operand;
+  output wire [FP32_W-1:0] out_result;
+  output reg [QUADS*FP32_W-1:0] out_sums;
 
   // Operand preparation
   wire a_nan = (in_a[EXP_LSB+:QN_FP32_EXP_W] == EXP_ONES) && (in_a[EXP_LSB-1:0] != {EXP_LSB{1'b0}});

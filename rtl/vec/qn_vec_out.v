@@ -6,39 +6,39 @@
 module qn_vec_out #(
     parameter integer DEPTH = 16
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         done_valid,
-    input  wire         done_half,
-    input  wire         done_wide,
-    input  wire         done_fp32,
-    input  wire         done_last,
-    input  wire         done_grad,
-    input  wire         done_pool,
-    input  wire         done_mask,
-    input  wire         done_upper,
-    input  wire         done_complete,
-    input  wire [  7:0] done_act,
-    input  wire [ 12:0] done_addr,
-    input  wire [ 12:0] done_mask_addr,
-    input  wire [  2:0] done_tag,
-    input  wire [ 15:0] done_index,
-    input  wire [255:0] lane_results,
-    input  wire         tree_word_valid,
-    input  wire [ 12:0] tree_word_addr,
-    input  wire [255:0] tree_word_data,
-    input  wire         tree_word_fp32,
-    input  wire         tree_word_last,
-    input  wire [  2:0] tree_word_tag,
-    output wire         out_pop,
-    output reg          vec_wb_valid,
-    input  wire         wb_vec_ready,
-    output reg  [ 12:0] vec_wb_addr,
-    output reg  [255:0] vec_wb_data,
-    output reg  [  1:0] vec_wb_fmt,
-    output reg          vec_wb_grad,
-    output reg          vec_wb_last,
-    output reg  [  2:0] vec_wb_tag
+    clk,
+    rst_n,
+    done_valid,
+    done_half,
+    done_wide,
+    done_fp32,
+    done_last,
+    done_grad,
+    done_pool,
+    done_mask,
+    done_upper,
+    done_complete,
+    done_act,
+    done_addr,
+    done_mask_addr,
+    done_tag,
+    done_index,
+    lane_results,
+    tree_word_valid,
+    tree_word_addr,
+    tree_word_data,
+    tree_word_fp32,
+    tree_word_last,
+    tree_word_tag,
+    out_pop,
+    vec_wb_valid,
+    wb_vec_ready,
+    vec_wb_addr,
+    vec_wb_data,
+    vec_wb_fmt,
+    vec_wb_grad,
+    vec_wb_last,
+    vec_wb_tag
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -53,6 +53,40 @@ module qn_vec_out #(
   localparam integer FP32_W = 32;
   localparam integer BF16_W = 16;
   localparam integer INDEX_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire done_valid;
+  input wire done_half;
+  input wire done_wide;
+  input wire done_fp32;
+  input wire done_last;
+  input wire done_grad;
+  input wire done_pool;
+  input wire done_mask;
+  input wire done_upper;
+  input wire done_complete;
+  input wire [LANES-1:0] done_act;
+  input wire [ADDR_W-1:0] done_addr;
+  input wire [ADDR_W-1:0] done_mask_addr;
+  input wire [QN_TAG_W-1:0] done_tag;
+  input wire [QN_RING_IDX_W-1:0] done_index;
+  input wire [WORD_W-1:0] lane_results;
+  input wire tree_word_valid;
+  input wire [ADDR_W-1:0] tree_word_addr;
+  input wire [WORD_W-1:0] tree_word_data;
+  input wire tree_word_fp32;
+  input wire tree_word_last;
+  input wire [QN_TAG_W-1:0] tree_word_tag;
+  output wire out_pop;
+  output reg vec_wb_valid;
+  input wire wb_vec_ready;
+  output reg [ADDR_W-1:0] vec_wb_addr;
+  output reg [WORD_W-1:0] vec_wb_data;
+  output reg [FMT_W-1:0] vec_wb_fmt;
+  output reg vec_wb_grad;
+  output reg vec_wb_last;
+  output reg [QN_TAG_W-1:0] vec_wb_tag;
 
   // Lane values
   reg [LANES*FP32_W-1:0] fp32_word;

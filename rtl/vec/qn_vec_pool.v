@@ -4,14 +4,14 @@
 // bottom result comes out, the lane chain gets the two sums to add, or the larger of the two
 // maxima with its window index.
 module qn_vec_pool (
-    input  wire        clk,
-    input  wire        in_max,
-    input  wire [31:0] in_first,
-    input  wire [31:0] in_second,
-    input  wire        out_max,
-    output wire [31:0] out_x,
-    output wire [31:0] out_y,
-    output wire [ 1:0] out_index
+    clk,
+    in_max,
+    in_first,
+    in_second,
+    out_max,
+    out_x,
+    out_y,
+    out_index
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -23,6 +23,16 @@ module qn_vec_pool (
   localparam integer SIGN = FP32_W - 1;
   localparam [FP32_W-1:0] NEG_ZERO = 32'h8000_0000;
   localparam [QN_FP32_EXP_W-1:0] EXP_ONES = {QN_FP32_EXP_W{1'b1}};
+  localparam integer INDEX_W = 2;
+
+  input wire clk;
+  input wire in_max;
+  input wire [FP32_W-1:0] in_first;
+  input wire [FP32_W-1:0] in_second;
+  input wire out_max;
+  output wire [FP32_W-1:0] out_x;
+  output wire [FP32_W-1:0] out_y;
+  output wire [INDEX_W-1:0] out_index;
 
   function is_nan;
     input [SIGN-1:0] magnitude;

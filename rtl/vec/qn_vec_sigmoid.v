@@ -5,13 +5,13 @@
 // loop. qn_vec decides which slots are in use and tells every lane the trip of the slot at the
 // multiplier input.
 module qn_vec_sigmoid (
-    input  wire        clk,
-    input  wire [31:0] in_x,
-    input  wire [31:0] in_factor,
-    input  wire        loop_enter,
-    input  wire [ 2:0] loop_trip,
-    output wire [31:0] out_s,
-    output wire [31:0] out_factor
+    clk,
+    in_x,
+    in_factor,
+    loop_enter,
+    loop_trip,
+    out_s,
+    out_factor
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -42,6 +42,14 @@ module qn_vec_sigmoid (
   localparam [FP32_W-1:0] FP32_MINUS_ONE = 32'hBF80_0000;
   localparam [FP32_W-1:0] POS_ZERO = 32'h0000_0000;
   localparam [FP32_W-1:0] NEG_ZERO = 32'h8000_0000;
+
+  input wire clk;
+  input wire [FP32_W-1:0] in_x;
+  input wire [FP32_W-1:0] in_factor;
+  input wire loop_enter;
+  input wire [TRIP_W-1:0] loop_trip;
+  output wire [FP32_W-1:0] out_s;
+  output wire [FP32_W-1:0] out_factor;
 
   // Argument
   reg [FP32_W-1:0] x_e0;

@@ -3,24 +3,24 @@
 // is added. An operation issues when both of its operands have come back from the adder. Results
 // are rounded to the output format and collected into the output word lane by lane.
 module qn_vec_tree (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          load,
-    input  wire [1023:0] load_sums,
-    input  wire [  31:0] load_bias,
-    input  wire [  12:0] load_addr,
-    input  wire [   3:0] load_lane,
-    input  wire          load_fp32,
-    input  wire          load_emit,
-    input  wire          load_last,
-    input  wire [   2:0] load_tag,
-    output reg           busy,
-    output reg           word_valid,
-    output reg  [  12:0] word_addr,
-    output reg  [ 255:0] word_data,
-    output reg           word_fp32,
-    output reg           word_last,
-    output reg  [   2:0] word_tag
+    clk,
+    rst_n,
+    load,
+    load_sums,
+    load_bias,
+    load_addr,
+    load_lane,
+    load_fp32,
+    load_emit,
+    load_last,
+    load_tag,
+    busy,
+    word_valid,
+    word_addr,
+    word_data,
+    word_fp32,
+    word_last,
+    word_tag
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -45,6 +45,25 @@ module qn_vec_tree (
   localparam [PAIR_INDEX_W-1:0] PAIR_ONE = 1;
   localparam [PAIR_INDEX_W-1:0] PAIR_LAST = {PAIR_INDEX_W{1'b1}};
   localparam [SUM_INDEX_W-1:0] SUM_ONE = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire load;
+  input wire [SUMS*FP32_W-1:0] load_sums;
+  input wire [FP32_W-1:0] load_bias;
+  input wire [AW-1:0] load_addr;
+  input wire [LANE_W-1:0] load_lane;
+  input wire load_fp32;
+  input wire load_emit;
+  input wire load_last;
+  input wire [QN_TAG_W-1:0] load_tag;
+  output reg busy;
+  output reg word_valid;
+  output reg [AW-1:0] word_addr;
+  output reg [QN_WORD_W-1:0] word_data;
+  output reg word_fp32;
+  output reg word_last;
+  output reg [QN_TAG_W-1:0] word_tag;
 
   reg [FP32_W-1:0] sums[0:SUMS-1];
   reg [SUMS-1:0] ready;

@@ -7,32 +7,32 @@
 // walks the full-size output and reads each pooled word once per row pair, expanding it to the
 // window while widening.
 module qn_vseq (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         cmd_vseq_valid,
-    output wire         vseq_cmd_ready,
-    input  wire [127:0] cmd_vseq_cmd,
-    input  wire [  2:0] cmd_vseq_tag,
-    output wire [  1:0] vseq_spad_rd_req,
-    output wire [ 25:0] vseq_spad_rd_addr,
-    input  wire [  1:0] spad_vseq_rd_gnt,
-    input  wire [  1:0] spad_vseq_rd_valid,
-    input  wire [511:0] spad_vseq_rd_data,
-    output reg          vseq_vec_valid,
-    input  wire         vec_vseq_ready,
-    output reg  [  7:0] vseq_vec_op,
-    output reg  [  2:0] vseq_vec_tag,
-    output reg  [ 31:0] vseq_vec_imm,
-    output reg  [511:0] vseq_vec_a,
-    output reg  [511:0] vseq_vec_b,
-    output reg  [ 15:0] vseq_vec_act,
-    output reg  [ 12:0] vseq_vec_c_addr,
-    output reg          vseq_vec_c_fp32,
-    output reg  [  3:0] vseq_vec_c_lane,
-    output reg  [  1:0] vseq_vec_sum_base,
-    output reg          vseq_vec_group_first,
-    output reg          vseq_vec_group_last,
-    output reg          vseq_vec_cmd_last
+    clk,
+    rst_n,
+    cmd_vseq_valid,
+    vseq_cmd_ready,
+    cmd_vseq_cmd,
+    cmd_vseq_tag,
+    vseq_spad_rd_req,
+    vseq_spad_rd_addr,
+    spad_vseq_rd_gnt,
+    spad_vseq_rd_valid,
+    spad_vseq_rd_data,
+    vseq_vec_valid,
+    vec_vseq_ready,
+    vseq_vec_op,
+    vseq_vec_tag,
+    vseq_vec_imm,
+    vseq_vec_a,
+    vseq_vec_b,
+    vseq_vec_act,
+    vseq_vec_c_addr,
+    vseq_vec_c_fp32,
+    vseq_vec_c_lane,
+    vseq_vec_sum_base,
+    vseq_vec_group_first,
+    vseq_vec_group_last,
+    vseq_vec_cmd_last
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -83,6 +83,36 @@ module qn_vseq (
   localparam integer DESC_ODD = DESC_UPPER + 1;
   localparam integer DESC_W = DESC_ODD + 1;
   localparam integer DESC_DEPTH = 8;
+  localparam integer PORTS = 2;
+  localparam integer C_LANE_W = $clog2(QN_BF16_LANES);
+  localparam integer SUM_BASE_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_vseq_valid;
+  output wire vseq_cmd_ready;
+  input wire [QN_CMD_W-1:0] cmd_vseq_cmd;
+  input wire [QN_TAG_W-1:0] cmd_vseq_tag;
+  output wire [PORTS-1:0] vseq_spad_rd_req;
+  output wire [PORTS*AW-1:0] vseq_spad_rd_addr;
+  input wire [PORTS-1:0] spad_vseq_rd_gnt;
+  input wire [PORTS-1:0] spad_vseq_rd_valid;
+  input wire [PORTS*WW-1:0] spad_vseq_rd_data;
+  output reg vseq_vec_valid;
+  input wire vec_vseq_ready;
+  output reg [QN_F_OP_W-1:0] vseq_vec_op;
+  output reg [QN_TAG_W-1:0] vseq_vec_tag;
+  output reg [FP32_W-1:0] vseq_vec_imm;
+  output reg [2*WW-1:0] vseq_vec_a;
+  output reg [2*WW-1:0] vseq_vec_b;
+  output reg [QN_BF16_LANES-1:0] vseq_vec_act;
+  output reg [AW-1:0] vseq_vec_c_addr;
+  output reg vseq_vec_c_fp32;
+  output reg [C_LANE_W-1:0] vseq_vec_c_lane;
+  output reg [SUM_BASE_W-1:0] vseq_vec_sum_base;
+  output reg vseq_vec_group_first;
+  output reg vseq_vec_group_last;
+  output reg vseq_vec_cmd_last;
 
   // Command fields
   wire [7:0] cmd_op = cmd_vseq_cmd[QN_F_OP_LSB+:QN_F_OP_W];

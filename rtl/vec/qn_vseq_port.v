@@ -6,19 +6,19 @@ module qn_vseq_port #(
     parameter integer ADDR_DEPTH = 4,
     parameter integer RET_DEPTH  = 8
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         push_valid,
-    output wire         push_ready,
-    input  wire [ 12:0] push_addr,
-    output reg          rd_req,
-    output reg  [ 12:0] rd_addr,
-    input  wire         rd_gnt,
-    input  wire         rd_valid,
-    input  wire [255:0] rd_data,
-    output wire         pop_valid,
-    input  wire         pop_ready,
-    output wire [255:0] pop_data
+    clk,
+    rst_n,
+    push_valid,
+    push_ready,
+    push_addr,
+    rd_req,
+    rd_addr,
+    rd_gnt,
+    rd_valid,
+    rd_data,
+    pop_valid,
+    pop_ready,
+    pop_data
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -28,6 +28,20 @@ module qn_vseq_port #(
   localparam integer USED_W = $clog2(RET_DEPTH + 1);
   localparam [31:0] RET_DEPTH_U = RET_DEPTH;
   localparam [USED_W-1:0] USED_MAX = RET_DEPTH_U[USED_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire push_valid;
+  output wire push_ready;
+  input wire [QN_SPAD_AW-1:0] push_addr;
+  output reg rd_req;
+  output reg [QN_SPAD_AW-1:0] rd_addr;
+  input wire rd_gnt;
+  input wire rd_valid;
+  input wire [QN_WORD_W-1:0] rd_data;
+  output wire pop_valid;
+  input wire pop_ready;
+  output wire [QN_WORD_W-1:0] pop_data;
 
   wire                  addr_valid;
   wire [QN_SPAD_AW-1:0] addr_head;
