@@ -4,87 +4,71 @@
 // pass 1, takes its one decision, then either writes the masters in pass 2 or skips, updates e and
 // the clean counter, writes the health record through the DMA and publishes it in one cycle.
 module qn_upd (
-    input wire clk,
-    input wire rst_n,
-    input wire unit_rst_n,
-
-    // command queue
-    input  wire         cmd_upd_valid,
-    output wire         upd_cmd_ready,
-    // whole commands travel on the queue, and COMMIT uses two of their fields
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [127:0] cmd_upd_cmd,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [  2:0] cmd_upd_tag,
-    input  wire         cmd_upd_skip,
-    input  wire [ 15:0] cmd_upd_index,
-    output reg          upd_cmd_done,
-    output reg  [  2:0] upd_cmd_tag,
-    input  wire         cmd_upd_fault,
-    input  wire         cmd_upd_set_pending,
-
-    // screening
-    input  wire [1:0] wb_upd_scr_words,
-    input  wire [5:0] wb_upd_scr_nonfinite,
-    input  wire       wb_upd_scr_overflow,
-    input  wire       dma_upd_scr_word,
-    input  wire [4:0] dma_upd_scr_nonfinite,
-    output wire [7:0] upd_wb_ls_exp,
-    output wire [7:0] upd_vec_ls_exp,
-
-    // registers
-    input  wire        regs_upd_exp_held,
-    input  wire [ 7:0] regs_upd_exp_value,
-    input  wire [ 7:0] regs_upd_exp_min,
-    input  wire [ 7:0] regs_upd_exp_max,
-    input  wire [15:0] regs_upd_interval,
-    input  wire [31:0] regs_upd_clip,
-    input  wire [39:5] regs_upd_rec_base,
-    input  wire [ 3:0] regs_upd_rec_log2,
-    input  wire        regs_upd_pend_clear,
-    input  wire [ 7:0] regs_upd_err_cause,
-    output reg         upd_regs_exp_taken,
-    output wire [ 7:0] upd_regs_exp,
-    output wire [15:0] upd_regs_clean,
-    output wire [31:0] upd_regs_step,
-    output wire        upd_regs_pending,
-    output wire        upd_regs_in_step,
-    output wire        upd_regs_step_faulted,
-    output wire        upd_regs_committing,
-    output reg         upd_regs_step_skipped,
-    output reg         upd_regs_step_done,
-    output reg  [31:0] upd_regs_h_step,
-    output reg  [31:0] upd_regs_h_norm,
-    output reg  [31:0] upd_regs_h_nonfinite,
-    output reg  [31:0] upd_regs_h_flags,
-    output reg         upd_regs_err_valid,
-    output reg  [15:0] upd_regs_err_index,
-    output reg  [ 7:0] upd_regs_err_cause,
-
-    // scratchpad read port
-    output wire         upd_spad_rd_req,
-    output wire [ 12:0] upd_spad_rd_addr,
-    input  wire         spad_upd_rd_gnt,
-    input  wire         spad_upd_rd_valid,
-    input  wire [255:0] spad_upd_rd_data,
-
-    // writeback words
-    output wire         upd_wb_valid,
-    input  wire         wb_upd_ready,
-    output wire [ 12:0] upd_wb_addr,
-    output wire [255:0] upd_wb_data,
-    output wire [  1:0] upd_wb_fmt,
-    input  wire         wb_upd_written,
-
-    // health record
-    output reg          upd_dma_rec_valid,
-    input  wire         dma_upd_rec_ready,
-    output reg  [ 39:0] upd_dma_rec_addr,
-    output reg  [255:0] upd_dma_rec_data,
-    input  wire         dma_upd_rec_done,
-    input  wire [  1:0] dma_upd_rec_err,
-
-    output wire upd_idle
+    clk,
+    rst_n,
+    unit_rst_n,
+    cmd_upd_valid,
+    upd_cmd_ready,
+    cmd_upd_cmd,
+    cmd_upd_tag,
+    cmd_upd_skip,
+    cmd_upd_index,
+    upd_cmd_done,
+    upd_cmd_tag,
+    cmd_upd_fault,
+    cmd_upd_set_pending,
+    wb_upd_scr_words,
+    wb_upd_scr_nonfinite,
+    wb_upd_scr_overflow,
+    dma_upd_scr_word,
+    dma_upd_scr_nonfinite,
+    upd_wb_ls_exp,
+    upd_vec_ls_exp,
+    regs_upd_exp_held,
+    regs_upd_exp_value,
+    regs_upd_exp_min,
+    regs_upd_exp_max,
+    regs_upd_interval,
+    regs_upd_clip,
+    regs_upd_rec_base,
+    regs_upd_rec_log2,
+    regs_upd_pend_clear,
+    regs_upd_err_cause,
+    upd_regs_exp_taken,
+    upd_regs_exp,
+    upd_regs_clean,
+    upd_regs_step,
+    upd_regs_pending,
+    upd_regs_in_step,
+    upd_regs_step_faulted,
+    upd_regs_committing,
+    upd_regs_step_skipped,
+    upd_regs_step_done,
+    upd_regs_h_step,
+    upd_regs_h_norm,
+    upd_regs_h_nonfinite,
+    upd_regs_h_flags,
+    upd_regs_err_valid,
+    upd_regs_err_index,
+    upd_regs_err_cause,
+    upd_spad_rd_req,
+    upd_spad_rd_addr,
+    spad_upd_rd_gnt,
+    spad_upd_rd_valid,
+    spad_upd_rd_data,
+    upd_wb_valid,
+    wb_upd_ready,
+    upd_wb_addr,
+    upd_wb_data,
+    upd_wb_fmt,
+    wb_upd_written,
+    upd_dma_rec_valid,
+    dma_upd_rec_ready,
+    upd_dma_rec_addr,
+    upd_dma_rec_data,
+    dma_upd_rec_done,
+    dma_upd_rec_err,
+    upd_idle
 );
 
   `include "qn_params.vh"
@@ -100,6 +84,7 @@ module qn_upd (
   localparam integer SCREENED_W = WB_NONFINITE_W + 1;
   localparam integer SKIP_CAUSES = QN_HF_CAUSE_W;
   localparam integer FIELD_W = 32;
+  localparam integer FORMAT_W = 2;
   localparam integer RECORD_OFFSET_W = 5;
   localparam integer RECORD_BASE_W = QN_AXI_AW - RECORD_OFFSET_W;
   localparam integer RECORD_STEP = 0;
@@ -124,6 +109,88 @@ module qn_upd (
   localparam [STATE_W-1:0] ST_RECORD = 4'd10;
   localparam [STATE_W-1:0] ST_RECORD_WAIT = 4'd11;
   localparam [STATE_W-1:0] ST_PUBLISH = 4'd12;
+
+  input wire clk;
+  input wire rst_n;
+  input wire unit_rst_n;
+
+  // command queue
+  input wire cmd_upd_valid;
+  output wire upd_cmd_ready;
+  // whole commands travel on the queue, and COMMIT uses two of their fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [QN_CMD_W-1:0] cmd_upd_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [QN_TAG_W-1:0] cmd_upd_tag;
+  input wire cmd_upd_skip;
+  input wire [QN_RING_IDX_W-1:0] cmd_upd_index;
+  output reg upd_cmd_done;
+  output reg [QN_TAG_W-1:0] upd_cmd_tag;
+  input wire cmd_upd_fault;
+  input wire cmd_upd_set_pending;
+
+  // screening
+  input wire [SCREEN_WORDS_W-1:0] wb_upd_scr_words;
+  input wire [WB_NONFINITE_W-1:0] wb_upd_scr_nonfinite;
+  input wire wb_upd_scr_overflow;
+  input wire dma_upd_scr_word;
+  input wire [DMA_NONFINITE_W-1:0] dma_upd_scr_nonfinite;
+  output wire [QN_LS_EXP_W-1:0] upd_wb_ls_exp;
+  output wire [QN_LS_EXP_W-1:0] upd_vec_ls_exp;
+
+  // registers
+  input wire regs_upd_exp_held;
+  input wire [QN_LS_EXP_W-1:0] regs_upd_exp_value;
+  input wire [QN_LS_EXP_W-1:0] regs_upd_exp_min;
+  input wire [QN_LS_EXP_W-1:0] regs_upd_exp_max;
+  input wire [QN_LS_CLEAN_W-1:0] regs_upd_interval;
+  input wire [QN_FP32_W-1:0] regs_upd_clip;
+  input wire [QN_AXI_AW-1:RECORD_OFFSET_W] regs_upd_rec_base;
+  input wire [QN_REC_LOG2_W-1:0] regs_upd_rec_log2;
+  input wire regs_upd_pend_clear;
+  input wire [QN_CAUSE_W-1:0] regs_upd_err_cause;
+  output reg upd_regs_exp_taken;
+  output wire [QN_LS_EXP_W-1:0] upd_regs_exp;
+  output wire [QN_LS_CLEAN_W-1:0] upd_regs_clean;
+  output wire [QN_STEP_W-1:0] upd_regs_step;
+  output wire upd_regs_pending;
+  output wire upd_regs_in_step;
+  output wire upd_regs_step_faulted;
+  output wire upd_regs_committing;
+  output reg upd_regs_step_skipped;
+  output reg upd_regs_step_done;
+  output reg [FIELD_W-1:0] upd_regs_h_step;
+  output reg [FIELD_W-1:0] upd_regs_h_norm;
+  output reg [FIELD_W-1:0] upd_regs_h_nonfinite;
+  output reg [FIELD_W-1:0] upd_regs_h_flags;
+  output reg upd_regs_err_valid;
+  output reg [QN_RING_IDX_W-1:0] upd_regs_err_index;
+  output reg [QN_CAUSE_W-1:0] upd_regs_err_cause;
+
+  // scratchpad read port
+  output wire upd_spad_rd_req;
+  output wire [QN_SPAD_AW-1:0] upd_spad_rd_addr;
+  input wire spad_upd_rd_gnt;
+  input wire spad_upd_rd_valid;
+  input wire [QN_WORD_W-1:0] spad_upd_rd_data;
+
+  // writeback words
+  output wire upd_wb_valid;
+  input wire wb_upd_ready;
+  output wire [QN_SPAD_AW-1:0] upd_wb_addr;
+  output wire [QN_WORD_W-1:0] upd_wb_data;
+  output wire [FORMAT_W-1:0] upd_wb_fmt;
+  input wire wb_upd_written;
+
+  // health record
+  output reg upd_dma_rec_valid;
+  input wire dma_upd_rec_ready;
+  output reg [QN_AXI_AW-1:0] upd_dma_rec_addr;
+  output reg [QN_WORD_W-1:0] upd_dma_rec_data;
+  input wire dma_upd_rec_done;
+  input wire [QN_REC_ERR_W-1:0] dma_upd_rec_err;
+
+  output wire upd_idle;
 
   // persistent state, kept over a soft reset
   wire [QN_LS_EXP_W-1:0] scale_exp;
