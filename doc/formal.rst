@@ -91,8 +91,8 @@ scratchpad pipeline, plus the words in the FIFO.
        while the walker is idle or outside pass 2.
    * - Read lemmas
      - At most one table entry read is in flight and only while the walker waits for it, word reads
-       are issued only while streaming, the landing FIFO room matches the reads in flight, and
-       both FIFO counts match their pointers.
+       are issued only while streaming, the landing FIFO room matches the reads in flight, both
+       FIFO counts match their pointers, and no word is pushed into a full landing FIFO or queue.
    * - Flags follow the reference
      - Once the reference has marked the open step, the unit has a flag set.
    * - Decision inside COMMIT

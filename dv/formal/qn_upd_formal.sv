@@ -55,7 +55,8 @@ module qn_upd_formal (
   localparam integer SKIP_NOTICE = 16;
   localparam integer BEGIN_BOUND = 8;
   localparam integer COMMIT_BOUND = 400;
-  localparam integer LAND_DEPTH = 8;
+  localparam integer LAND_DEPTH = 4;
+  localparam integer FIFO_DEPTH = 4;
 
   // progress bounds in cycles
   localparam integer NORM_STEP_CYCLES = 7;
@@ -532,9 +533,9 @@ module qn_upd_formal (
   wire mode_check = (u_dut.u_pass.mode == u_dut.u_pass.MODE_CHECK);
   wire mode_one = (u_dut.u_pass.mode == u_dut.u_pass.MODE_ONE);
   wire mode_two = (u_dut.u_pass.mode == u_dut.u_pass.MODE_TWO);
-  wire [3:0] land_count = u_dut.u_pass.landing_count;
-  wire [3:0] out_count = u_dut.u_pass.u_pass_two.queue_count;
-  wire [3:0] reserved = u_dut.u_pass.landing_reserved;
+  wire [3:0] land_count = {1'b0, u_dut.u_pass.landing_count};
+  wire [3:0] out_count = {1'b0, u_dut.u_pass.u_pass_two.queue_count};
+  wire [3:0] reserved = {1'b0, u_dut.u_pass.landing_reserved};
   wire request_word = u_dut.u_pass.upd_spad_rd_req &&
                       (u_dut.u_pass.read_kind != u_dut.u_pass.KIND_ENTRY);
   wire request_entry = u_dut.u_pass.upd_spad_rd_req && !request_word;
@@ -568,11 +569,11 @@ module qn_upd_formal (
 
   function fifo_consistent;
     input [3:0] count;
-    input [2:0] write_pointer;
-    input [2:0] read_pointer;
+    input [1:0] write_pointer;
+    input [1:0] read_pointer;
     begin
-      fifo_consistent = (count <= 4'd8) &&
-                        (count[2:0] == write_pointer - read_pointer);
+      fifo_consistent = (count <= FIFO_DEPTH) &&
+                        (count[1:0] == write_pointer - read_pointer);
     end
   endfunction
 
@@ -639,6 +640,9 @@ module qn_upd_formal (
       assert(reserved <= LAND_DEPTH);
       assert(fifo_consistent(land_count, u_dut.u_pass.u_landing.wr_ptr, u_dut.u_pass.u_landing.rd_ptr));
       assert(fifo_consistent(out_count, u_dut.u_pass.u_pass_two.u_queue.wr_ptr, u_dut.u_pass.u_pass_two.u_queue.rd_ptr));
+      // no word is ever pushed into a full FIFO
+      if (u_dut.u_pass.landing_push) assert(u_dut.u_pass.landing_ready);
+      if (u_dut.u_pass.u_pass_two.queue_push) assert(u_dut.u_pass.u_pass_two.queue_ready);
       assert(u_dut.u_pass.u_pass_two.writes_open == wb_open);
 
 `ifdef QN_FORMAL_PROGRESS

@@ -86,7 +86,7 @@ module qn_upd_formal_chk (
   localparam logic [1:0] MODE_TWO = 2'd2;
   localparam logic [1:0] KIND_ENTRY = 2'd0;
   localparam logic [3:0] BEGIN_BOUND = 4'd8;
-  localparam logic [3:0] LAND_DEPTH = 4'd8;
+  localparam logic [3:0] LAND_DEPTH = 4'd4;
   localparam int COMMIT_CYCLES = 5;
   localparam int SCALE_CYCLES = 12;
   localparam logic [7:0] NORM_STEP_CYCLES = 8'd7;
@@ -440,9 +440,9 @@ bind qn_upd qn_upd_formal_chk u_formal_chk (
                       u_pass.read_kind_pipe[0]}),
     .kind_valid_pipe({u_pass.read_valid_pipe[3], u_pass.read_valid_pipe[2],
                       u_pass.read_valid_pipe[1], u_pass.read_valid_pipe[0]}),
-    .reserved       (u_pass.landing_reserved),
-    .land_count     (u_pass.landing_count),
-    .out_count      (u_pass.u_pass_two.queue_count),
+    .reserved       ({1'b0, u_pass.landing_reserved}),
+    .land_count     ({1'b0, u_pass.landing_count}),
+    .out_count      ({1'b0, u_pass.u_pass_two.queue_count}),
     .word_loaded    (u_pass.word_loaded),
     .have_grad      (u_pass.grad_waiting),
     .e0_valid       (u_pass.valid_s0),

@@ -55,7 +55,7 @@ module qn_upd_pass (
   localparam integer ADDR_SUM_W = QN_SPAD_AW + 1;
   localparam integer FP_BIAS = 127;
   localparam integer BOUND_W = QN_FP32_EXP_W + 2;
-  localparam integer LANDING_DEPTH = 8;
+  localparam integer LANDING_DEPTH = 4;
   localparam integer LANDING_W = QN_WORD_W + 1;
   localparam integer LANDING_COUNT_W = $clog2(LANDING_DEPTH + 1);
   localparam integer DRAIN_CYCLES = 8;
@@ -252,15 +252,12 @@ module qn_upd_pass (
   reg grad_waiting;
   reg word_loaded;
   reg [LANE_W-1:0] lane;
-  reg [QN_SPAD_AW-1:0] element_word;
   reg [PHASE_W-1:0] adder_slot;
   reg [PHASE_W-1:0] element_phase;
 
   reg valid_s0;
   reg [QN_FP32_W-1:0] grad_s0;
   reg [QN_FP32_W-1:0] master_s0;
-  reg [LANE_W-1:0] lane_s0;
-  reg [QN_SPAD_AW-1:0] word_s0;
 
   wire pipe_advance;
   wire serial_fire;
@@ -279,7 +276,6 @@ module qn_upd_pass (
       grad_waiting  <= 1'b0;
       word_loaded   <= 1'b0;
       lane          <= {LANE_W{1'b0}};
-      element_word  <= {QN_SPAD_AW{1'b0}};
       element_phase <= {PHASE_W{1'b0}};
       adder_slot    <= {PHASE_W{1'b0}};
       valid_s0      <= 1'b0;
@@ -290,17 +286,11 @@ module qn_upd_pass (
         element_phase <= {PHASE_W{1'b0}};
       end
 
-      // word index within the entry, the phase keeps counting over the whole table
-      if (walk_state == WALK_ENTRY_USE) begin
-        element_word <= {QN_SPAD_AW{1'b0}};
-      end
-
       if (serial_fire) begin
         lane          <= lane + 1'b1;
         element_phase <= element_phase + 1'b1;
         if (lane == LAST_LANE) begin
-          word_loaded  <= 1'b0;
-          element_word <= element_word + 1'b1;
+          word_loaded <= 1'b0;
         end
       end
 
@@ -331,8 +321,6 @@ module qn_upd_pass (
     if (pipe_advance && serial_fire) begin
       grad_s0   <= lane_grad;
       master_s0 <= lane_master;
-      lane_s0   <= lane;
-      word_s0   <= element_word;
     end
   end
 
@@ -381,8 +369,7 @@ module qn_upd_pass (
       .element_valid (valid_s0 && (mode == MODE_TWO)),
       .element_ready (pipe_advance),
       .element_master(master_s0),
-      .element_lane  (lane_s0),
-      .element_word  (word_s0),
+      .entry_start   (walk_state == WALK_ENTRY_USE),
       .update_master (update_master),
       .new_master    (add_sum),
       .master_base   (master_base),

@@ -10,8 +10,7 @@ module qn_upd_pass_two (
     element_valid,
     element_ready,
     element_master,
-    element_lane,
-    element_word,
+    entry_start,
     update_master,
     new_master,
     master_base,
@@ -31,9 +30,9 @@ module qn_upd_pass_two (
   localparam integer COPY_LANE_W = $clog2(QN_BF16_LANES);
   localparam integer FORMAT_W = 2;
   localparam integer QUEUE_W = FORMAT_W + QN_SPAD_AW + QN_WORD_W;
-  localparam integer QUEUE_DEPTH = 8;
+  localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam integer QUEUE_ROOM = 5;
+  localparam integer QUEUE_ROOM = 2;
   localparam integer OPEN_W = 5;
   localparam integer PIPE_DEPTH = QN_FMUL_LAT + QN_FADD_LAT;
   localparam integer PIPE_LAST = PIPE_DEPTH - 1;
@@ -49,8 +48,7 @@ module qn_upd_pass_two (
   input wire element_valid;
   output wire element_ready;
   input wire [QN_FP32_W-1:0] element_master;
-  input wire [LANE_W-1:0] element_lane;
-  input wire [QN_SPAD_AW-1:0] element_word;
+  input wire entry_start;
   output wire [QN_FP32_W-1:0] update_master;
   input wire [QN_FP32_W-1:0] new_master;
   input wire [QN_SPAD_AW-1:0] master_base;
@@ -69,8 +67,6 @@ module qn_upd_pass_two (
   wire [QN_BF16_W-1:0] new_copy;
   reg [QN_FP32_W-1:0] master_delay[0:QN_FMUL_LAT-1];
   reg [PIPE_DEPTH-1:0] valid_delay;
-  reg [LANE_W-1:0] lane_delay[0:PIPE_LAST];
-  reg [QN_SPAD_AW-1:0] word_delay[0:PIPE_LAST];
   integer delay;
 
   assign update_master = master_delay[QN_FMUL_LAT-1];
@@ -91,22 +87,34 @@ module qn_upd_pass_two (
   always @(posedge clk) begin
     if (element_ready) begin
       master_delay[0] <= element_master;
-      lane_delay[0]   <= element_lane;
-      word_delay[0]   <= element_word;
-      for (delay = 1; delay < PIPE_DEPTH; delay = delay + 1) begin
-        lane_delay[delay] <= lane_delay[delay-1];
-        word_delay[delay] <= word_delay[delay-1];
-      end
       for (delay = 1; delay < QN_FMUL_LAT; delay = delay + 1) begin
         master_delay[delay] <= master_delay[delay-1];
       end
     end
   end
 
-  // word assembly
+  // Results leave in element order, so we count lanes and words at the output rather than carry
+  // them through the pipeline. An entry starts only once pass 2 is drained.
   wire result_valid = element_ready && valid_delay[PIPE_LAST];
-  wire [LANE_W-1:0] result_lane = lane_delay[PIPE_LAST];
-  wire [QN_SPAD_AW-1:0] result_word = word_delay[PIPE_LAST];
+  reg [LANE_W-1:0] result_lane;
+  reg [QN_SPAD_AW-1:0] result_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_lane <= {LANE_W{1'b0}};
+      result_word <= {QN_SPAD_AW{1'b0}};
+    end else if (entry_start) begin
+      result_lane <= {LANE_W{1'b0}};
+      result_word <= {QN_SPAD_AW{1'b0}};
+    end else if (result_valid) begin
+      result_lane <= result_lane + 1'b1;
+      if (result_lane == LAST_LANE) begin
+        result_word <= result_word + 1'b1;
+      end
+    end
+  end
+
+  // word assembly
   wire [COPY_LANE_W-1:0] copy_lane = {result_word[0], result_lane};
   reg [QN_WORD_W-QN_FP32_W-1:0] master_lanes;
   reg [QN_WORD_W-1:0] copy_lanes;
