@@ -731,12 +731,88 @@ qn_upd_pass_two, which owns the writeback port.
      - rst_n
    * - qn_upd_pass
      - Table walker, scratchpad reads, landing FIFO, serializer, pass 1 descale, square and partial
-       sums, per-entry step factor k
+       sums, per-entry step factor k, the FP32 units of the whole unit
      - unit_rst_n
    * - qn_upd_pass_two
-     - W + k*g and the BF16 copy, word assembly, the queue and output register to the writeback,
-       count of open writeback words
+     - Master delay of W + k*g, the BF16 copy, word assembly, the queue and output register to the
+       writeback, count of open writeback words
      - unit_rst_n
    * - qn_upd_norm
      - Reciprocal square root of the sum of squares, norm and clip factor
      - unit_rst_n
+
+Shared FP32 units
+~~~~~~~~~~~~~~~~~
+
+Pass 1, the step factor, the norm sequence and pass 2 never run at the same time, so they share two
+FP32 multipliers and one FP32 adder in qn_upd_pass. The first multiplier descales the gradient in
+pass 1, forms k in the scale step of each entry, multiplies k by g in pass 2 and runs the
+multiplications of the norm sequence. The second multiplier squares the descaled gradient. The
+adder accumulates the four partial sums in pass 1, adds W + k*g in pass 2 and runs the additions of
+the norm sequence. The operands are chosen by the busy flag of qn_upd_norm first, then by the scale
+step of the walker, then by the walk mode. Every user sees the operand order and the latency it had
+with units of its own, so the results are the same bit for bit.
+
+The units advance with element_ready, the stall of the pass 2 pipeline. It is high whenever the
+pass 2 queue is empty, which holds in pass 1, in the scale step and during the norm sequence, so
+there the units run every cycle as before.
+
+Buffers
+~~~~~~~
+
+The landing FIFO holds four words. In pass 2 the serializer takes a gradient and a master word
+every nine cycles, so four words keep the next two pairs in flight, about 18 cycles of work against
+a read that returns QN_SPAD_RD_LAT cycles after its grant. The queue in front of the writeback holds
+four words. It stalls the pass 2 pipeline when it holds more than two, because a master word and
+the copy word behind it can still arrive after the stall. The formal harness checks that neither
+FIFO is ever pushed while full.
+
+The lane and word of a pass 2 result are counted at the pipeline output instead of being carried
+through the nine stages of the multiplier and adder. Results leave in element order, and the walker
+starts a table entry only after pass 2 has drained, so both counters are cleared at the start of
+each entry.
+
+Area
+~~~~
+
+The table gives the cells of the synthesized unit (``make synth UNIT=qn_upd``, report
+synth_stat.txt) before and after the sharing of the FP32 units and the smaller buffers. Each module
+is counted without its FP32 units, which have rows of their own, and the FIFOs are flattened into
+the module that holds them. The setup slack of the synthesized netlist at the slow corner went from
++78 ps to +30 ps. The worst path still runs from the regs_upd_clip input through the norm operand
+select into the multiplier, and it now passes one more select.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells before
+     - Cells after
+   * - qn_upd, own logic
+     - 2,765
+     - 2,765
+   * - qn_upd_persistent
+     - 548
+     - 605
+   * - qn_upd_norm, own logic
+     - 2,455
+     - 2,410
+   * - qn_upd_pass, own logic with the landing FIFO
+     - 16,488
+     - 11,012
+   * - qn_upd_pass_two, own logic with the queue
+     - 15,626
+     - 9,381
+   * - FP32 multipliers (5 before, 2 after)
+     - 26,075
+     - 10,480
+   * - FP32 adders (3 before, 1 after)
+     - 6,801
+     - 2,173
+   * - Whole unit
+     - 70,758
+     - 38,826
+   * - Flops with reset / without reset
+     - 1,365 / 7,933
+     - 1,361 / 4,395
+
