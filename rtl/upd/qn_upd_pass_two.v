@@ -63,7 +63,7 @@ module qn_upd_pass_two (
   output wire [FORMAT_W-1:0] upd_wb_fmt;
   input wire wb_upd_written;
 
-  // W + k*g and the BF16 copy
+  // master delay and BF16 copy
   wire [QN_BF16_W-1:0] new_copy;
   reg [QN_FP32_W-1:0] master_delay[0:QN_FMUL_LAT-1];
   reg [PIPE_DEPTH-1:0] valid_delay;
