@@ -496,6 +496,12 @@ buffering.
      - −579 / −671
      - rd_addr to rd_gnt, through the bank hash, the bank arbiters and the grant OR with no
        register. Between registers +1,242
+   * - qn_upd
+     - 38,826
+     - 5,260
+     - +67 / +30
+     - regs_upd_clip through the norm operand select to the shared multiplier
+       (u_pass.u_mul.sig_a_s0). Between registers +473, in the square multiplier
    * - qn_vec
      - 273,924
      - 37,652
@@ -615,10 +621,9 @@ the same logic as at N = 4. The default test is step_fc, a fully connected train
 COMMIT runs the table check, pass 1, the norm and pass 2 over both weight matrices, and it is
 compared against the model and NumPy as usual. ``TEST=`` picks another test.
 
-We ran both on the synthesized netlist of the current update unit, after the rename and split of
-rtl/upd (1,365 flops with asynchronous reset and 7,942 without). Yosys turned it into 173,588
-generic gates, and the N = 4 top took about nine minutes to build on two cores of the shared
-machine.
+We ran both on the synthesized netlist of the update unit with shared FP32 units and four-word
+buffers (1,361 flops with asynchronous reset and 4,395 without). Yosys turned it into 90,655
+generic gates.
 
 .. list-table::
    :header-rows: 1
@@ -628,11 +633,20 @@ machine.
    * - X start, 80 cycles after reset release
      - pass, every listed output known in every cycle
    * - X start without reset
-     - fails as it must (21 of the 23 outputs of the first two rows stay X, and the STEP_BEGIN is
-       never done)
+     - fails as it must (1,680 unknown output samples, and the STEP_BEGIN is never done)
    * - step_fc with the netlist (``make gls``)
      - pass, 13,862 cycles, 1,536 of 1,536 weight masters and 20,000 bytes matching the model,
        8 NumPy checks passing
+
+The earlier netlist, before the FP32 units were shared (1,365 and 7,942 flops, 173,588 generic
+gates), passed the same three checks and the two below. The N = 4 top took about nine minutes to
+build on two cores of the shared machine. These two were not repeated on the current netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check on the earlier netlist
+     - Result
    * - 18 more tests on the same build, run with ``make -C dv/tb tests`` and the file lists of
        make gls: step_conv, hard_reset, soft_reset, corner_reset_commit, corner_commit_table,
        corner_loss_scale_limits, review_commit_late_fault, review_soft_reset_queue,
