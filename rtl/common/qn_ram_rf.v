@@ -1,10 +1,7 @@
 // Register file with one write and one read port, one cycle read latency
 //
-// On ASAP7 a file of at most 64 or 128 words of at most 64 bits maps to the platform's
-// fakeregfile macro, and every other size falls back to flops, where the flow's memory limit
-// stops anything too large. A read returns the word as it was before a write to the same address
-// in the same cycle only in the flop model, so callers never read a word in the cycle it is
-// written. The read data holds while re is low.
+// On ASAP7 files of up to 128 words of up to 64 bits map to a fakeregfile macro. A word must not
+// be read in the cycle it is written, and the read data holds while re is low.
 module qn_ram_rf #(
     parameter integer AW = 6,
     parameter integer DW = 64
@@ -22,13 +19,13 @@ module qn_ram_rf #(
   localparam integer MACRO_AW = (AW <= 6) ? 6 : 7;
 
 `ifdef QN_ASAP7_MACROS
-  localparam USE_MACRO = (AW <= 7) && (DW <= MACRO_DW);
+  localparam integer USE_MACRO = (AW <= 7) && (DW <= MACRO_DW);
 `else
-  localparam USE_MACRO = 0;
+  localparam integer USE_MACRO = 0;
 `endif
 
   generate
-    if (USE_MACRO) begin : g_macro
+    if (USE_MACRO != 0) begin : g_macro
       wire [MACRO_AW-1:0] macro_waddr;
       wire [MACRO_AW-1:0] macro_raddr;
       wire [MACRO_DW-1:0] macro_wdata;
