@@ -1,12 +1,10 @@
 // Kernel transposer for backward data.
 // For a tile of input channels we read the forward kernel words (16 output channels each) of one
-// (ky, kx) into a register tile and write its columns into the RAM, so that each RAM word holds the
+// (ky, kx) into a register tile and write its columns into a RAM bank, so that each word holds the
 // row lanes of one (co, ky, kx) with the kernel already rotated by 180 degrees. A serve engine reads
-// the RAM in the reduction order (co, ky, kx) into the kernel queue, once per block. We move the
-// kernel in units of 16 output channels while 16 K^2 words fit the RAM (K <= 4), else in units of
-// 8, 4, 2 or 1 channels. When all units fit (K <= 2, or COUT <= 16 with K <= 4) they are loaded
-// once per input channel tile. Otherwise every unit is loaded again for each block into the next
-// part of the RAM, used as a ring, while the previous unit is still being served.
+// the bank in the reduction order (co, ky, kx) into the kernel queue. The kernel moves in units of
+// 16, 8, 4, 2 or 1 output channels, the largest that fits a bank of 256 words, and the two banks
+// alternate, so the next unit is loaded while the current one is served.
 module qn_dist_ktrans #(
     parameter integer N = 16,
     parameter integer AW = 13,
@@ -75,14 +73,13 @@ module qn_dist_ktrans #(
   reg [6:0] load_unit_channel;
   reg [AW-1:0] load_channel_base;
   reg [AW-1:0] load_tile_base;
-  reg [RAM_AW-1:0] load_ring;
+  reg load_bank;
   reg [RAM_AW:0] load_set_offset;
   reg [RAM_AW:0] load_tap;
   reg [AW-1:0] load_tap_addr;
   reg [4:0] read_row[0:1];
   reg [AW-1:0] read_addr[0:1];
   reg [4:0] returned;
-  reg [WORD_W-1:0] tile_row[0:2*N-1];
   reg reading;
   reg read_buffer;
   reg drain_buffer;
@@ -90,26 +87,28 @@ module qn_dist_ktrans #(
   reg [3:0] drain_column;
   reg [RAM_AW:0] drain_offset;
   reg loaded;
-  reg [RAM_AW-1:0] loaded_ring;
+  reg loaded_bank;
 
   // serve engine
   reg [1:0] serve_state;
   reg [TILE_W-1:0] serve_channel_tile;
   reg [8:0] serve_block;
   reg [6:0] serve_unit_channel;
-  reg [RAM_AW-1:0] serve_ring;
+  reg serve_bank;
   reg [RAM_AW:0] serve_offset;
   reg [6:0] serve_channel;
   reg [6:0] serve_channel_last;
   reg [RAM_AW:0] serve_tap;
 
-  // RAM port registers
-  reg ram_ce;
-  reg ram_we;
-  reg [RAM_AW-1:0] ram_addr;
+  // RAM bank registers
+  reg [1:0] bank_ce;
+  reg [1:0] bank_we;
+  reg [RAM_AW-1:0] bank_addr[0:1];
   reg [N*16-1:0] ram_wdata;
-  wire [N*16-1:0] ram_rdata;
+  wire [N*16-1:0] bank_rdata[0:1];
   reg rd_stage;
+  reg rd_bank;
+  reg push_bank;
 
   // load walk
   wire [6:0] channels_left = cst_cin - load_first_channel;
@@ -136,21 +135,26 @@ module qn_dist_ktrans #(
       (serve_tap == taps - 1'b1);
   wire pick = (serve_state == SERVE_WAIT) && loaded;
 
-  // A ring write may land on a word of the unit still being served. It waits until the serve has
-  // read past that word.
-  wire [RAM_AW+1:0] ring_pos = {1'b0, tile_size} + {1'b0, drain_offset};
-  wire wraps = ring_pos[RAM_AW+1] || ring_pos[RAM_AW];
-  wire [RAM_AW:0] wrap_off = ring_pos[RAM_AW:0] - 9'd256;
-  wire write_hold = !resident && (serve_state == SERVE_BUSY) && wraps && (wrap_off >= serve_offset);
-  wire drain_write = (load_state == LOAD_DRAIN) && !serve_read && !write_hold;
-  wire [RAM_AW-1:0] drain_addr = load_ring + drain_offset[RAM_AW-1:0];
+  // The load fills one bank only after the serve has picked the set in the other one, so a drain
+  // write and a serve read never meet in the same bank.
+  wire drain_write = (load_state == LOAD_DRAIN);
 
-  assign tr_req[0] = reading && (read_row[0] < tile_rows);
-  assign tr_req[1] = reading && (read_row[1] < tile_rows);
+  // A load of eight or more channels a unit needs at most half a read a cycle. While the serve is
+  // busy it uses one port a cycle, in turn, so that it does not hold back the row fetch.
+  reg port_turn;
+  wire both_ports = (serve_state != SERVE_BUSY) || (unit_mask[3:2] == 2'b00);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_turn <= 1'b0;
+    else port_turn <= !port_turn;
+  end
+
+  assign tr_req[0] = reading && (read_row[0] < tile_rows) && (both_ports || !port_turn);
+  assign tr_req[1] = reading && (read_row[1] < tile_rows) && (both_ports || port_turn);
   assign tr_addr = {read_addr[1], read_addr[0]};
   assign tr_row = {read_row[1][3:0], read_row[0][3:0]};
   assign kern_take = serve_read;
-  assign kern_data = ram_rdata;
+  assign kern_data = bank_rdata[push_bank];
   assign idle = (load_state == LOAD_IDLE) && (serve_state == SERVE_IDLE);
 
   wire [  AW-1:0] taps_ext = {{(AW - RAM_AW - 1) {1'b0}}, cst_taps};
@@ -235,7 +239,7 @@ module qn_dist_ktrans #(
         LOAD_NEXT: begin
           if (!loaded && load_last) begin
             load_state <= LOAD_IDLE;
-          end else if (!loaded && (!resident || serve_state == SERVE_WAIT)) begin
+          end else if (!loaded) begin
             load_state <= LOAD_READ;
             reading <= 1'b1;
           end
@@ -290,7 +294,7 @@ module qn_dist_ktrans #(
           load_unit_channel <= 7'd0;
           load_channel_base <= cst_kernel;
           load_tile_base <= cst_kernel;
-          load_ring <= {RAM_AW{1'b0}};
+          load_bank <= 1'b0;
           load_set_offset <= {(RAM_AW + 1) {1'b0}};
           load_tap <= {(RAM_AW + 1) {1'b0}};
           read_buffer <= 1'b0;
@@ -309,7 +313,7 @@ module qn_dist_ktrans #(
           drain_offset <= drain_offset + taps;
           if (drain_last) begin
             if (drain_batch_last) begin
-              loaded_ring <= load_ring;
+              loaded_bank <= load_bank;
             end else if (load_read_done) begin
               drain_current;
               if (!load_batch_last) read_next;
@@ -318,10 +322,10 @@ module qn_dist_ktrans #(
         end
       end
       LOAD_NEXT: begin
-        if (!loaded && (!resident || serve_state == SERVE_WAIT)) begin
+        if (!loaded) begin
           load_tap <= {(RAM_AW + 1) {1'b0}};
           load_set_offset <= {(RAM_AW + 1) {1'b0}};
-          if (!resident) load_ring <= load_ring + tile_size[RAM_AW-1:0];
+          load_bank <= !load_bank;
           if (!resident && !load_tile_end) begin
             load_unit_channel <= load_next_channel;
             start_reads(load_tile_base);
@@ -379,7 +383,7 @@ module qn_dist_ktrans #(
       serve_unit_channel <= 7'd0;
     end
     if (pick) begin
-      serve_ring <= loaded_ring;
+      serve_bank <= loaded_bank;
       serve_offset <= {(RAM_AW + 1) {1'b0}};
       serve_channel <= 7'd0;
       serve_tap <= {(RAM_AW + 1) {1'b0}};
@@ -418,53 +422,70 @@ module qn_dist_ktrans #(
     end
   end
 
-  // register tile
+  // register tile, two buffers of N words
   genvar gr;
   generate
     for (gr = 0; gr < N; gr = gr + 1) begin : g_tile
       localparam [3:0] ROW = gr[3:0];
+      reg [WORD_W-1:0] first_buffer;
+      reg [WORD_W-1:0] second_buffer;
+      wire return_first = tr_ret_valid[0] && tr_ret_row[3:0] == ROW;
+      wire return_second = tr_ret_valid[1] && tr_ret_row[7:4] == ROW;
+      wire [WORD_W-1:0] return_word = return_first ? ret_data[0+:WORD_W] : ret_data[WORD_W+:WORD_W];
+      wire [WORD_W-1:0] drain_word = drain_buffer ? second_buffer : first_buffer;
+
       always @(posedge clk) begin
-        if (tr_ret_valid[0] && tr_ret_row[3:0] == ROW)
-          tile_row[{read_buffer, ROW[NW-1:0]}] <= ret_data[0+:WORD_W];
-        else if (tr_ret_valid[1] && tr_ret_row[7:4] == ROW)
-          tile_row[{read_buffer, ROW[NW-1:0]}] <= ret_data[WORD_W+:WORD_W];
+        if ((return_first || return_second) && !read_buffer) first_buffer <= return_word;
+        if ((return_first || return_second) && read_buffer) second_buffer <= return_word;
       end
+
       always @(posedge clk) begin
-        if (drain_write)
-          ram_wdata[gr*16+:16] <= tile_row[{drain_buffer, ROW[NW-1:0]}][drain_column*LANES+:16];
+        if (drain_write) ram_wdata[gr*16+:16] <= drain_word[drain_column*LANES+:16];
       end
     end
   endgenerate
 
-  // RAM port, serve reads first
+  // bank ports
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_ce <= 1'b0;
-      ram_we <= 1'b0;
-      rd_stage <= 1'b0;
+      bank_ce   <= 2'b00;
+      bank_we   <= 2'b00;
+      rd_stage  <= 1'b0;
       kern_push <= 1'b0;
     end else begin
-      ram_ce <= drain_write || serve_read;
-      ram_we <= drain_write;
-      rd_stage <= serve_read;
-      kern_push <= rd_stage;
+      bank_ce[0] <= (drain_write && !load_bank) || (serve_read && !serve_bank);
+      bank_ce[1] <= (drain_write && load_bank) || (serve_read && serve_bank);
+      bank_we[0] <= drain_write && !load_bank;
+      bank_we[1] <= drain_write && load_bank;
+      rd_stage   <= serve_read;
+      kern_push  <= rd_stage;
     end
   end
 
   always @(posedge clk) begin
-    ram_addr <= drain_write ? drain_addr : serve_ring + serve_offset[RAM_AW-1:0];
+    bank_addr[0] <= (drain_write && !load_bank) ? drain_offset[RAM_AW-1:0] :
+        serve_offset[RAM_AW-1:0];
+    bank_addr[1] <= (drain_write && load_bank) ? drain_offset[RAM_AW-1:0] :
+        serve_offset[RAM_AW-1:0];
+    rd_bank <= serve_bank;
+    push_bank <= rd_bank;
   end
 
-  qn_ram_sp #(
-      .AW(RAM_AW),
-      .DW(N * 16)
-  ) u_ram (
-      .clk  (clk),
-      .ce   (ram_ce),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
+  genvar gb;
+  generate
+    for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
+      qn_ram_sp #(
+          .AW(RAM_AW),
+          .DW(N * 16)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_ce[gb]),
+          .we   (bank_we[gb]),
+          .addr (bank_addr[gb]),
+          .wdata(ram_wdata),
+          .rdata(bank_rdata[gb])
+      );
+    end
+  endgenerate
 
 endmodule

@@ -1478,6 +1478,22 @@ int main(int argc, char** argv) {
     }
   }
 
+  // CONV_BWD against CONV_FWD of the same 16->16 32x32 layer by kernel size, without stalls. At
+  // N = 4 these layers take 16 times as many cycles, so they run at N = 16 only.
+  const int rate_kernels[3] = {3, 5, 7};
+  double rate_fwd[3] = {0, 0, 0}, rate_bwd[3] = {0, 0, 0};
+  if (N == 16) {
+    tb.p_grant = 1.0;
+    tb.p_wb = 1.0;
+    tb.p_desc = 1.0;
+    tb.credit_delay_max = 8;
+    for (int i = 0; i < 3; i++) {
+      int k = rate_kernels[i];
+      run_one(tb, conv(false, 16, 16, 32, 32, k, (k - 1) / 2, 0xF, false), &rate_fwd[i]);
+      run_one(tb, conv(true, 16, 16, 32, 32, k, (k - 1) / 2, 0xF, false), &rate_bwd[i]);
+    }
+  }
+
   printf("utilization 16->16 3x3 32x32 CONV_WGRAD: %.1f%% without stalls, %.1f%% with ACC and random stalls\n",
          100.0 * util_wgrad, 100.0 * util_wgrad_acc);
   printf("utilization 16->16 3x3 32x32 CONV_FWD: %.1f%% without stalls, %.1f%% with random stalls\n",
@@ -1486,6 +1502,19 @@ int main(int argc, char** argv) {
          100.0 * util_bwd, 100.0 * util_bwd32);
   printf("utilization 16->16 3x3 32x32 in four row bands with random stalls: CONV_FWD %.1f%%, CONV_BWD %.1f%%\n",
          100.0 * util_bands, 100.0 * util_bands_bwd);
+  for (int i = 0; i < 3 && N == 16; i++) {
+    double ratio = rate_bwd[i] / rate_fwd[i];
+    printf("utilization 16->16 %dx%d 32x32 without stalls: CONV_FWD %.1f%%, CONV_BWD %.1f%% (%.0f%% of CONV_FWD)\n",
+           rate_kernels[i], rate_kernels[i], 100.0 * rate_fwd[i], 100.0 * rate_bwd[i], 100.0 * ratio);
+    // The 3x3 rate is held to its old level, larger kernels to 80% of the forward rate.
+    double minimum = rate_kernels[i] == 3 ? 0.95 : 0.80;
+    if (ratio < minimum) {
+      char m[120];
+      snprintf(m, sizeof m, "CONV_BWD %dx%d rate %.3f of CONV_FWD, below %.2f", rate_kernels[i], rate_kernels[i], ratio,
+               minimum);
+      tb.fail(m);
+    }
+  }
   printf("%s errors=%d cycles=%llu\n", tb.errors ? "FAIL" : "PASS", tb.errors, (unsigned long long)tb.cycle);
   top->final();
   delete top;
