@@ -5,6 +5,7 @@ dv/sva/qn_cmd_fetch_chk.sv
 dv/sva/qn_cmd_sb_chk.sv
 dv/sva/qn_cmd_sb_formal_chk.sv
 dv/sva/qn_dist_chk.sv
+dv/sva/qn_dist_ktrans_chk.sv
 dv/sva/qn_dma_chk.sv
 dv/sva/qn_dma_rd_chk.sv
 dv/sva/qn_dma_rd_formal_chk.sv

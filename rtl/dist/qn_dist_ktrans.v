@@ -50,7 +50,7 @@ module qn_dist_ktrans #(
 
   localparam [1:0] LOAD_IDLE = 2'd0;
   localparam [1:0] LOAD_READ = 2'd1;
-  localparam [1:0] LOAD_DRAIN = 2'd2;
+  localparam [1:0] LOAD_FLUSH = 2'd2;
   localparam [1:0] LOAD_NEXT = 2'd3;
 
   localparam [1:0] SERVE_IDLE = 2'd0;
@@ -79,10 +79,17 @@ module qn_dist_ktrans #(
   reg [AW-1:0] load_tap_addr;
   reg [4:0] read_row[0:1];
   reg [AW-1:0] read_addr[0:1];
-  reg [4:0] returned;
-  reg reading;
   reg read_buffer;
+  reg [1:0] buffer_busy;
+  reg [4:0] buffer_fill[0:1];
+  reg [RAM_AW:0] buffer_offset[0:1];
+  reg [3:0] buffer_column[0:1];
+  reg [1:0] buffer_batch_last;
+  reg [1:0] return_buffer;
+  reg [4:0] return_count[0:1];
+  reg draining;
   reg drain_buffer;
+  reg drain_next;
   reg drain_batch_last;
   reg [3:0] drain_column;
   reg [RAM_AW:0] drain_offset;
@@ -119,9 +126,9 @@ module qn_dist_ktrans #(
   wire load_tile_end = load_last_unit || (load_next_channel[3:0] == 4'd0);
   wire load_last_block = (load_block == cst_blocks - 9'd1);
   wire load_last_channel_tile = (load_channel_tile == cst_channel_tiles - 1'b1);
-  wire load_read_done = (returned == tile_rows);
   wire drain_last = ((drain_column & unit_mask) == unit_mask);
   wire load_last = load_last_channel_tile && (resident || (load_last_unit && load_last_block));
+  wire load_batch_last = load_last_tap && (!resident || load_last_unit);
 
   // serve walk
   wire [6:0] unit_channels_left = cst_cout - serve_unit_channel;
@@ -135,9 +142,20 @@ module qn_dist_ktrans #(
       (serve_tap == taps - 1'b1);
   wire pick = (serve_state == SERVE_WAIT) && loaded;
 
+  // tap pipeline
+  wire reading = (load_state == LOAD_READ);
+  wire [4:0] port_rows[0:1];
+  assign port_rows[0] = (tile_rows + 5'd1) >> 1;
+  assign port_rows[1] = tile_rows >> 1;
+  wire issue_done = (read_row[0] >= tile_rows) && (read_row[1] >= tile_rows);
+  wire issue_next = reading && issue_done && !load_batch_last && !buffer_busy[!read_buffer];
+  wire drain_end = draining && drain_last;
+  wire drain_start = (reading || load_state == LOAD_FLUSH) && (!draining || drain_end) &&
+      (buffer_fill[drain_next] == tile_rows);
+
   // The load fills one bank only after the serve has picked the set in the other one, so a drain
   // write and a serve read never meet in the same bank.
-  wire drain_write = (load_state == LOAD_DRAIN);
+  wire drain_write = draining;
 
   // A load of eight or more channels a unit needs at most half a read a cycle. While the serve is
   // busy it uses one port a cycle, in turn, so that it does not hold back the row fetch.
@@ -166,18 +184,15 @@ module qn_dist_ktrans #(
     input [AW-1:0] base;
     begin
       load_tap_addr <= base;
-      read_row[0] <= 5'd0;
-      read_row[1] <= 5'd1;
-      read_addr[0] <= base;
-      read_addr[1] <= base + taps_ext;
-      returned <= 5'd0;
+      read_row[0]   <= 5'd0;
+      read_row[1]   <= 5'd1;
+      read_addr[0]  <= base;
+      read_addr[1]  <= base + taps_ext;
     end
   endtask
 
-  // Two tile buffers let the reads of the next (ky, kx) overlap the drain of the current one.
-  // The walk position always names the batch being read, which is at most one ahead of the drain.
-  wire load_batch_last = load_last_tap && (!resident || load_last_unit);
-
+  // Two tile buffers let the reads of the next (ky, kx) start as soon as those of the current one
+  // are issued, once the other buffer is drained. The walk position names the tap being read.
   task automatic read_next;
     begin
       read_buffer <= !read_buffer;
@@ -194,58 +209,117 @@ module qn_dist_ktrans #(
     end
   endtask
 
-  task automatic drain_current;
-    begin
-      drain_buffer <= read_buffer;
-      drain_column <= load_unit_channel[3:0];
-      drain_offset <= first_column_offset;
-      drain_batch_last <= load_batch_last;
-    end
-  endtask
-
   // load engine control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_state <= LOAD_IDLE;
       loaded <= 1'b0;
-      reading <= 1'b0;
+      draining <= 1'b0;
+      buffer_busy <= 2'b00;
     end else begin
       if (pick) loaded <= 1'b0;
+      if (drain_start) draining <= 1'b1;
+      else if (drain_end) draining <= 1'b0;
+      if (drain_end) buffer_busy[drain_buffer] <= 1'b0;
+      if (issue_next) buffer_busy[!read_buffer] <= 1'b1;
       case (load_state)
         LOAD_IDLE: begin
           if (start) begin
-            load_state <= LOAD_READ;
-            reading <= 1'b1;
+            load_state  <= LOAD_READ;
+            buffer_busy <= 2'b01;
           end
         end
         LOAD_READ: begin
-          if (load_read_done) begin
-            load_state <= LOAD_DRAIN;
-            reading <= !load_batch_last;
-          end
+          if (issue_done && load_batch_last) load_state <= LOAD_FLUSH;
         end
-        LOAD_DRAIN: begin
-          if (drain_write && drain_last) begin
-            if (drain_batch_last) begin
-              load_state <= LOAD_NEXT;
-              loaded <= 1'b1;
-            end else if (load_read_done) begin
-              reading <= !load_batch_last;
-            end else begin
-              load_state <= LOAD_READ;
-            end
+        LOAD_FLUSH: begin
+          if (drain_end && drain_batch_last) begin
+            load_state <= LOAD_NEXT;
+            loaded <= 1'b1;
           end
         end
         LOAD_NEXT: begin
           if (!loaded && load_last) begin
             load_state <= LOAD_IDLE;
           end else if (!loaded) begin
-            load_state <= LOAD_READ;
-            reading <= 1'b1;
+            load_state  <= LOAD_READ;
+            buffer_busy <= 2'b01;
           end
         end
       endcase
     end
+  end
+
+  // We record the drain position of a tap once all its reads are issued. Its drain cannot start
+  // earlier, because the last word returns at least the read latency after the last read.
+  always @(posedge clk) begin
+    if (reading && issue_done) begin
+      buffer_offset[read_buffer] <= first_column_offset;
+      buffer_column[read_buffer] <= load_unit_channel[3:0];
+      buffer_batch_last[read_buffer] <= load_batch_last;
+    end
+  end
+
+  // returns, in order on each port, fill the buffers in turn
+  wire batch_start = (load_state == LOAD_IDLE && start) || (load_state == LOAD_NEXT && !loaded);
+  integer port;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_buffer   <= 2'b00;
+      return_count[0] <= 5'd0;
+      return_count[1] <= 5'd0;
+    end else if (batch_start) begin
+      return_buffer   <= 2'b00;
+      return_count[0] <= 5'd0;
+      return_count[1] <= 5'd0;
+    end else begin
+      for (port = 0; port < 2; port = port + 1) begin
+        if (tr_ret_valid[port]) begin
+          if (return_count[port] == port_rows[port] - 5'd1) begin
+            return_count[port]  <= 5'd0;
+            return_buffer[port] <= !return_buffer[port];
+          end else begin
+            return_count[port] <= return_count[port] + 5'd1;
+          end
+        end
+      end
+    end
+  end
+
+  wire [1:0] fill_first = {1'b0, tr_ret_valid[0] && !return_buffer[0]} +
+      {1'b0, tr_ret_valid[1] && !return_buffer[1]};
+  wire [1:0] fill_second = {1'b0, tr_ret_valid[0] && return_buffer[0]} +
+      {1'b0, tr_ret_valid[1] && return_buffer[1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_fill[0] <= 5'd0;
+      buffer_fill[1] <= 5'd0;
+    end else begin
+      buffer_fill[0] <= ((drain_start && !drain_next) ? 5'd0 : buffer_fill[0]) + {3'd0, fill_first};
+      buffer_fill[1] <= ((drain_start && drain_next) ? 5'd0 : buffer_fill[1]) + {3'd0, fill_second};
+    end
+  end
+
+  // drain walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_next <= 1'b0;
+    else if (batch_start) drain_next <= 1'b0;
+    else if (drain_start) drain_next <= !drain_next;
+  end
+
+  always @(posedge clk) begin
+    if (drain_start) begin
+      drain_buffer <= drain_next;
+      drain_column <= buffer_column[drain_next];
+      drain_offset <= buffer_offset[drain_next];
+      drain_batch_last <= buffer_batch_last[drain_next];
+    end else if (drain_write) begin
+      drain_column <= drain_column + 4'd1;
+      drain_offset <= drain_offset + taps;
+    end
+    if (drain_end && drain_batch_last) loaded_bank <= load_bank;
   end
 
   // load engine walk
@@ -259,7 +333,6 @@ module qn_dist_ktrans #(
         read_row[1]  <= read_row[1] + 5'd2;
         read_addr[1] <= read_addr[1] + taps_twice;
       end
-      returned <= returned + {4'd0, tr_ret_valid[0]} + {4'd0, tr_ret_valid[1]};
     end
     case (load_state)
       LOAD_IDLE: begin
@@ -302,30 +375,15 @@ module qn_dist_ktrans #(
         end
       end
       LOAD_READ: begin
-        if (load_read_done) begin
-          drain_current;
-          if (!load_batch_last) read_next;
-        end
+        if (issue_next) read_next;
       end
-      LOAD_DRAIN: begin
-        if (drain_write) begin
-          drain_column <= drain_column + 4'd1;
-          drain_offset <= drain_offset + taps;
-          if (drain_last) begin
-            if (drain_batch_last) begin
-              loaded_bank <= load_bank;
-            end else if (load_read_done) begin
-              drain_current;
-              if (!load_batch_last) read_next;
-            end
-          end
-        end
-      end
+      LOAD_FLUSH: ;
       LOAD_NEXT: begin
         if (!loaded) begin
           load_tap <= {(RAM_AW + 1) {1'b0}};
           load_set_offset <= {(RAM_AW + 1) {1'b0}};
           load_bank <= !load_bank;
+          read_buffer <= 1'b0;
           if (!resident && !load_tile_end) begin
             load_unit_channel <= load_next_channel;
             start_reads(load_tile_base);
@@ -432,11 +490,12 @@ module qn_dist_ktrans #(
       wire return_first = tr_ret_valid[0] && tr_ret_row[3:0] == ROW;
       wire return_second = tr_ret_valid[1] && tr_ret_row[7:4] == ROW;
       wire [WORD_W-1:0] return_word = return_first ? ret_data[0+:WORD_W] : ret_data[WORD_W+:WORD_W];
+      wire return_to_second = return_first ? return_buffer[0] : return_buffer[1];
       wire [WORD_W-1:0] drain_word = drain_buffer ? second_buffer : first_buffer;
 
       always @(posedge clk) begin
-        if ((return_first || return_second) && !read_buffer) first_buffer <= return_word;
-        if ((return_first || return_second) && read_buffer) second_buffer <= return_word;
+        if ((return_first || return_second) && !return_to_second) first_buffer <= return_word;
+        if ((return_first || return_second) && return_to_second) second_buffer <= return_word;
       end
 
       always @(posedge clk) begin

@@ -11,7 +11,8 @@ OBJ       := $(BUILD)/obj_n$(N)
 BIN       := $(BUILD)/tb_dist_n$(N)
 RTL       := $(ROOT)/rtl/common/qn_fifo.v $(ROOT)/rtl/common/qn_ram_sp.v \
              $(wildcard $(ROOT)/rtl/dist/qn_dist*.v)
-SVA       := $(ROOT)/dv/sva/qn_dist_chk.sv $(ROOT)/dv/sva/qn_fifo_chk.sv
+SVA       := $(ROOT)/dv/sva/qn_dist_chk.sv $(ROOT)/dv/sva/qn_dist_ktrans_chk.sv \
+             $(ROOT)/dv/sva/qn_fifo_chk.sv
 VFLAGS    := --cc --exe --build --assert -Wall -j 2 --top-module qn_dist -GN=$(N) -I$(ROOT)/rtl/include \
              -CFLAGS "-ffp-contract=off -DTB_N=$(N)" -MAKEFLAGS "$(OPT_FLAGS)" --Mdir $(OBJ)
 RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
