@@ -242,11 +242,51 @@ record also tells qn_dist which sequencer still has reads in flight, which is wh
 first read of the next command.
 
 CONV_BWD needs the kernel rotated and channel-transposed, so its row lanes come from a transposer
-with a RAM of 256 words of N lanes. We load the kernel into the RAM in units of 16 output channels
-(16·K² words) while K ≤ 4, and in units of 8, 4, 2 or 1 output channel for larger K, which keeps
-the 3×3 rate and lets K go up to 16. A unit is reloaded for every block unless all units fit the
-RAM at once. A large kernel is therefore limited by the transposer reads (N words per kernel tap and
-unit) rather than by the array.
+(qn_dist_ktrans). For every (ky, kx) it reads the N forward kernel words of the input-channel tile
+into a register tile, then writes the columns it needs into a RAM bank, one word of N lanes per
+output channel, at the rotated tap position. A serve engine reads the bank in the reduction order
+(co, ky, kx) into the kernel queue, one word per quad.
+
+The register tile has two buffers. The reads of the next (ky, kx) start as soon as those of the
+current one are issued and the other buffer has been drained, so the read latency is hidden.
+Returns come back in order on each port, and each port counts its rows of a tap to know which
+buffer a word goes to.
+
+The kernel moves in units of 16, 8, 4, 2 or 1 output channels, the largest unit whose words fit a
+bank of 256 words (16 channels up to K = 4, 8 at K = 5 and 4 from K = 6 to 8). When the whole
+output-channel range fits one bank (K ≤ 2, or COUT ≤ 16 with K ≤ 4) it is loaded once per
+input-channel tile and served to every block of that tile. Otherwise every unit is loaded again
+for each block. The two banks alternate between units, so the next unit is loaded while the
+current one is served, and a drain write never meets a serve read in the same bank. A unit of u
+channels costs N·K² scratchpad reads and is served in 4·u·K² cycles. At N = 16 the reads therefore
+use a quarter of the two read ports at K = 5 and half of them at K = 7. From K = 9 on the unit
+drops to two channels or one, the reads can no longer keep up and the rate falls with the kernel
+size.
+
+A load of eight or more channels a unit needs at most half a read a cycle. While the serve is busy
+such a load takes one port a cycle, in turn, and leaves the other to the row fetch. Otherwise the
+load of the next unit of a 3×3 layer with 32 output channels would hold both ports at the start of
+every block and delay the rows, which costs about a point of utilization when the scratchpad
+stalls.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size at N = 16
+     - Implementation
+   * - Register tile, two buffers of N words
+     - 2 × 16 × 256 bits (8 kbit)
+     - Flops, written as one register per row and buffer, because a drain reads one lane of every
+       row in the same cycle.
+   * - Banks 0 and 1
+     - 2 × 256 × 256 bits (128 kbit)
+     - Two qn_ram_sp instances, each mapped to fakeram7_256x256. One 256-word RAM used as a ring
+       could not hold the next unit of a 7×7 kernel beside the current one (2 × 196 words).
+
+A 7×7 layer of 16 output channels at N = 16 gives an example. A unit is four channels, 196 words.
+Each of its 49 taps takes 16 reads on two ports, so without stalls the unit is loaded in about 400
+cycles, while the serve of the unit before takes 784 cycles.
 
 .. list-table::
    :header-rows: 1

@@ -388,7 +388,9 @@ Unit testbenches
        column buffers and credits, and the mode switch rules in any command order, at N = 4 and
        N = 16. dv/unit/dist/sweep.py runs single commands of random shape under random stall
        rates. A case fails its watchdog after 400,000 cycles (6,400,000 at N = 4) without a new
-       MAC, so slow legal shapes such as CONV_BWD with K = 16 run to the end.
+       MAC, so slow legal shapes such as CONV_BWD with K = 16 run to the end. At N = 16 the
+       16-channel 32×32 layer runs forward and backward with K = 3, 5 and 7 without stalls, and
+       CONV_BWD must reach 95% of the CONV_FWD rate at K = 3 and 80% at K = 5 and 7.
    * - Scratchpad, vector path
      - dv/unit/spad, dv/unit/vec
      - Arbitration and latency, every vector operation
@@ -415,6 +417,34 @@ Unit testbenches
        one tile-full flag, and the writeback would hang. A younger mode A command may complete
        before an older FC_BWD command, because the mode B fence waits for every mode A fence the
        writeback has been promised, and that is the only reordering accepted.
+
+Backward data rate by kernel size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the array utilization of the 16-channel layer on 32×32 maps with padding
+(K − 1)/2 at N = 16, as printed at the end of ``make unit-dist-16``. The cases run without
+stalls. With the testbench's default stalls (70% read grants) CONV_BWD reaches 93.9%, 91.3% and
+80.1% at K = 3, 5 and 7, against 95.6%, 92.6% and 89.5% for CONV_FWD.
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - CONV_FWD
+     - CONV_BWD
+     - CONV_BWD / CONV_FWD
+   * - 3
+     - 95.6%
+     - 94.1%
+     - 98%
+   * - 5
+     - 92.6%
+     - 91.5%
+     - 99%
+   * - 7
+     - 89.5%
+     - 88.7%
+     - 99%
 
 Simulation speed
 ----------------
@@ -506,9 +536,10 @@ buffering.
 Every figure comes from ``make synth UNIT=<unit> ARRAY_DIM=16``. Every unit but qn_wb was
 synthesized while that target still ended in the flow's own report, and ``make synth-timing`` was
 run on it afterwards, which is the same step. The areas of qn_spad and qn_dist contain
-the SRAM macros (32 and 1 of fakeram7_256x256, 2,752 µm² each). Synthesis of a unit took from
-half a minute (qn_regs) to 26 minutes (qn_dist) of Yosys time on one core. The run of qn_wb has
-no figures. It was stopped after 39 minutes, 35 of them in ABC on the flattened unit (about
+the SRAM macros (32 and 1 of fakeram7_256x256, 2,752 µm² each). The qn_dist row predates the
+second bank of the kernel transposer, which adds one more macro and has not been synthesized.
+Synthesis of a unit took from half a minute (qn_regs) to 26 minutes (qn_dist) of Yosys time on
+one core. The run of qn_wb has no figures. It was stopped after 39 minutes, 35 of them in ABC on the flattened unit (about
 411,000 generic gates, with the 32 kbit writeback tile store in flops).
 
 Two units miss 533 MHz, and in both the failing path runs from an input port to an output port with

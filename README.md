@@ -121,7 +121,7 @@ measured yet (see Known issues).
 
 | Issue | Reason |
 | --- | --- |
-| CONV_BWD with K > 4 runs far below the array rate (14% at K = 5, 5% at K = 7, N = 16, distributor testbench) | The kernel transposer reloads its RAM for every block in units of fewer than 16 output channels. The 3×3 rate is unchanged. |
+| CONV_BWD with K ≥ 12 runs at less than half the CONV_FWD rate (23.5% against 53.2% at K = 12, 16-channel 32×32 layer, N = 16, distributor testbench) | From K = 12 on the kernel transposer moves one output channel a unit and needs N scratchpad reads for every kernel word, which the two read ports cannot give in the four cycles the word is used. Without stalls CONV_BWD comes within two points of CONV_FWD up to K = 8, and K = 9 reaches 87% of it. |
 | A last CONV_WGRAD pass of more than N slots that is not a multiple of N sweeps the map twice, and the split last pass stalls on its error stream | The combining writeback writes the same columns in every phase, so one block cannot describe such a pass, and the error stream keeps one word ahead. The 16-channel 3×3 layer has neither case at N = 16. |
 | FC_BWD with FP32 output runs at half rate, and FC_FWD blocks shorter than 64 slots wait for the shadow chain | The mode B column buffer writes one word a cycle and the chain needs 4N shifts per block. Not measured on a workload. |
 | `make synth UNIT=qn_top ARRAY_DIM=16` and `make synth UNIT=qn_wb` have no results | The PE is now synthesized once (Yosys Verilog front end, qn_pe kept), and the unit runs take about 45 minutes of Yosys time together. The qn_wb run was stopped after 35 minutes in ABC on the flattened unit, and qn_top was not started. |
