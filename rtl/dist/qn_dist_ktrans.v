@@ -1,12 +1,10 @@
 // Kernel transposer for backward data.
 // For a tile of input channels we read the forward kernel words (16 output channels each) of one
-// (ky, kx) into a register tile and write its columns into the RAM, so that each RAM word holds the
+// (ky, kx) into a register tile and write its columns into a RAM bank, so that each word holds the
 // row lanes of one (co, ky, kx) with the kernel already rotated by 180 degrees. A serve engine reads
-// the RAM in the reduction order (co, ky, kx) into the kernel queue, once per block. We move the
-// kernel in units of 16 output channels while 16 K^2 words fit the RAM (K <= 4), else in units of
-// 8, 4, 2 or 1 channels. When all units fit (K <= 2, or COUT <= 16 with K <= 4) they are loaded
-// once per input channel tile. Otherwise every unit is loaded again for each block into the next
-// part of the RAM, used as a ring, while the previous unit is still being served.
+// the bank in the reduction order (co, ky, kx) into the kernel queue. The kernel moves in units of
+// 16, 8, 4, 2 or 1 output channels, the largest that fits a bank of 256 words, and the two banks
+// alternate, so the next unit is loaded while the current one is served.
 module qn_dist_ktrans #(
     parameter integer N = 16,
     parameter integer AW = 13,
@@ -52,7 +50,7 @@ module qn_dist_ktrans #(
 
   localparam [1:0] LOAD_IDLE = 2'd0;
   localparam [1:0] LOAD_READ = 2'd1;
-  localparam [1:0] LOAD_DRAIN = 2'd2;
+  localparam [1:0] LOAD_FLUSH = 2'd2;
   localparam [1:0] LOAD_NEXT = 2'd3;
 
   localparam [1:0] SERVE_IDLE = 2'd0;
@@ -75,41 +73,49 @@ module qn_dist_ktrans #(
   reg [6:0] load_unit_channel;
   reg [AW-1:0] load_channel_base;
   reg [AW-1:0] load_tile_base;
-  reg [RAM_AW-1:0] load_ring;
+  reg load_bank;
   reg [RAM_AW:0] load_set_offset;
   reg [RAM_AW:0] load_tap;
   reg [AW-1:0] load_tap_addr;
   reg [4:0] read_row[0:1];
   reg [AW-1:0] read_addr[0:1];
-  reg [4:0] returned;
-  reg [WORD_W-1:0] tile_row[0:2*N-1];
-  reg reading;
   reg read_buffer;
+  reg [1:0] buffer_busy;
+  reg [4:0] buffer_fill[0:1];
+  reg [RAM_AW:0] buffer_offset[0:1];
+  reg [3:0] buffer_column[0:1];
+  reg [1:0] buffer_batch_last;
+  reg [1:0] return_buffer;
+  reg [4:0] return_count[0:1];
+  reg draining;
   reg drain_buffer;
+  reg drain_next;
   reg drain_batch_last;
   reg [3:0] drain_column;
   reg [RAM_AW:0] drain_offset;
   reg loaded;
-  reg [RAM_AW-1:0] loaded_ring;
+  reg loaded_bank;
 
   // serve engine
   reg [1:0] serve_state;
   reg [TILE_W-1:0] serve_channel_tile;
   reg [8:0] serve_block;
   reg [6:0] serve_unit_channel;
-  reg [RAM_AW-1:0] serve_ring;
+  reg serve_bank;
   reg [RAM_AW:0] serve_offset;
   reg [6:0] serve_channel;
   reg [6:0] serve_channel_last;
   reg [RAM_AW:0] serve_tap;
 
-  // RAM port registers
-  reg ram_ce;
-  reg ram_we;
-  reg [RAM_AW-1:0] ram_addr;
+  // RAM bank registers
+  reg [1:0] bank_ce;
+  reg [1:0] bank_we;
+  reg [RAM_AW-1:0] bank_addr[0:1];
   reg [N*16-1:0] ram_wdata;
-  wire [N*16-1:0] ram_rdata;
+  wire [N*16-1:0] bank_rdata[0:1];
   reg rd_stage;
+  reg rd_bank;
+  reg push_bank;
 
   // load walk
   wire [6:0] channels_left = cst_cin - load_first_channel;
@@ -120,9 +126,9 @@ module qn_dist_ktrans #(
   wire load_tile_end = load_last_unit || (load_next_channel[3:0] == 4'd0);
   wire load_last_block = (load_block == cst_blocks - 9'd1);
   wire load_last_channel_tile = (load_channel_tile == cst_channel_tiles - 1'b1);
-  wire load_read_done = (returned == tile_rows);
   wire drain_last = ((drain_column & unit_mask) == unit_mask);
   wire load_last = load_last_channel_tile && (resident || (load_last_unit && load_last_block));
+  wire load_batch_last = load_last_tap && (!resident || load_last_unit);
 
   // serve walk
   wire [6:0] unit_channels_left = cst_cout - serve_unit_channel;
@@ -136,21 +142,37 @@ module qn_dist_ktrans #(
       (serve_tap == taps - 1'b1);
   wire pick = (serve_state == SERVE_WAIT) && loaded;
 
-  // A ring write may land on a word of the unit still being served. It waits until the serve has
-  // read past that word.
-  wire [RAM_AW+1:0] ring_pos = {1'b0, tile_size} + {1'b0, drain_offset};
-  wire wraps = ring_pos[RAM_AW+1] || ring_pos[RAM_AW];
-  wire [RAM_AW:0] wrap_off = ring_pos[RAM_AW:0] - 9'd256;
-  wire write_hold = !resident && (serve_state == SERVE_BUSY) && wraps && (wrap_off >= serve_offset);
-  wire drain_write = (load_state == LOAD_DRAIN) && !serve_read && !write_hold;
-  wire [RAM_AW-1:0] drain_addr = load_ring + drain_offset[RAM_AW-1:0];
+  // tap pipeline
+  wire reading = (load_state == LOAD_READ);
+  wire [4:0] port_rows[0:1];
+  assign port_rows[0] = (tile_rows + 5'd1) >> 1;
+  assign port_rows[1] = tile_rows >> 1;
+  wire issue_done = (read_row[0] >= tile_rows) && (read_row[1] >= tile_rows);
+  wire issue_next = reading && issue_done && !load_batch_last && !buffer_busy[!read_buffer];
+  wire drain_end = draining && drain_last;
+  wire drain_start = (reading || load_state == LOAD_FLUSH) && (!draining || drain_end) &&
+      (buffer_fill[drain_next] == tile_rows);
 
-  assign tr_req[0] = reading && (read_row[0] < tile_rows);
-  assign tr_req[1] = reading && (read_row[1] < tile_rows);
+  // The load fills one bank only after the serve has picked the set in the other one, so a drain
+  // write and a serve read never meet in the same bank.
+  wire drain_write = draining;
+
+  // A load of eight or more channels a unit needs at most half a read a cycle. While the serve is
+  // busy it uses one port a cycle, in turn, so that it does not hold back the row fetch.
+  reg port_turn;
+  wire both_ports = (serve_state != SERVE_BUSY) || (unit_mask[3:2] == 2'b00);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_turn <= 1'b0;
+    else port_turn <= !port_turn;
+  end
+
+  assign tr_req[0] = reading && (read_row[0] < tile_rows) && (both_ports || !port_turn);
+  assign tr_req[1] = reading && (read_row[1] < tile_rows) && (both_ports || port_turn);
   assign tr_addr = {read_addr[1], read_addr[0]};
   assign tr_row = {read_row[1][3:0], read_row[0][3:0]};
   assign kern_take = serve_read;
-  assign kern_data = ram_rdata;
+  assign kern_data = bank_rdata[push_bank];
   assign idle = (load_state == LOAD_IDLE) && (serve_state == SERVE_IDLE);
 
   wire [  AW-1:0] taps_ext = {{(AW - RAM_AW - 1) {1'b0}}, cst_taps};
@@ -162,18 +184,15 @@ module qn_dist_ktrans #(
     input [AW-1:0] base;
     begin
       load_tap_addr <= base;
-      read_row[0] <= 5'd0;
-      read_row[1] <= 5'd1;
-      read_addr[0] <= base;
-      read_addr[1] <= base + taps_ext;
-      returned <= 5'd0;
+      read_row[0]   <= 5'd0;
+      read_row[1]   <= 5'd1;
+      read_addr[0]  <= base;
+      read_addr[1]  <= base + taps_ext;
     end
   endtask
 
-  // Two tile buffers let the reads of the next (ky, kx) overlap the drain of the current one.
-  // The walk position always names the batch being read, which is at most one ahead of the drain.
-  wire load_batch_last = load_last_tap && (!resident || load_last_unit);
-
+  // Two tile buffers let the reads of the next (ky, kx) start as soon as those of the current one
+  // are issued, once the other buffer is drained. The walk position names the tap being read.
   task automatic read_next;
     begin
       read_buffer <= !read_buffer;
@@ -190,58 +209,117 @@ module qn_dist_ktrans #(
     end
   endtask
 
-  task automatic drain_current;
-    begin
-      drain_buffer <= read_buffer;
-      drain_column <= load_unit_channel[3:0];
-      drain_offset <= first_column_offset;
-      drain_batch_last <= load_batch_last;
-    end
-  endtask
-
   // load engine control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_state <= LOAD_IDLE;
       loaded <= 1'b0;
-      reading <= 1'b0;
+      draining <= 1'b0;
+      buffer_busy <= 2'b00;
     end else begin
       if (pick) loaded <= 1'b0;
+      if (drain_start) draining <= 1'b1;
+      else if (drain_end) draining <= 1'b0;
+      if (drain_end) buffer_busy[drain_buffer] <= 1'b0;
+      if (issue_next) buffer_busy[!read_buffer] <= 1'b1;
       case (load_state)
         LOAD_IDLE: begin
           if (start) begin
-            load_state <= LOAD_READ;
-            reading <= 1'b1;
+            load_state  <= LOAD_READ;
+            buffer_busy <= 2'b01;
           end
         end
         LOAD_READ: begin
-          if (load_read_done) begin
-            load_state <= LOAD_DRAIN;
-            reading <= !load_batch_last;
-          end
+          if (issue_done && load_batch_last) load_state <= LOAD_FLUSH;
         end
-        LOAD_DRAIN: begin
-          if (drain_write && drain_last) begin
-            if (drain_batch_last) begin
-              load_state <= LOAD_NEXT;
-              loaded <= 1'b1;
-            end else if (load_read_done) begin
-              reading <= !load_batch_last;
-            end else begin
-              load_state <= LOAD_READ;
-            end
+        LOAD_FLUSH: begin
+          if (drain_end && drain_batch_last) begin
+            load_state <= LOAD_NEXT;
+            loaded <= 1'b1;
           end
         end
         LOAD_NEXT: begin
           if (!loaded && load_last) begin
             load_state <= LOAD_IDLE;
-          end else if (!loaded && (!resident || serve_state == SERVE_WAIT)) begin
-            load_state <= LOAD_READ;
-            reading <= 1'b1;
+          end else if (!loaded) begin
+            load_state  <= LOAD_READ;
+            buffer_busy <= 2'b01;
           end
         end
       endcase
     end
+  end
+
+  // We record the drain position of a tap once all its reads are issued. Its drain cannot start
+  // earlier, because the last word returns at least the read latency after the last read.
+  always @(posedge clk) begin
+    if (reading && issue_done) begin
+      buffer_offset[read_buffer] <= first_column_offset;
+      buffer_column[read_buffer] <= load_unit_channel[3:0];
+      buffer_batch_last[read_buffer] <= load_batch_last;
+    end
+  end
+
+  // returns, in order on each port, fill the buffers in turn
+  wire batch_start = (load_state == LOAD_IDLE && start) || (load_state == LOAD_NEXT && !loaded);
+  integer port;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_buffer   <= 2'b00;
+      return_count[0] <= 5'd0;
+      return_count[1] <= 5'd0;
+    end else if (batch_start) begin
+      return_buffer   <= 2'b00;
+      return_count[0] <= 5'd0;
+      return_count[1] <= 5'd0;
+    end else begin
+      for (port = 0; port < 2; port = port + 1) begin
+        if (tr_ret_valid[port]) begin
+          if (return_count[port] == port_rows[port] - 5'd1) begin
+            return_count[port]  <= 5'd0;
+            return_buffer[port] <= !return_buffer[port];
+          end else begin
+            return_count[port] <= return_count[port] + 5'd1;
+          end
+        end
+      end
+    end
+  end
+
+  wire [1:0] fill_first = {1'b0, tr_ret_valid[0] && !return_buffer[0]} +
+      {1'b0, tr_ret_valid[1] && !return_buffer[1]};
+  wire [1:0] fill_second = {1'b0, tr_ret_valid[0] && return_buffer[0]} +
+      {1'b0, tr_ret_valid[1] && return_buffer[1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_fill[0] <= 5'd0;
+      buffer_fill[1] <= 5'd0;
+    end else begin
+      buffer_fill[0] <= ((drain_start && !drain_next) ? 5'd0 : buffer_fill[0]) + {3'd0, fill_first};
+      buffer_fill[1] <= ((drain_start && drain_next) ? 5'd0 : buffer_fill[1]) + {3'd0, fill_second};
+    end
+  end
+
+  // drain walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_next <= 1'b0;
+    else if (batch_start) drain_next <= 1'b0;
+    else if (drain_start) drain_next <= !drain_next;
+  end
+
+  always @(posedge clk) begin
+    if (drain_start) begin
+      drain_buffer <= drain_next;
+      drain_column <= buffer_column[drain_next];
+      drain_offset <= buffer_offset[drain_next];
+      drain_batch_last <= buffer_batch_last[drain_next];
+    end else if (drain_write) begin
+      drain_column <= drain_column + 4'd1;
+      drain_offset <= drain_offset + taps;
+    end
+    if (drain_end && drain_batch_last) loaded_bank <= load_bank;
   end
 
   // load engine walk
@@ -255,7 +333,6 @@ module qn_dist_ktrans #(
         read_row[1]  <= read_row[1] + 5'd2;
         read_addr[1] <= read_addr[1] + taps_twice;
       end
-      returned <= returned + {4'd0, tr_ret_valid[0]} + {4'd0, tr_ret_valid[1]};
     end
     case (load_state)
       LOAD_IDLE: begin
@@ -290,7 +367,7 @@ module qn_dist_ktrans #(
           load_unit_channel <= 7'd0;
           load_channel_base <= cst_kernel;
           load_tile_base <= cst_kernel;
-          load_ring <= {RAM_AW{1'b0}};
+          load_bank <= 1'b0;
           load_set_offset <= {(RAM_AW + 1) {1'b0}};
           load_tap <= {(RAM_AW + 1) {1'b0}};
           read_buffer <= 1'b0;
@@ -298,30 +375,15 @@ module qn_dist_ktrans #(
         end
       end
       LOAD_READ: begin
-        if (load_read_done) begin
-          drain_current;
-          if (!load_batch_last) read_next;
-        end
+        if (issue_next) read_next;
       end
-      LOAD_DRAIN: begin
-        if (drain_write) begin
-          drain_column <= drain_column + 4'd1;
-          drain_offset <= drain_offset + taps;
-          if (drain_last) begin
-            if (drain_batch_last) begin
-              loaded_ring <= load_ring;
-            end else if (load_read_done) begin
-              drain_current;
-              if (!load_batch_last) read_next;
-            end
-          end
-        end
-      end
+      LOAD_FLUSH: ;
       LOAD_NEXT: begin
-        if (!loaded && (!resident || serve_state == SERVE_WAIT)) begin
+        if (!loaded) begin
           load_tap <= {(RAM_AW + 1) {1'b0}};
           load_set_offset <= {(RAM_AW + 1) {1'b0}};
-          if (!resident) load_ring <= load_ring + tile_size[RAM_AW-1:0];
+          load_bank <= !load_bank;
+          read_buffer <= 1'b0;
           if (!resident && !load_tile_end) begin
             load_unit_channel <= load_next_channel;
             start_reads(load_tile_base);
@@ -379,7 +441,7 @@ module qn_dist_ktrans #(
       serve_unit_channel <= 7'd0;
     end
     if (pick) begin
-      serve_ring <= loaded_ring;
+      serve_bank <= loaded_bank;
       serve_offset <= {(RAM_AW + 1) {1'b0}};
       serve_channel <= 7'd0;
       serve_tap <= {(RAM_AW + 1) {1'b0}};
@@ -418,53 +480,71 @@ module qn_dist_ktrans #(
     end
   end
 
-  // register tile
+  // register tile, two buffers of N words
   genvar gr;
   generate
     for (gr = 0; gr < N; gr = gr + 1) begin : g_tile
       localparam [3:0] ROW = gr[3:0];
+      reg [WORD_W-1:0] first_buffer;
+      reg [WORD_W-1:0] second_buffer;
+      wire return_first = tr_ret_valid[0] && tr_ret_row[3:0] == ROW;
+      wire return_second = tr_ret_valid[1] && tr_ret_row[7:4] == ROW;
+      wire [WORD_W-1:0] return_word = return_first ? ret_data[0+:WORD_W] : ret_data[WORD_W+:WORD_W];
+      wire return_to_second = return_first ? return_buffer[0] : return_buffer[1];
+      wire [WORD_W-1:0] drain_word = drain_buffer ? second_buffer : first_buffer;
+
       always @(posedge clk) begin
-        if (tr_ret_valid[0] && tr_ret_row[3:0] == ROW)
-          tile_row[{read_buffer, ROW[NW-1:0]}] <= ret_data[0+:WORD_W];
-        else if (tr_ret_valid[1] && tr_ret_row[7:4] == ROW)
-          tile_row[{read_buffer, ROW[NW-1:0]}] <= ret_data[WORD_W+:WORD_W];
+        if ((return_first || return_second) && !return_to_second) first_buffer <= return_word;
+        if ((return_first || return_second) && return_to_second) second_buffer <= return_word;
       end
+
       always @(posedge clk) begin
-        if (drain_write)
-          ram_wdata[gr*16+:16] <= tile_row[{drain_buffer, ROW[NW-1:0]}][drain_column*LANES+:16];
+        if (drain_write) ram_wdata[gr*16+:16] <= drain_word[drain_column*LANES+:16];
       end
     end
   endgenerate
 
-  // RAM port, serve reads first
+  // bank ports
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_ce <= 1'b0;
-      ram_we <= 1'b0;
-      rd_stage <= 1'b0;
+      bank_ce   <= 2'b00;
+      bank_we   <= 2'b00;
+      rd_stage  <= 1'b0;
       kern_push <= 1'b0;
     end else begin
-      ram_ce <= drain_write || serve_read;
-      ram_we <= drain_write;
-      rd_stage <= serve_read;
-      kern_push <= rd_stage;
+      bank_ce[0] <= (drain_write && !load_bank) || (serve_read && !serve_bank);
+      bank_ce[1] <= (drain_write && load_bank) || (serve_read && serve_bank);
+      bank_we[0] <= drain_write && !load_bank;
+      bank_we[1] <= drain_write && load_bank;
+      rd_stage   <= serve_read;
+      kern_push  <= rd_stage;
     end
   end
 
   always @(posedge clk) begin
-    ram_addr <= drain_write ? drain_addr : serve_ring + serve_offset[RAM_AW-1:0];
+    bank_addr[0] <= (drain_write && !load_bank) ? drain_offset[RAM_AW-1:0] :
+        serve_offset[RAM_AW-1:0];
+    bank_addr[1] <= (drain_write && load_bank) ? drain_offset[RAM_AW-1:0] :
+        serve_offset[RAM_AW-1:0];
+    rd_bank <= serve_bank;
+    push_bank <= rd_bank;
   end
 
-  qn_ram_sp #(
-      .AW(RAM_AW),
-      .DW(N * 16)
-  ) u_ram (
-      .clk  (clk),
-      .ce   (ram_ce),
-      .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(ram_rdata)
-  );
+  genvar gb;
+  generate
+    for (gb = 0; gb < 2; gb = gb + 1) begin : g_bank
+      qn_ram_sp #(
+          .AW(RAM_AW),
+          .DW(N * 16)
+      ) u_ram (
+          .clk  (clk),
+          .ce   (bank_ce[gb]),
+          .we   (bank_we[gb]),
+          .addr (bank_addr[gb]),
+          .wdata(ram_wdata),
+          .rdata(bank_rdata[gb])
+      );
+    end
+  endgenerate
 
 endmodule
