@@ -91,6 +91,9 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | pooling | MAXPOOL with ties, signed zeros, infinities and NaNs, its mask, MAXPOOL_BWD, AVGPOOL and AVGPOOL_BWD |
 | util_step | Array utilization over a 16-image training step of a 3x3 layer, with the cycles of each pass class and the array idle time between them (outside the default list, about 540,000 cycles) |
 | train200 | 200 training steps of a two-convolution, two-FC network against NumPy (outside the default list, about 42,000 cycles a step) |
+| perf_conv_bwd_large_k | Rate of CONV_FWD and CONV_BWD of a 16-to-16 channel layer on 32x32 maps at K 3, 5 and 7. CONV_BWD must reach 80% of the CONV_FWD rate at K 5 and 7 (outside the default list) |
+| perf_conv_wgrad | Rate of CONV_WGRAD for 3, 8 and 24 input channels at K 3 and 5 (outside the default list) |
+| perf_fc_step | Cycles of every command of two fully connected steps, the cost of FC_BWD with FP32 output and the wait of FC_FWD blocks under 4N features (outside the default list) |
 | checker_sanity | The memory comparison catches a flipped byte and a stray write |
 | conv_random | CONV_FWD with every K from 1 to 16 and CONV_BWD with K 1 to 4 on maps up to 64 columns, some with the kernel as large as the padded map, plus 8 random shapes, all checked by dv/numpy/qn_ref.py too |
 | conv_random_bwd_wide | CONV_BWD with every K from 5 to 16 |
