@@ -48,7 +48,12 @@ class QnApb {
     *port_.pwdata = 0;
   }
 
-  // Two-phase transfer. Returns PRDATA and reports PSLVERR through slverr.
+  // Setup and access phase, with the next transfer starting right behind.
+  static constexpr int kTransferCycles = 2;
+
+  // Returns PRDATA and reports PSLVERR through slverr, both taken in the access phase. The block
+  // captures them at the edge that ends the setup phase, so a read returns the register as it
+  // was in its setup cycle.
   uint32_t access(uint32_t addr, bool write, uint32_t data, bool* slverr) {
     *port_.paddr = uint16_t(addr & 0xFFF);
     *port_.pwrite = write;

@@ -521,17 +521,6 @@ QN_TEST(regs_perf) {
                counter(tb, QN_REG_PERF_BUSY_LO) == busy,
            "a counter moved while idle");
 
-  // The read path latency decides what a read right after CLEAR returns. A read whose access
-  // phase is one edge after ERROR is set sees it only when PRDATA is not registered.
-  int64_t delay = abort_delay(tb);
-  tb.check(abort_delay(tb) == delay, "the ABORT to ERROR delay is not fixed");
-  tb.check(delay >= 2, "ERROR set " + std::to_string(delay) + " edges after ABORT");
-  tb.apb->write(QN_REG_IRQ_STATUS, kAllCauses);
-  tb.apb->write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_ABORT);
-  tb.run_cycles(delay - 1);
-  uint32_t registered = (tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_ERROR) ? 0 : 1;
-  tb.note("APB read data latency " + std::to_string(registered) + " cycles");
-
   // CLEAR in the middle of the convolution, with every counter moving each cycle
   tb.model->push_command(Harness::to_model(conv));
   tb.ring->push({conv});
@@ -544,9 +533,11 @@ QN_TEST(regs_perf) {
   snprintf(text, sizeof text, "PERF_CYC_LO %u and %u on the two reads after CLEAR, PERF_BUSY_LO %u",
            first, second, busy_first);
   tb.note(text);
-  tb.check(first == 1 - registered, "PERF_CYC after CLEAR counts the cycle of the clear");
+  // A read returns the value of its setup cycle. The first read starts right after the clear,
+  // when every counter reads 0, and the third one four cycles later.
+  tb.check(first == 0, "PERF_CYC after CLEAR counts the cycle of the clear");
   tb.check(second == first + 2, "PERF_CYC does not count every busy cycle");
-  tb.check(busy_first == 5 - registered, "PERF_BUSY after CLEAR counts the cycle of the clear");
+  tb.check(busy_first == 4, "PERF_BUSY after CLEAR counts the cycle of the clear");
   tb.wait_idle_or_fail(4000000, "the second convolution");
   tb.check(tb.apb->read(QN_REG_PERF_CYC_HI) == 0, "PERF_CYC_HI not 0");
 }
@@ -610,4 +601,112 @@ QN_TEST(regs_collide) {
   // idle CLEAR
   tb.apb->write(QN_REG_PERF_CTRL, 1);
   tb.check(counter(tb, QN_REG_PERF_CYC_LO) == 0, "PERF_CYC not 0 after an idle CLEAR");
+}
+
+// Reads against hardware updates next to their capture edge. The read value is taken at the edge
+// that ends the setup cycle, so an update at that edge or later is not seen. The model has no
+// cycles, so these tests drive APB directly, like regs_collide.
+
+namespace {
+
+// Reads IRQ_STATUS.ERROR with the read starting `edges` edges after an idle ABORT.
+bool error_seen(Harness& tb, int64_t edges) {
+  tb.apb->write(QN_REG_IRQ_STATUS, kAllCauses);
+  tb.run_cycles(4);
+  tb.check(!(tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_ERROR), "ERROR set before ABORT");
+  tb.apb->write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_ABORT);
+  tb.run_cycles(uint64_t(edges));
+  return tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_ERROR;
+}
+
+// A 16-to-16 channel 3x3 convolution on 16x16 maps keeps the engine busy for a few thousand
+// cycles, and PERF_CYC counts every one of them.
+void start_convolution(Harness& tb) {
+  constexpr uint32_t kChannels = 16, kSize = 16, kK = 3;
+  constexpr uint32_t kMapWords = kChannels * kSize, kKernelWords = kChannels * kK * kK;
+  tb.write_reg(QN_REG_CTRL, 0);
+  tb.setup_ring(kIrqRing, 4);
+  std::vector<uint32_t> data((kMapWords + kKernelWords) * 8);
+  for (auto& word : data) word = tb.random_bf16_pair(1.0f);
+  tb.write_mem(kIrqData, data.data(), data.size() * 4);
+  tb.enable();
+  tb.push({qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, 0, kIrqData, kMapWords),
+           qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, kMapWords, kIrqData + kMapWords * 32,
+                        kKernelWords)});
+  tb.wait_idle_or_fail(400000, "the loads");
+  tb.run_model();
+  tb.push({qn_conv_fwd(0xF, 1, false, 0, kMapWords, 2048, kChannels, kChannels, kSize, kSize, kK)});
+  tb.run_cycles(200);
+  tb.check(tb.apb->read(QN_REG_STATUS) & QN_STAT_BUSY, "not busy during the convolution");
+}
+
+// PERF_CYC_LO read `edges` edges after a CLEAR while the engine is busy
+uint32_t cycles_after_clear(Harness& tb, uint64_t edges) {
+  tb.apb->write(QN_REG_PERF_CTRL, 1);
+  tb.run_cycles(edges);
+  return tb.apb->read(QN_REG_PERF_CYC_LO);
+}
+
+}  // namespace
+
+// Updates in the setup cycle of a read and in the cycle before it
+QN_TEST(regs_read_setup) {
+  tb.watchdog = 4000000;
+  int64_t delay = abort_delay(tb);
+  tb.check(abort_delay(tb) == delay, "the ABORT to ERROR delay is not fixed");
+  tb.check(delay >= 2, "ERROR set " + std::to_string(delay) + " edges after ABORT");
+  tb.note("ERROR set " + std::to_string(delay) + " edges after an idle ABORT");
+
+  // A read started k edges after the ABORT write captures at edge k + 1.
+  bool in_setup = error_seen(tb, delay - 1);
+  bool before_setup = error_seen(tb, delay);
+  tb.check(!in_setup, "a read saw ERROR set at the edge that ends its setup cycle");
+  tb.check(before_setup, "a read missed ERROR set at the edge that starts its setup cycle");
+
+  // The counters read 0 in the cycle after the clear, which is the setup cycle of a read right
+  // behind it, and then count every busy cycle.
+  start_convolution(tb);
+  for (uint64_t edges : {0u, 1u, 2u, 0u}) {
+    uint32_t seen = cycles_after_clear(tb, edges);
+    tb.check(seen == edges, "PERF_CYC_LO read " + std::to_string(edges) +
+                                " edges after CLEAR: expected " + std::to_string(edges) +
+                                ", seen " + std::to_string(seen));
+  }
+  tb.wait_idle_or_fail(4000000, "the convolution");
+  tb.run_model();
+}
+
+// Updates in the access cycle of a read, and a write just before it
+QN_TEST(regs_read_access) {
+  tb.watchdog = 4000000;
+  int64_t delay = abort_delay(tb);
+  tb.check(abort_delay(tb) == delay, "the ABORT to ERROR delay is not fixed");
+  tb.check(delay >= 2, "ERROR set " + std::to_string(delay) + " edges after ABORT");
+
+  bool in_access = error_seen(tb, delay - 2);
+  tb.check(!in_access, "a read saw ERROR set at the edge that ends its access cycle");
+  tb.check(tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_ERROR, "ERROR not set after the read");
+
+  // transfers run back to back, two cycles each
+  uint64_t start = tb.cycles;
+  tb.apb->write(QN_REG_IRQ_ENABLE, 0x15);
+  uint32_t enable = tb.apb->read(QN_REG_IRQ_ENABLE);
+  tb.apb->write(QN_REG_IRQ_STATUS, QN_IRQ_ERROR);
+  uint32_t pending = tb.apb->read(QN_REG_IRQ_STATUS);
+  tb.check(tb.cycles - start == 4 * QnApb::kTransferCycles, "four transfers took " + std::to_string(tb.cycles - start) +
+                                       " cycles");
+  tb.check(enable == 0x15, "a read missed the IRQ_ENABLE write right before it: " + hex(enable));
+  tb.check(!(pending & QN_IRQ_ERROR), "a read missed the W1C of ERROR right before it");
+  tb.apb->write(QN_REG_IRQ_ENABLE, 0);
+
+  // Every busy cycle is counted. Back-to-back reads two cycles apart differ by exactly two, so
+  // neither read takes the increment of its access cycle in addition.
+  start_convolution(tb);
+  uint32_t first = cycles_after_clear(tb, 3);
+  uint32_t second = tb.apb->read(QN_REG_PERF_CYC_LO);
+  tb.check(first == 3 && second == 5, "PERF_CYC_LO read 3 and 5 edges after CLEAR: " +
+                                          std::to_string(first) + " and " +
+                                          std::to_string(second));
+  tb.wait_idle_or_fail(4000000, "the convolution");
+  tb.run_model();
 }

@@ -85,6 +85,8 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 | regs_held | Held LS_* writes and their replacement, e clamped at −126, ENABLE written with SOFT_RESET, RING_TAIL with ENABLE clear |
 | regs_perf | PERF_MAC against the active products of a convolution, PERF_BUSY and PERF_CYC, CLEAR dropping its own cycle |
 | regs_collide | W1C of IRQ_STATUS in the cycle hardware sets the cause, PEND_CLEAR against the pending flag at 46 offsets |
+| regs_read_setup | Reads of IRQ_STATUS and PERF_CYC_LO whose register changes at the edge that ends the setup cycle (not seen) or at the edge that starts it (seen) |
+| regs_read_access | A read of IRQ_STATUS whose cause is set at the edge that ends the access cycle (not seen), and reads right behind a write or a W1C |
 | skip_latency | STEP_SKIPPED against the scratchpad write of the first flagged word, for CONV_BWD, MSE_GRAD, a load and an overflow |
 | skip_latency_wgrad | The same for CONV_WGRAD (outside the default list) |
 | sigmoid_sweep | SIGMOID and SIGMOID_BWD on 131,073 points of [−16, 16] against double precision (263,000 cycles, about 100 s at N = 16, so outside the default list) |
