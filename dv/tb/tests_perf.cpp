@@ -1,6 +1,7 @@
 // Throughput of convolution and fully connected commands from the PERF counters
 
 #include <cinttypes>
+#include <cmath>
 #include <cstdio>
 #include <string>
 #include <utility>
@@ -484,13 +485,13 @@ QN_TEST(perf_fc_step) {
       double per_block = double(reference[1].busy) - double(reference[0].busy);
       double fixed_part = double(reference[0].busy) - per_block;
       double expected = fixed_part + per_block * f.in / kBlockSlots;
-      double waiting = double(short_block.busy) - expected;
-      if (waiting > 0) waiting_total += uint64_t(waiting + 0.5);
+      int64_t waiting = std::llround(double(short_block.busy) - expected);
+      if (waiting > 0) waiting_total += uint64_t(waiting);
       tb.note("  " + std::string(f.name) + " of " + std::to_string(f.in) + " features: " +
               std::to_string(short_block.busy) + " PERF_BUSY against " +
               std::to_string(reference[0].busy) + " at " + std::to_string(kBlockSlots) + " and " +
               std::to_string(reference[1].busy) + " at " + std::to_string(2 * kBlockSlots) +
-              " features, " + fixed(waiting, 0) + " cycles waiting");
+              " features, " + std::to_string(waiting) + " cycles waiting");
     }
     tb.note("  short FC_FWD blocks wait " + std::to_string(waiting_total) + " cycles (" +
             fixed(100.0 * waiting_total / step_cycles, 2) + "% of the step with FC_BWD BF16, " +
