@@ -212,6 +212,71 @@ of one ID in a random order. Both failed on memory mismatches, stream_memory_a i
 segment (113 bytes) and stream_mixed_a after 86,926 cycles (87 bytes). This copy is not part of
 the repository.
 
+Register reads
+~~~~~~~~~~~~~~
+
+A read samples its register at the edge that ends the APB setup phase (see Registers in the
+interface specification). The APB driver of the testbench (dv/tb/qn_apb.h) takes PRDATA and PSLVERR in the access
+phase and runs transfers back to back, two cycles each, so the setup phase of a read follows the
+access phase of the transfer before it. Most register tests read after the engine has settled and do
+not depend on the sampling edge. regs_perf does. It clears the counters in the middle of a
+convolution and expects the three reads right behind the clear to return 0, 2 and 4, the values of
+their setup cycles.
+
+regs_read_setup and regs_read_access place hardware updates next to the sampling edge and take
+their expected values from that rule alone:
+
+* An idle ABORT raises ERROR a fixed number of edges after the write. We measure that number through
+  irq, which follows the cause by one cycle, and start an IRQ_STATUS read so that ERROR is set at the
+  edge that starts its setup cycle (seen), at the edge that ends it (not seen) or at the edge that
+  ends its access cycle (not seen).
+* PERF_CYC_LO reads 0 in the cycle after a CLEAR and counts every busy cycle during a convolution,
+  so a read started k edges after the clear returns k, and the next read two cycles later k + 2.
+* A read right behind a write of IRQ_ENABLE, or behind a W1C of IRQ_STATUS, returns the new value.
+
+The upper-half copy of a _LO read is not checked at the top level, because no test counts past
+2^32 and every _HI register reads 0. The register unit testbench (dv/unit/regs) covers that carry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - RTL
+     - N
+     - Seeds
+     - Result
+   * - regs_read_setup, regs_read_access, regs_perf
+     - before the registered read
+     - 4 and 16
+     - 1
+     - 0 of 3 pass at either N (a read sees ERROR set at the end of its setup cycle, and the
+       counters read one higher)
+   * - regs, regs_collide, regs_irq, regs_held
+     - before the registered read
+     - 4 and 16
+     - 1
+     - 4 of 4 pass at either N
+   * - regs_read_setup, regs_read_access, regs_perf, regs, regs_collide, regs_irq, regs_held
+     - registered read
+     - 16
+     - 1
+     - 7 of 7 pass
+   * - regs_read_setup, regs_read_access, regs_perf
+     - registered read
+     - 16
+     - 2 to 5
+     - 12 of 12 pass
+   * - regs_read_setup, regs_read_access, regs_perf, regs, regs_collide, regs_irq, regs_held
+     - registered read
+     - 4
+     - 1
+     - 7 of 7 pass
+   * - regs_read_setup, regs_read_access, regs_perf
+     - registered read
+     - 4
+     - 2 to 5
+     - 12 of 12 pass
+
 Targets
 -------
 
@@ -241,6 +306,11 @@ util_step and train200 are long runs and are left out of the default list.
    * - 200 training steps track NumPy
      - train200
      - The loss tolerance above, plus bit-exactness against the model.
+   * - CONV_BWD at K = 5 and 7 at least 80% of the CONV_FWD rate of the same layer
+     - perf_conv_bwd_large_k
+     - PERF_MAC / (N² × PERF_CYC) of each command run alone, on a 16-to-16 channel layer on 32×32
+       maps with 'same' padding. The 3×3 CONV_BWD rate must also stay within 0.02 of its value
+       before the transposer rework.
 
 Two tests run whole training steps. step_conv trains a 16-to-16-channel 3×3 layer on two 32×32
 images in bands of 8 rows, with CONV_WGRAD accumulating the kernel gradient over every band of
@@ -320,6 +390,227 @@ The test cannot be made much shorter without changing what it measures. Of its 5
 cycles, 535,334 lie inside the measured step, and the loads before it take about 1,100. The
 mini-batch of 16 is part of the target, and a smaller map or fewer images would change the
 padding loss and the share of the step spent between passes. The test stays in the long list.
+
+Command rates
+~~~~~~~~~~~~~
+
+The perf tests (dv/tb/tests_perf.cpp) run one command at a time on an idle engine. We clear the
+counters, push the command, wait for idle and read PERF_CYC, PERF_BUSY and PERF_MAC, so PERF_CYC
+covers the command from the doorbell to the last result, ring fetch included. The rate is
+PERF_MAC / (N² × PERF_CYC), and PERF_MAC must equal the products whose input lies inside the map.
+Every result is stored and compared with the model and with dv/numpy/qn_ref.py. The tests are
+outside the default list. The figures below are from seed 1
+(``make -C dv/tb run TEST=<test> ARRAY_DIM=<N>``) on the RTL before the registered APB read. We
+ran perf_fc_step again after that change. At N = 16 every figure was the same, and at N = 4 only
+the PERF_CYC of a few commands moved by a few cycles, because the random memory stalls fell
+differently on the ring fetches.
+
+perf_conv_bwd_large_k runs CONV_FWD and CONV_BWD of a 16-to-16 channel layer on 32×32 maps with
+padding (K − 1) / 2 on every edge, so both have the same active MACs (2,262,016 at K = 3,
+6,071,296 at K = 5 and 11,505,664 at K = 7). At N = 16 the backward pass falls behind as the
+kernel grows, and at K = 7 it reaches only 63% of the forward rate, so the test fails until the
+kernel transposer is reworked. At N = 4 the two passes keep the same rate up to K = 5, and at
+K = 7 the backward pass reaches 83% of the forward rate, so the test passes there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - K
+     - CONV_FWD cycles
+     - CONV_FWD rate
+     - CONV_BWD cycles
+     - CONV_BWD rate
+     - CONV_BWD / CONV_FWD
+   * - 16
+     - 3
+     - 9,560
+     - 0.924
+     - 9,720
+     - 0.909
+     - 0.984
+   * - 16
+     - 5
+     - 25,938
+     - 0.914
+     - 29,552
+     - 0.803
+     - 0.878
+   * - 16
+     - 7
+     - 50,516
+     - 0.890
+     - 79,782
+     - 0.563
+     - 0.633 (fails, 0.8 required)
+   * - 4
+     - 3
+     - 147,753
+     - 0.957
+     - 148,269
+     - 0.954
+     - 0.997
+   * - 4
+     - 5
+     - 409,897
+     - 0.926
+     - 410,113
+     - 0.925
+     - 0.999
+   * - 4
+     - 7
+     - 803,103
+     - 0.895
+     - 972,373
+     - 0.740
+     - 0.826
+
+The 3×3 floor is the measured CONV_BWD rate less 0.02, which gives 0.889 at N = 16 and 0.934 at
+N = 4. The test took 392 s at N = 16 and 809 s at N = 4 on the shared machine.
+
+perf_conv_wgrad runs CONV_WGRAD with 16 output channels on 32×32 maps with the same padding. The
+customer gave no target, so the test only asks for a rate above zero besides the bit-exact
+gradient. At N = 16 the 3-channel 3×3 case takes longer than the 3-channel 5×5 case, which has
+2.7 times its MACs, and is worth a look by the designers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CIN
+     - K
+     - MACs
+     - Cycles at N = 16
+     - Rate at N = 16
+     - Cycles at N = 4
+     - Rate at N = 4
+   * - 3
+     - 3
+     - 424,128
+     - 8,878
+     - 0.187
+     - 51,055
+     - 0.519
+   * - 3
+     - 5
+     - 1,138,368
+     - 6,392
+     - 0.696
+     - 101,875
+     - 0.698
+   * - 8
+     - 3
+     - 1,131,008
+     - 6,410
+     - 0.689
+     - 84,871
+     - 0.833
+   * - 8
+     - 5
+     - 3,035,648
+     - 14,852
+     - 0.798
+     - 220,367
+     - 0.861
+   * - 24
+     - 3
+     - 3,393,024
+     - 21,576
+     - 0.614
+     - 237,079
+     - 0.894
+   * - 24
+     - 5
+     - 9,106,944
+     - 46,972
+     - 0.757
+     - 643,581
+     - 0.884
+
+The test took 229 s at N = 16 and 545 s at N = 4.
+
+perf_fc_step runs the array and vector commands of two fully connected steps without COMMIT: a
+256-64-16 network on 16 images and the shapes of step_fc (32-32-16 on 8 images). The first layer of
+the larger network has 16,384 weights, which fill the master region, so no COMMIT fits beside the
+second layer. FC_BWD runs once with BF16 output and once with FP32 output on the same operands, and
+both OUTER commands add into a loaded FP32 gradient. The step figure is the sum of the PERF_CYC of
+its commands with the BF16 FC_BWD. Each command alone pays for its ring fetch and the drain to
+idle, about 270 to 340 cycles at the default memory latency, so we also give the array time (the
+sum of PERF_BUSY).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - 256-64-16, N = 16
+     - 32-32-16, N = 16
+     - 256-64-16, N = 4
+     - 32-32-16, N = 4
+   * - FC_FWD, first layer (BF16)
+     - 1,638 / 1,305
+     - 470 / 141
+     - 16,675 / 16,401
+     - 797 / 526
+   * - RELU
+     - 390 / 0
+     - 281 / 0
+     - 393 / 0
+     - 281 / 0
+   * - FC_FWD, second layer (FP32)
+     - 440 / 101
+     - 400 / 61
+     - 1,313 / 1,039
+     - 551 / 270
+   * - MSE_GRAD
+     - 291 / 0
+     - 279 / 0
+     - 291 / 0
+     - 279 / 0
+   * - FC_BWD, BF16 output
+     - 427 / 158
+     - 344 / 90
+     - 2,009 / 1,745
+     - 711 / 449
+   * - FC_BWD, FP32 output
+     - 458 / 184
+     - 355 / 90
+     - 2,016 / 1,745
+     - 712 / 449
+   * - RELU_BWD
+     - 378 / 0
+     - 288 / 0
+     - 377 / 0
+     - 288 / 0
+   * - OUTER with ACC, second layer
+     - 578 / 259
+     - 526 / 207
+     - 1,735 / 1,464
+     - 993 / 727
+   * - OUTER with ACC, first layer
+     - 2,992 / 2,672
+     - 640 / 318
+     - 23,889 / 23,612
+     - 1,683 / 1,411
+   * - Step with BF16 FC_BWD
+     - 7,134 / 4,495
+     - 3,228 / 817
+     - 46,682 / 44,261
+     - 5,583 / 3,383
+
+Each cell gives PERF_CYC / PERF_BUSY. FP32 output costs FC_BWD 31 cycles at N = 16 in the larger
+step, 0.43% of the step and 0.58% of its array time, and 11 cycles (0.34%) in the step_fc shapes,
+with no extra array time. At N = 4 it needs no extra array time, and its PERF_CYC differs from
+that of the BF16 command by 7 cycles or less either way, which is the spread of the ring fetch.
+
+In the array a FC_FWD block reduces over the features, so a command of fewer than 4N features has blocks shorter
+than 4N slots. To see how long they wait, we run the same FC_FWD with 4N and 8N features. The
+difference of the two gives the array time of 4N features, the rest of the 4N command is fixed,
+and a shorter command should take the fixed part plus its share of the 4N time. At N = 16 only the
+step_fc shapes have such blocks (32 features). The first layer took 141 PERF_BUSY cycles against
+181 at 64 features and 342 at 128, which is 41 cycles above the expected 100.5, and the second
+layer took 61 cycles against an expected 62. The short blocks therefore wait 41 cycles, 1.27% of
+that step and 5.02% of its array time. The larger step has no block under 64 features, and at N = 4
+(blocks of 16 slots) neither step has one. The test took 51 to 101 s at N = 16 and 62 s at
+N = 4.
 
 Training run against NumPy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
