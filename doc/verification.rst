@@ -276,6 +276,11 @@ The upper-half copy of a _LO read is not checked at the top level, because no te
      - 4
      - 2 to 5
      - 12 of 12 pass
+   * - The default list (``make -C dv/tb tests ARRAY_DIM=4``)
+     - registered read
+     - 4
+     - 1
+     - 66 of 66 processes pass
 
 Targets
 -------
@@ -466,7 +471,8 @@ K = 7 the backward pass reaches 83% of the forward rate, so the test passes ther
      - 0.826
 
 The 3×3 floor is the measured CONV_BWD rate less 0.02, which gives 0.889 at N = 16 and 0.934 at
-N = 4. The test took 392 s at N = 16 and 809 s at N = 4 on the shared machine.
+N = 4. With seed 2, on the RTL with the registered APB read, every rate at N = 16 came within
+0.001 of the table and the test failed at K = 7 in the same way. The test took 392 s at N = 16 and 809 s at N = 4 on the shared machine.
 
 perf_conv_wgrad runs CONV_WGRAD with 16 output channels on 32×32 maps with the same padding. The
 customer gave no target, so the test only asks for a rate above zero besides the bit-exact
