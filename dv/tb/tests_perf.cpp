@@ -53,7 +53,8 @@ Counters measure(Harness& tb, const QnCmd& cmd, uint64_t expected_macs, const st
            seen.macs, expected_macs, seen.cycles, seen.busy);
   tb.check(seen.macs == expected_macs, what + ": " + text);
   tb.check(seen.busy <= seen.cycles, what + ": PERF_BUSY above PERF_CYC, " + text);
-  tb.check(seen.macs <= uint64_t(kSlots) * seen.busy, what + ": above N^2 MACs a busy cycle, " + text);
+  tb.check(seen.macs <= uint64_t(kSlots) * seen.busy,
+           what + ": above N^2 MACs a busy cycle, " + text);
   return seen;
 }
 
@@ -441,7 +442,8 @@ QN_TEST(perf_fc_step) {
       uint32_t in, outputs;
     };
     uint64_t waiting_total = 0;
-    for (const Forward& f : {Forward{"FC_FWD 1", l.in, l.hidden}, Forward{"FC_FWD 2", l.hidden, l.outputs}}) {
+    const Forward forwards[] = {{"FC_FWD 1", l.in, l.hidden}, {"FC_FWD 2", l.hidden, l.outputs}};
+    for (const Forward& f : forwards) {
       if (f.in >= kBlockSlots) continue;
       Counters short_block;
       for (const auto& command : step)
@@ -466,11 +468,14 @@ QN_TEST(perf_fc_step) {
                 qn_dma_block(QN_OP_LOAD, QN_FMT_BF16, sp_inputs, mem_inputs, l.images * words)},
                "the reference loads");
         std::string name = "FC_FWD of " + std::to_string(features) + " features";
-        reference[scale - 1] = measure(
-            tb, qn_fc_fwd(false, sp_weights, sp_inputs, sp_result, false, l.images, features, f.outputs),
-            uint64_t(l.images) * features * f.outputs, name + " for " + label);
+        QnCmd forward = qn_fc_fwd(false, sp_weights, sp_inputs, sp_result, false, l.images,
+                                  features, f.outputs);
+        reference[scale - 1] = measure(tb, forward, uint64_t(l.images) * features * f.outputs,
+                                       name + " for " + label);
         tb.store_region(result, l.images * ceil_div(f.outputs, 16) * 32ull);
-        settle(tb, {qn_dma_block(QN_OP_STORE, 0, sp_result, result, l.images * ceil_div(f.outputs, 16))},
+        settle(tb,
+               {qn_dma_block(QN_OP_STORE, 0, sp_result, result,
+                             l.images * ceil_div(f.outputs, 16))},
                "the reference store");
         std::string tag = label.substr(0, label.find(' ')) + "_" + std::to_string(features);
         auto seen = read_block<uint16_t>(tb, result, size_t(l.images) * f.outputs);
@@ -479,7 +484,8 @@ QN_TEST(perf_fc_step) {
                              weights.size() * 2),
                   numpy.save("rx" + tag, "<u2", {l.images, features}, inputs.data(),
                              inputs.size() * 2),
-                  numpy.save("ry" + tag, "<u2", {l.images, f.outputs}, seen.data(), seen.size() * 2),
+                  numpy.save("ry" + tag, "<u2", {l.images, f.outputs}, seen.data(),
+                             seen.size() * 2),
                   "--bf16-out");
       }
       double per_block = double(reference[1].busy) - double(reference[0].busy);

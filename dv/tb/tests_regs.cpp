@@ -693,14 +693,14 @@ QN_TEST(regs_read_access) {
   uint32_t enable = tb.apb->read(QN_REG_IRQ_ENABLE);
   tb.apb->write(QN_REG_IRQ_STATUS, QN_IRQ_ERROR);
   uint32_t pending = tb.apb->read(QN_REG_IRQ_STATUS);
-  tb.check(tb.cycles - start == 4 * QnApb::kTransferCycles, "four transfers took " + std::to_string(tb.cycles - start) +
-                                       " cycles");
+  tb.check(tb.cycles - start == 4 * QnApb::kTransferCycles,
+           "four transfers took " + std::to_string(tb.cycles - start) + " cycles");
   tb.check(enable == 0x15, "a read missed the IRQ_ENABLE write right before it: " + hex(enable));
   tb.check(!(pending & QN_IRQ_ERROR), "a read missed the W1C of ERROR right before it");
   tb.apb->write(QN_REG_IRQ_ENABLE, 0);
 
-  // Every busy cycle is counted. Back-to-back reads two cycles apart differ by exactly two, so
-  // neither read takes the increment of its access cycle in addition.
+  // A read started three edges after the clear returns 3 and the one right behind it 5, without
+  // the increments of their own setup and access cycles.
   start_convolution(tb);
   uint32_t first = cycles_after_clear(tb, 3);
   uint32_t second = tb.apb->read(QN_REG_PERF_CYC_LO);
