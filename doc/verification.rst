@@ -276,11 +276,11 @@ The upper-half copy of a _LO read is not checked at the top level, because no te
      - 4
      - 2 to 5
      - 12 of 12 pass
-   * - The default list (``make -C dv/tb tests ARRAY_DIM=4``)
+   * - The default list (``make -C dv/tb tests ARRAY_DIM=N``)
      - registered read
-     - 4
+     - 4 and 16
      - 1
-     - 66 of 66 processes pass
+     - 66 of 66 processes pass at either N
 
 Targets
 -------
