@@ -170,6 +170,15 @@ synth-timing:
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) $(FLOW_ARGS)
+	$(MAKE) pnr-corners
+
+# Worst setup and hold slack at both corners, and the router's DRC count, of a finished layout
+PNR_REPORTS = $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)/reports/asap7/$(UNIT)_n$(ARRAY_DIM)/base
+.PHONY: pnr-corners
+pnr-corners:
+	@test -f $(PNR_REPORTS)/5_route_drc.rpt || { echo "no routed layout of $(UNIT)"; exit 1; }
+	@echo "router DRC violations: $$(grep -c '^violation type' $(PNR_REPORTS)/5_route_drc.rpt)"
+	@$(MAKE) -s $(FLOW_ARGS) run RUN_SCRIPT=$(ROOT)/syn/pnr_corners.tcl 2>&1 | grep -E 'slack|pnr-corners'
 
 # Gate-level checks of a synthesized unit (outside CI): make gls UNIT=qn_upd, NETLIST= for another run
 NETLIST ?= $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)/results/asap7/$(UNIT)_n$(ARRAY_DIM)/base/1_2_yosys.v
