@@ -8,6 +8,7 @@
 #include <filesystem>
 #include <string>
 
+#include "Vqn_top___024root.h"
 #include "qn_tb.h"
 #if VM_COVERAGE
 #include "verilated_cov.h"
@@ -21,15 +22,21 @@ std::vector<TestEntry>& test_table() {
 Harness::Harness(VerilatedContext* context_in, uint64_t seed_in)
     : context(context_in), rng(seed_in), seed(seed_in) {
   top = std::make_unique<Vqn_top>(context, "top");
-  // rst_n starts high so that the first assertion is a real negedge for the async reset
+  // power-on state
+  // Verilator applies an asynchronous reset only on its falling edge. We start with rst_n high and
+  // both reset synchronizers released, so the first assertion of rst_n reaches every flop behind
+  // them as an edge, as a level-sensitive reset does in silicon.
   top->clk = 0;
   top->rst_n = 1;
   top->eval();
+  top->rootp->qn_top__DOT__u_rst_ctrl__DOT__u_core_sync__DOT__sync = 3;
+  top->rootp->qn_top__DOT__u_rst_ctrl__DOT__u_unit_sync__DOT__sync = 3;
+  top->eval();
 
   // power-on pulse
-  // Verilator resets a flop only on a falling edge. The unit synchronizer input is gated by the
-  // hold flop of qn_rst_ctrl, which starts random, so we pulse rst_n once without a clock to clear
-  // hold and let the first real assertion fall on that input too.
+  // The hold flop of qn_rst_ctrl gates the unit synchronizer input and starts random. One pulse of
+  // rst_n without a clock clears it through the core reset, so the first real assertion falls on
+  // the unit synchronizer input as well.
   top->rst_n = 0;
   top->eval();
   top->rst_n = 1;
