@@ -16,6 +16,7 @@ dv/sva/qn_rr_arb_chk.sv
 dv/sva/qn_spad_chk.sv
 dv/sva/qn_upd_formal_chk.sv
 dv/sva/qn_upd_chk.sv
+dv/sva/qn_upd_commit_chk.sv
 dv/sva/qn_vec_chk.sv
 dv/sva/qn_vec_out_chk.sv
 dv/sva/qn_vseq_chk.sv
