@@ -7,6 +7,7 @@ export TMPDIR := /tmp
 
 UPD_TASKS    := prove gate progress reach_skip
 UPD_LONG     := full reach_write
+UPD_BOUND_TASKS := one two reach
 CMD_SB_TASKS := prove reach
 DMA_RD_TASKS := prove release full reach
 UPD_RTL      := $(wildcard ../../rtl/upd/*.v ../../rtl/upd/*.vh) ../../rtl/common/qn_fifo.v
@@ -15,8 +16,8 @@ DMA_RD_RTL   := ../../rtl/dma/qn_dma_rd.v ../../rtl/dma/qn_dma_retire.v ../../rt
                 ../../rtl/common/qn_fifo.v ../../rtl/common/qn_ram_sp.v
 
 # every decided task, run in parallel with a wall-clock limit each
-CI_TASKS := $(addprefix qn_upd_,$(UPD_TASKS)) $(addprefix qn_cmd_sb_,$(CMD_SB_TASKS)) \
-            $(addprefix qn_dma_rd_,$(DMA_RD_TASKS))
+CI_TASKS := $(addprefix qn_upd_,$(UPD_TASKS)) $(addprefix qn_upd_bound_,$(UPD_BOUND_TASKS)) \
+            $(addprefix qn_cmd_sb_,$(CMD_SB_TASKS)) $(addprefix qn_dma_rd_,$(DMA_RD_TASKS))
 CI_PASS  := $(addprefix $(BUILD)/,$(addsuffix .pass,$(CI_TASKS)))
 CI_JOBS  ?= 8
 CI_LIMIT ?= 360
@@ -26,9 +27,9 @@ TASK_LIMIT ?=
 LIMIT_CMD   = $(if $(TASK_LIMIT),timeout -k 10 $(TASK_LIMIT))
 TIME_CMD    = /usr/bin/time -f '%e s wall, %U s user, %S s system'
 
-.PHONY: all ci long upd cmd_sb dma_rd clean
+.PHONY: all ci long upd upd_bound cmd_sb dma_rd clean
 
-all: upd cmd_sb dma_rd
+all: upd upd_bound cmd_sb dma_rd
 
 # Every task is run afresh, and make -k lets the others finish after a failure so the summary is
 # complete.
@@ -48,9 +49,10 @@ ci:
 	  [ $$status -eq 0 ] && [ $$failed -eq 0 ]; }
 
 # deep bounded runs of the update unit, each takes several minutes
-long: $(addprefix $(BUILD)/qn_upd_,$(addsuffix .pass,$(UPD_LONG)))
+long: $(addprefix $(BUILD)/qn_upd_,$(addsuffix .pass,$(UPD_LONG))) $(BUILD)/qn_upd_bound_full.pass
 
 upd: $(addprefix $(BUILD)/qn_upd_,$(addsuffix .pass,$(UPD_TASKS)))
+upd_bound: $(addprefix $(BUILD)/qn_upd_bound_,$(addsuffix .pass,$(UPD_BOUND_TASKS)))
 cmd_sb: $(addprefix $(BUILD)/qn_cmd_sb_,$(addsuffix .pass,$(CMD_SB_TASKS)))
 dma_rd: $(addprefix $(BUILD)/qn_dma_rd_,$(addsuffix .pass,$(DMA_RD_TASKS)))
 
@@ -61,6 +63,15 @@ $(BUILD)/qn_upd_%.pass: qn_upd.sby qn_upd_formal.sv $(wildcard stub/*.v) $(UPD_R
 	  > $(BUILD)/qn_upd_$*.log 2>&1 || \
 	  { tail -n 20 $(BUILD)/qn_upd_$*.log; exit 1; }
 	@grep "summary: Elapsed clock" $(BUILD)/qn_upd_$*.log | tail -n 1
+	@touch $@
+
+# make takes this rule before qn_upd_% for the bound tasks, because its stem is shorter
+$(BUILD)/qn_upd_bound_%.pass: qn_upd_bound.sby qn_upd_bound_formal.sv $(wildcard stub/*.v) $(UPD_RTL)
+	@mkdir -p $(BUILD)
+	$(TIME_CMD) -o $(BUILD)/qn_upd_bound_$*.time $(LIMIT_CMD) $(SBY) -f $< $* -d $(BUILD)/qn_upd_bound_$* \
+	  > $(BUILD)/qn_upd_bound_$*.log 2>&1 || \
+	  { tail -n 20 $(BUILD)/qn_upd_bound_$*.log; exit 1; }
+	@grep "summary: Elapsed clock" $(BUILD)/qn_upd_bound_$*.log | tail -n 1
 	@touch $@
 
 $(BUILD)/qn_cmd_sb_%.pass: qn_cmd_sb.sby qn_cmd_sb_formal.sv $(CMD_SB_RTL)

@@ -59,6 +59,7 @@ module qn_upd_formal (
 
   // progress bounds in cycles
   localparam integer NORM_STEP_CYCLES = 7;
+  localparam integer NORM_CYCLES = 164;
   localparam integer RECORD_CYCLES = 8;
   localparam integer ENTRY_CYCLES = 8;
 
@@ -592,6 +593,30 @@ module qn_upd_formal (
                            (u_dut.u_norm.state == u_dut.u_norm.ST_REFINE);
   wire [7:0] norm_age = (u_dut.u_norm.state == norm_seen && !norm_idle) ? norm_count : 8'd0;
 
+  // place of each norm step on the longest path through the sequence, 1 to 23
+  wire [1:0] iteration = u_dut.u_norm.iteration;
+  reg  [4:0] norm_place;
+
+  always @(*) begin
+    case (u_dut.u_norm.state)
+      u_dut.u_norm.ST_ADD_LOW: norm_place = 5'd1;
+      u_dut.u_norm.ST_ADD_HIGH: norm_place = 5'd2;
+      u_dut.u_norm.ST_ADD_TOTAL: norm_place = 5'd3;
+      u_dut.u_norm.ST_CHECK: norm_place = 5'd4;
+      u_dut.u_norm.ST_PRESCALE: norm_place = 5'd5;
+      u_dut.u_norm.ST_SEED: norm_place = 5'd6;
+      u_dut.u_norm.ST_HALF: norm_place = 5'd7;
+      u_dut.u_norm.ST_SQUARE: norm_place = 5'd8 + {1'b0, iteration, 2'b00};
+      u_dut.u_norm.ST_TIMES_HALF: norm_place = 5'd9 + {1'b0, iteration, 2'b00};
+      u_dut.u_norm.ST_SUBTRACT: norm_place = 5'd10 + {1'b0, iteration, 2'b00};
+      u_dut.u_norm.ST_REFINE: norm_place = 5'd11 + {1'b0, iteration, 2'b00};
+      u_dut.u_norm.ST_POSTSCALE: norm_place = 5'd20;
+      u_dut.u_norm.ST_NORM: norm_place = 5'd21;
+      u_dut.u_norm.ST_RATIO: norm_place = 5'd22;
+      default: norm_place = 5'd23;
+    endcase
+  end
+
   always @(posedge clk) begin
     state_seen  <= u_dut.state;
     walk_seen   <= u_dut.u_pass.walk_state;
@@ -679,6 +704,12 @@ module qn_upd_formal (
       if (in_norm && norm_idle) assert(state_age < 8'd2 || u_dut.norm_done);
       assert(norm_age < NORM_STEP_CYCLES);
       if (norm_newton) assert(u_dut.u_norm.iteration < u_dut.u_norm.NEWTON_STEPS);
+
+      // whole norm sequence, every step no later than its place on the longest path allows
+      if (in_norm && !norm_idle) begin
+        assert(state_age <= 8'd1 + NORM_STEP_CYCLES * ({3'd0, norm_place} - 8'd1) + norm_age);
+      end
+      if (in_norm) assert(state_age < NORM_CYCLES);
 `endif
 `elsif QN_FORMAL_REACH
 `else
