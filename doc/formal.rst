@@ -149,7 +149,7 @@ counters (for example, the cycles in COMMIT plus the settle count equal 4).
      - derived from the proved walker bounds
    * - NORM
      - at most 164 cycles
-     - derived from the proved norm step bounds
+     - proved
    * - PASS_ONE and PASS_TWO
      - entry read and scale bounded, streaming not bounded
      - partly proved
@@ -162,9 +162,10 @@ PASS_TWO with an idle walker only in the cycle of the start pulse and the cycle 
 
 The norm sequence of qn_upd_norm stays at most 7 cycles in any of its steps and runs its Newton loop
 at most 3 times (NEWTON_STEPS), and it is idle whenever the unit is outside NORM. The longest path
-through its state graph has 23 steps, and the unit spends at most two cycles at the start and one at
-the end with the sequence idle, which gives the 164 cycles above. The step graph itself was read
-from the RTL and is not part of the proof.
+through its state graph has 23 steps. The harness numbers every step by its place on that path (the
+Newton steps by their iteration as well) and proves that the unit has been in NORM for at most
+1 + 7 × (place − 1) cycles plus the age of the current step. Every step change moves to a higher
+place, so this closes by induction and gives the 164 cycles above.
 
 The simulation copy checks the COMMIT, one-cycle, scale and norm step bounds and the rule about
 an idle walker in a pass state. The RECORD_WAIT and entry read bounds depend on the port delays of
@@ -175,6 +176,101 @@ The streaming part of pass 1 and pass 2 (the walker states STREAM, SETTLE and FI
 bounded by a proof. Their length depends on the number of gradient words, on the writeback and on
 the drain of the element pipelines, and a k-induction over a full word needs a depth we could not
 afford here.
+
+COMMIT length (qn_upd)
+----------------------
+
+qn_upd_bound_formal.sv measures a whole COMMIT. The harness issues STEP_BEGIN and then one COMMIT,
+counts the cycles from the acceptance of the COMMIT (the first cycle counts as 1) to the cycle in
+which the health record request (upd_dma_rec_valid) is raised, and asserts a deadline for every
+unit state on the way. The table has one entry of 16 elements (two gradient words, two master words
+and one copy word), or up to two such entries with QN_FORMAL_TWO_ENTRIES. Each entry is either good
+or breaks its count or its step size, and every gradient word either holds an infinity or is clean,
+so the COMMIT can also skip at the table check or after pass 1. The scratchpad grant, the writeback
+ready and the written report are each held low for at most S = 2 consecutive cycles. Faults and
+screening reports stay quiet, because with them a step can only take a shorter skip path.
+
+The deadline of a state is the sum of the state bounds up to it. COMMIT, CHECK and NORM use the
+bounds of the progress task, and the two pass bounds are our estimate for entries of two words,
+which the proof checks. For one entry (two entries in parentheses) this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Cycles in the state
+     - Last count in the state
+   * - COMMIT
+     - 5
+     - 5
+   * - CHECK
+     - 2 + 11 × entries
+     - 18 (29)
+   * - PASS_ONE
+     - 20 + 44 × entries
+     - 82 (137)
+   * - SKIP, SCALE_DOWN, RECORD
+     - 1 each
+     - record request by 86 (141)
+   * - NORM
+     - 164
+     - 246 (301)
+   * - PASS_TWO
+     - 20 + 76 × entries
+     - 342 (473)
+   * - SCALE_UP, RECORD
+     - 1 each
+     - record request by 345 (476)
+
+The harness assumes the NORM bound instead of proving it again. The progress task proves it by
+induction for every state of the unit. Without the assumption abc bmc3 did not get past the NORM
+deadline in the 3 minutes we gave it, because it has to redo the 23 norm steps for every cycle in
+which NORM can start. Every other deadline is asserted.
+
+abc bmc3 decides every deadline up to the end of NORM within a few minutes, but not the PASS_TWO
+deadline. Runs of the whole bound stayed at the PASS_TWO deadline for 5 to 12 minutes until we
+stopped them, with S = 2 and S = 1, with stalls allowed only in pass 2 and with a PASS_TWO budget of
+200 cycles. Extra deadlines inside pass 2 made every cycle of the run slow, and abc pdr had not
+decided after 5 minutes. The CI tasks therefore stop at the end of NORM. They show that a COMMIT
+skipped at the table check or after pass 1 raises its record request by count 86 (141 with two
+entries), and that every other COMMIT leaves NORM by count 246 (301). Flags cannot be set in this
+harness, so NORM is always followed by pass 2 here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Table
+     - Depth
+     - Target
+   * - ``one``
+     - one entry
+     - 256
+     - ``ci``
+   * - ``two``
+     - one or two entries
+     - 311
+     - ``ci``
+   * - ``reach``
+     - one entry, witness that pass 2 starts (expected to fail)
+     - 256
+     - ``ci``
+   * - ``full``
+     - one entry, record request by count 345
+     - 358
+     - ``long``, not decided
+
+We checked that the deadlines can fail. With a pass 1 budget of 20 + 20 × entries cycles, abc bmc3
+found a counterexample at cycle 67 in 7 seconds of CPU.
+
+The simulation copy is dv/sva/qn_upd_commit_chk.sv, bound into qn_upd in every top-level test. The
+top bounds none of the port stalls, so it checks a budget instead of a proved bound. The budget is
+512 cycles, 256 per table entry and 48 per gradient word, summed over the entries as the check pass
+reads them. The COMMIT tests at N = 4 take about 150 cycles, 70 per entry and 17 per gradient word
+(for example 3,552 cycles for the 192 words of step_fc and 35,101 cycles for the 2,048 words of
+corner_reset_commit), so the budget leaves at least a factor of two. Building the testbench with
+``EXTRA_VFLAGS=+define+QN_COMMIT_CHK_TIGHT=200`` replaces it by a flat 200 cycles, and
+corner_commit_table then fails at the first COMMIT that runs longer.
 
 Scoreboard ordering (qn_cmd_sb)
 -------------------------------
@@ -288,12 +384,36 @@ previous revision of this page, measured with the same harnesses on the RTL befo
      - pass
      - 43 s (6 s)
    * - qn_upd progress
-     - Gate lemmas and the bounds of the fixed COMMIT steps, the walker entry steps and the norm
-       steps (46 assertions)
+     - Gate lemmas and the bounds of the fixed COMMIT steps, the walker entry steps, the norm
+       steps and the whole norm sequence (48 assertions)
      - k-induction
      - unbounded
      - pass
-     - 1 min 27 s (13 s)
+     - 35 s (13 s), see below
+   * - qn_upd_bound one
+     - COMMIT deadlines up to the end of NORM, one entry
+     - abc bmc3
+     - 256
+     - pass
+     - 1 min 23 s (30 s), see below
+   * - qn_upd_bound two
+     - COMMIT deadlines up to the end of NORM, one or two entries
+     - abc bmc3
+     - 311
+     - pass
+     - 2 min 22 s (51 s), see below
+   * - qn_upd_bound reach
+     - Witness: pass 2 of a COMMIT starts
+     - abc bmc3
+     - 256
+     - reached at cycle 97
+     - 54 s (20 s), see below
+   * - qn_upd_bound full (``long``)
+     - Record request by count 345, one entry
+     - abc bmc3
+     - 358
+     - not decided, stopped after more than 5 minutes at the PASS_TWO deadline
+     - 
    * - qn_upd reach_skip
      - Witness: a two-entry COMMIT that fails its table check completes
      - abc bmc3
@@ -349,6 +469,10 @@ previous revision of this page, measured with the same harnesses on the RTL befo
      - reached
      - 1 min 15 s (15 s)
 
+The progress task and the three COMMIT length tasks were run again after the norm lemma was added,
+with ``make -j2`` on these four tasks alone at a load average of 25 to 45. The other rows were not
+run again.
+
 The simulation copies in qn_upd_formal_chk and qn_dma_rd_formal_chk passed in 12 top-level tests
 at N = 4 on the same RTL (step_fc, step_conv, corner_commit_table, corner_reset_commit,
 corner_loss_scale_limits, review_commit_late_fault, review_loss_scale, review_first_fault,
@@ -362,10 +486,12 @@ finds the counterexample at cycle 9. Neither change was committed.
 Open items
 ----------
 
-The streaming part of pass 1 and pass 2 is not bounded, so there is no proved bound on the length
-of a whole COMMIT. The unbounded bounds cover every other unit state, the entry steps of the walker
-and the norm sequence (see COMMIT progress). The bounded ``full`` task, which also checks a COMMIT
-bound of 400 cycles, does not reach the first master write in the time we can give it.
+There is no decided bound on the length of a whole COMMIT that runs pass 2. The COMMIT length tasks
+bound the skip paths and the time to the end of NORM for tables of up to two entries of two words,
+and the ``full`` task of that harness does not decide the pass 2 deadline (see COMMIT length). The
+unbounded bounds of the progress task cover every unit state except the streaming part of the two
+passes. The bounded ``full`` task of qn_upd_formal.sv, which also checks a COMMIT bound of 400
+cycles, does not reach the first master write in the time we can give it.
 
 The reference outcome of the table check and the gradient check (which words are written, their
 count, and H_FLAGS against the expected skip) is checked only by the bounded ``full`` task. The
