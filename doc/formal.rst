@@ -389,7 +389,7 @@ previous revision of this page, measured with the same harnesses on the RTL befo
      - k-induction
      - unbounded
      - pass
-     - 35 s (13 s), see below
+     - 33 s (14 s), see below
    * - qn_upd_bound one
      - COMMIT deadlines up to the end of NORM, one entry
      - abc bmc3

@@ -59,19 +59,24 @@ flag straight from the port.
 Reset at time 0
 ~~~~~~~~~~~~~~~
 
-Verilator applies an asynchronous reset only on its falling edge, never as a level. The harness
-therefore starts with rst_n high, and qn_rst_sync starts released in simulation, so that the first
-assertion of rst_n reaches every flop as an edge. This broke for the unit reset. Its synchronizer
-input in qn_rst_ctrl is rst_n gated by the hold flop, and hold starts at a random value. With hold
-at 1 the input was already low at time 0, the assertion of rst_n gave it no edge, and every flop on
-unit_rst_n kept its random value until the first clock. The AXI checker then saw ARVALID and AWVALID
-high during reset, and the FIFO, DMA and vector checkers fired at the first edge. Of seeds 1 to 8,
-hold starts at 1 on seeds 2, 4, 5 and 8, and regs failed this way on exactly those.
+The RTL carries no initial values and no simulator branches, so the testbench sets up the power-on
+state itself. Verilator applies an asynchronous reset only on its falling edge, never as a level,
+while the flops of every seed start random. Before the first assertion of rst_n the harness
+therefore does the following, without a clock:
 
-The harness now pulses rst_n once at time 0 without a clock. The pulse clears hold through the core
-reset, and the core synchronizer stays asserted until the first clock. The first real assertion of
-rst_n then falls on the unit synchronizer input as well. No RTL change was needed. We ran these
-tests at N = 4 after the change:
+1. It drives rst_n high and evaluates the model.
+2. It deposits 2'b11 into the ``sync`` register of both qn_rst_sync instances of qn_rst_ctrl
+   (public through dv/tb/qn_tb.vlt), so that core_rst_n and unit_rst_n start released.
+3. It pulses rst_n low and high once. The pulse resets the core flops and the hold flop of
+   qn_rst_ctrl, which gates the unit synchronizer input and also starts random.
+
+The first real assertion of rst_n then falls on both synchronizer inputs and reaches every flop
+behind them as an edge, as a level-sensitive reset does in silicon. A new synchronizer in qn_top
+must be added to the deposit in dv/tb/tb_top.cpp. No unit testbench instantiates qn_rst_sync or
+qn_rst_ctrl.
+
+We ran these tests at N = 4 after the change, on one build with the bound checkers, two runs at a
+time:
 
 ===================== ===== =================================
 Test                  Seeds Result
@@ -79,20 +84,9 @@ Test                  Seeds Result
 regs                  1-8   pass
 conv_layer            1-8   pass
 soft_reset            1-8   pass
-hard_reset            1-8   pass except seed 6 (a_free_bound)
-corner_reset_commit   1-8   pass except seed 2 (a_free_bound)
+hard_reset            1-8   pass
+corner_reset_commit   1-8   pass
 ===================== ===== =================================
-
-The two failures do not come from the reset. They come long after rst_n is released (cycle 341956
-of hard_reset and cycle 1754 of corner_reset_commit), when the read slot checker (a_free_bound in
-qn_dma_rd_formal_chk) sees a slot busy without a burst for more than 8 cycles. corner_reset_commit
-with +seed=2 fails at the same cycle with +verilator+seed+1 and with the harness from before the
-change, so the failure follows the AXI stall pattern and not the initial state. On that run the AR
-of slot 23 was held by arready low from cycle 1744 to 1751, which AXI allows. The bound of 8 comes
-from the read slot proof, which assumes arready within 2 cycles, so the simulation checker should
-leave out the cycles in which the AR of the slot is stalled. hard_reset with seed 6 shows the same
-pattern. The AR of slot 27 waited behind the stalled AR of slot 26 and was then stalled itself from
-cycle 341949 to 341953.
 
 Random command streams
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -609,9 +603,9 @@ The second check runs a top-level test with the netlist in place of the RTL. Ver
 UDP tables, so dv/gls/netlist_to_verilator.tcl has Yosys build every cell from the function in its
 liberty file, flatten the netlist into one module named qn_upd and write it out. Its ports are the
 RTL ports, so no wrapper is needed. The N = 4 top is built from rtl/qn_top.f with rtl/upd replaced
-by that module. qn_upd_formal_chk is left out because it binds to signals inside the unit, and
-every other bound checker stays. The update unit has no array parameter, so the N = 16 netlist is
-the same logic as at N = 4. The default test is step_fc, a fully connected training step whose
+by that module. qn_upd_formal_chk and qn_upd_commit_chk are left out because they bind to signals
+inside the unit, and every other bound checker stays. The update unit has no array parameter, so
+the N = 16 netlist is the same logic as at N = 4. The default test is step_fc, a fully connected training step whose
 COMMIT runs the table check, pass 1, the norm and pass 2 over both weight matrices, and it is
 compared against the model and NumPy as usual. ``TEST=`` picks another test.
 

@@ -113,7 +113,8 @@ measured yet (see Known issues).
 | Synthesis at N = 16 on ASAP7, slow corner, ideal clock and no wires, after buffering nets to 16 loads (target 533 MHz) | setup slack qn_array +560 ps (1,120,044 cells, PE synthesized once), qn_cmd +298, qn_dist +316, qn_dma +491, qn_vec +250, qn_regs −543 and qn_spad −671 (see Known issues). qn_wb and qn_top not finished | `make synth UNIT=<unit> ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
-| COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations) | proved, unbounded (k-induction) | `make formal` |
+| COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
+| COMMIT length for a table of up to two entries of two gradient words, each port stalled for at most 2 cycles: a COMMIT skipped at the table check or after pass 1 raises its health record request within 141 cycles (86 for one entry), and every other COMMIT ends NORM within 301 (246) | bounded, depth 311 (abc bmc3) | `make formal` |
 | Scoreboard ordering, DMA read slots (each slot released two cycles after its last beat, so each read is returned exactly once) | proved, unbounded (abc pdr, k-induction) | `make formal` |
 | Mutation table, 30 deliberate one-line faults | 26 killed, 2 proved equivalent (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset), 2 waived | `make mutants` |
 
@@ -132,9 +133,8 @@ measured yet (see Known issues).
 | The gate-level checks cover the synthesized netlist of the update unit only, with zero delay | The routed netlist needs models of its filler and tap cells and delays on its clock tree, and the top-level swap works only for units without an array parameter. |
 | The writeback tile store (32 kbit) is flops and has not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. The weight-gradient feed streams are synthesized as part of qn_dist. |
 | Module ports in rtl/cmd, rtl/vec, rtl/upd and the weight-gradient sequencer keep literal widths, and a few sized literals remain (`7'd1`, `[6:4]` slices in the weight-gradient walker) | A Verilog-2005 port list comes before the localparam include of its module. Every signal inside the modules uses named widths. |
-| No proved bound on a whole COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | The streaming states of pass 1 and pass 2 (walker STREAM, SETTLE, FINISH) are not bounded. The reference outcome of a table and its gradients is checked only by the bounded `long` target of dv/formal. Its `full` task found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
+| No proved bound on a whole committed COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 does not decide the PASS_TWO deadline of the COMMIT length harness, even for one table entry, so the bound of 345 cycles for one entry stays in the `long` target. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
 | The whole CI run took 31 min 20 s against the thirty-minute aim | The mutants step took 905 s, most of it the eqy proof of m24 (814 s beside the other mutants, 108 s alone). A stopped layout process held about 17 GB of memory during that run. The run was not repeated without it. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
-| The reset synchronizer model starts released in Verilator, and the testbench pulses rst_n once at time 0 | A random start at 0 leaves the flops behind it unreset until the first clock, which an asynchronous reset in silicon does not. The line is under `ifdef VERILATOR`. Verilator applies an asynchronous reset only on its edge, so the pulse clears the hold flop that gates the unit reset and the first real assertion is an edge on every seed. |
 | qn_wb_b completes one mode B column a cycle and relies on the distributor's gap between FC_BWD commands for it | Two columns finishing in the same cycle would set only one tile-full flag and hang the writeback. The bound checker of qn_wb_b asserts that it never happens, and the writeback unit testbench fires it when the gap is removed. |
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
