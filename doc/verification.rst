@@ -72,7 +72,9 @@ therefore does the following, without a clock:
 
 The first real assertion of rst_n then falls on both synchronizer inputs and reaches every flop
 behind them as an edge, as a level-sensitive reset does in silicon. A new synchronizer in qn_top
-must be added to the deposit in dv/tb/tb_top.cpp. No unit testbench instantiates qn_rst_sync or
+must be added to the deposit in dv/tb/tb_top.cpp. Without the deposit, regs failed during reset on
+seeds 1, 2, 4, 5, 7 and 8 (a_bready_reset of qn_dma_wr_chk and the PE checkers fired), because a
+synchronizer that starts at 0 gives the flops behind it no edge until the first clock. No unit testbench instantiates qn_rst_sync or
 qn_rst_ctrl.
 
 We ran these tests at N = 4 after the change, on one build with the bound checkers, two runs at a
