@@ -228,9 +228,10 @@ deadline in the 3 minutes we gave it, because it has to redo the 23 norm steps f
 which NORM can start. Every other deadline is asserted.
 
 abc bmc3 decides every deadline up to the end of NORM within a few minutes, but not the PASS_TWO
-deadline. Runs of the whole bound stayed at the PASS_TWO deadline for 5 to 12 minutes until we
-stopped them, with S = 2 and S = 1, with stalls allowed only in pass 2 and with a PASS_TWO budget of
-200 cycles. Extra deadlines inside pass 2 made every cycle of the run slow, and abc pdr had not
+deadline. The ``full`` task spent 22 minutes of CPU at the PASS_TWO deadline (cycle 351) without an
+answer before we stopped it. Earlier runs of the whole bound stayed there for 5 to 12 minutes of wall
+time, with S = 2 and S = 1, with stalls allowed only in pass 2 and with a PASS_TWO budget of 200
+cycles. Extra deadlines inside pass 2 made every cycle of the run slow, and abc pdr had not
 decided after 5 minutes. The CI tasks therefore stop at the end of NORM. They show that a COMMIT
 skipped at the table check or after pass 1 raises its record request by count 86 (141 with two
 entries), and that every other COMMIT leaves NORM by count 246 (301). Flags cannot be set in this
@@ -412,8 +413,8 @@ previous revision of this page, measured with the same harnesses on the RTL befo
      - Record request by count 345, one entry
      - abc bmc3
      - 358
-     - not decided, stopped after more than 5 minutes at the PASS_TWO deadline
-     - 
+     - not decided, stopped at cycle 351
+     - 22 min 30 s (22 min 21 s)
    * - qn_upd reach_skip
      - Witness: a two-entry COMMIT that fails its table check completes
      - abc bmc3
