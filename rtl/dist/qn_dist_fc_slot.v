@@ -159,18 +159,33 @@ module qn_dist_fc_slot #(
   wire head_column_last = head[FC_COLUMN_LAST];
   wire loaded = head_valid && bank_ready[head_bank];
 
-  // buffers
-  reg [WORD_W-1:0] row_buf[0:2*N-1];
-  reg [WORD_W-1:0] col_buf[0:2*N-1];
-  reg [WORD_W-1:0] pre_buf[0:2*N-1];
+  // Buffers. A slot takes one lane from each of N words, so every word is a register of its own.
+  localparam integer BUF_WORDS = 2 * N;
 
-  always @(posedge clk) begin
-    if (ret_row_valid) row_buf[ret_row_index] <= ret_data[0+:WORD_W];
-    if (ret_col_valid && ret_col_dest == FC_DEST_COL)
-      col_buf[ret_col_index] <= ret_data[WORD_W+:WORD_W];
-    if (ret_col_valid && ret_col_dest == FC_DEST_PRE)
-      pre_buf[ret_col_index] <= ret_data[WORD_W+:WORD_W];
-  end
+  wire [BUF_WORDS*WORD_W-1:0] row_buf;
+  wire [BUF_WORDS*WORD_W-1:0] col_buf;
+  wire [BUF_WORDS*WORD_W-1:0] pre_buf;
+
+  genvar word;
+  generate
+    for (word = 0; word < BUF_WORDS; word = word + 1) begin : g_word
+      reg [WORD_W-1:0] row_word;
+      reg [WORD_W-1:0] col_word;
+      reg [WORD_W-1:0] pre_word;
+
+      always @(posedge clk) begin
+        if (ret_row_valid && ret_row_index == word) row_word <= ret_data[0+:WORD_W];
+        if (ret_col_valid && ret_col_dest == FC_DEST_COL && ret_col_index == word)
+          col_word <= ret_data[WORD_W+:WORD_W];
+        if (ret_col_valid && ret_col_dest == FC_DEST_PRE && ret_col_index == word)
+          pre_word <= ret_data[WORD_W+:WORD_W];
+      end
+
+      assign row_buf[word*WORD_W+:WORD_W] = row_word;
+      assign col_buf[word*WORD_W+:WORD_W] = col_word;
+      assign pre_buf[word*WORD_W+:WORD_W] = pre_word;
+    end
+  endgenerate
 
   // position inside the record
   reg [POSITION_W-1:0] position;
@@ -268,8 +283,8 @@ module qn_dist_fc_slot #(
   always @(*) begin
     for (lane = 0; lane < N; lane = lane + 1) begin
       buffer_index = bank_base | lane[IDX_W-1:0];
-      next_row_data[lane*16+:16] = row_buf[buffer_index][lane_index*16+:16];
-      next_col_data[lane*16+:16] = col_buf[buffer_index][lane_index*16+:16];
+      next_row_data[lane*16+:16] = row_buf[buffer_index*WORD_W+lane_index*16+:16];
+      next_col_data[lane*16+:16] = col_buf[buffer_index*WORD_W+lane_index*16+:16];
     end
   end
 
@@ -344,7 +359,8 @@ module qn_dist_fc_slot #(
   always @(*) begin
     for (lane = 0; lane < N; lane = lane + 1) begin
       preload_slot = {lane[LOGN-1:0], preload_half};
-      preload_data[lane*32+:32] = preload_real ? pre_buf[preload_slot][preload_lane*32+:32] : 32'd0;
+      preload_data[lane*32+:32] =
+          preload_real ? pre_buf[preload_slot*WORD_W+preload_lane*32+:32] : 32'd0;
       preload_full[lane] = preload_real && (lane < pre_cols);
     end
   end

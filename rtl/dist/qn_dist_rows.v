@@ -333,9 +333,12 @@ module qn_dist_rows #(
     end
   endgenerate
 
-  // staging entries, one per buffer and phase
-  reg [WINDOW_LANES*16-1:0] stg_data[0:ENTRIES-1];
-  reg [   WINDOW_LANES-1:0] stg_vld [0:ENTRIES-1];
+  // Staging entries, one per buffer and phase. Both returned words can land in the same cycle, lane
+  // by lane, so every lane of every entry is a register of its own.
+  localparam integer ENTRY_W = WINDOW_LANES * 16;
+
+  wire [ENTRIES*ENTRY_W-1:0] stg_data;
+  wire [ENTRIES*WINDOW_LANES-1:0] stg_vld;
 
   genvar ge;
   genvar gl;
@@ -349,20 +352,27 @@ module qn_dist_rows #(
       for (gl = 0; gl < WINDOW_LANES; gl = gl + 1) begin : g_lane
         // lane gl takes word lane gl - pos when that lies in 0..15
         localparam [5:0] LANE = gl[5:0];
-        wire [5:0] off0 = LANE - position0;
-        wire [5:0] off1 = LANE - position1;
-        wire       wr0 = hit0 && (off0 < 6'd16);
-        wire       wr1 = hit1 && (off1 < 6'd16);
+        wire [ 5:0] off0 = LANE - position0;
+        wire [ 5:0] off1 = LANE - position1;
+        wire        wr0 = hit0 && (off0 < 6'd16);
+        wire        wr1 = hit1 && (off1 < 6'd16);
+        reg  [15:0] lane_data;
+        reg         lane_valid;
+
         always @(posedge clk) begin
-          if (wr0) stg_data[ge][gl*16+:16] <= rotated0[(gl%LANES)*16+:16];
-          else if (wr1) stg_data[ge][gl*16+:16] <= rotated1[(gl%LANES)*16+:16];
+          if (wr0) lane_data <= rotated0[(gl%LANES)*16+:16];
+          else if (wr1) lane_data <= rotated1[(gl%LANES)*16+:16];
         end
+
         always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) stg_vld[ge][gl] <= 1'b0;
-          else if (clear) stg_vld[ge][gl] <= 1'b0;
-          else if (wr0) stg_vld[ge][gl] <= rotated_valid0[gl%LANES];
-          else if (wr1) stg_vld[ge][gl] <= rotated_valid1[gl%LANES];
+          if (!rst_n) lane_valid <= 1'b0;
+          else if (clear) lane_valid <= 1'b0;
+          else if (wr0) lane_valid <= rotated_valid0[gl%LANES];
+          else if (wr1) lane_valid <= rotated_valid1[gl%LANES];
         end
+
+        assign stg_data[ge*ENTRY_W+gl*16+:16] = lane_data;
+        assign stg_vld[ge*WINDOW_LANES+gl] = lane_valid;
       end
     end
   endgenerate
@@ -384,8 +394,8 @@ module qn_dist_rows #(
 
   assign stg_complete = (buffers_used != {USED_W{1'b0}}) &&
       (buf_got[read_buffer] == buf_need[read_buffer]);
-  assign stg_win_data = stg_data[{read_buffer, stg_phase}];
-  assign stg_win_valid = stg_vld[{read_buffer, stg_phase}];
+  assign stg_win_data = stg_data[{read_buffer, stg_phase}*ENTRY_W+:ENTRY_W];
+  assign stg_win_valid = stg_vld[{read_buffer, stg_phase}*WINDOW_LANES+:WINDOW_LANES];
   assign idle = !cur_valid && (buffers_used == {USED_W{1'b0}});
 
 endmodule

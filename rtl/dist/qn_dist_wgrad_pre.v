@@ -123,13 +123,23 @@ module qn_dist_wgrad_pre #(
     end
   end
 
-  // word buffer
-  reg [WORD_W-1:0] buffer[0:SLOTS-1];
+  // Word buffer. Every vector reads one lane of N different words, so the words are registers of
+  // their own rather than a RAM.
+  wire [SLOTS*WORD_W-1:0] buffer;
   reg [SLOTS-1:0] buffer_valid;
 
-  always @(posedge clk) begin
-    if (return_valid) buffer[return_index] <= return_data;
-  end
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      reg [WORD_W-1:0] word;
+
+      always @(posedge clk) begin
+        if (return_valid && return_index == slot) word <= return_data;
+      end
+
+      assign buffer[slot*WORD_W+:WORD_W] = word;
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) buffer_valid <= {SLOTS{1'b0}};
@@ -158,7 +168,7 @@ module qn_dist_wgrad_pre #(
   generate
     for (column = 0; column < N; column = column + 1) begin : g_lane
       wire [  LOGN+1:0] entry = record_split ? column : {phase, {LOGN{1'b0}}} + column;
-      wire [WORD_W-1:0] word = buffer[entry];
+      wire [WORD_W-1:0] word = buffer[entry*WORD_W+:WORD_W];
       assign lanes[column*32+:32] = word[{row_word, 5'd0}+:32];
       assign lanes_full[column]   = buffer_valid[entry] && row_active;
     end

@@ -29,8 +29,6 @@ module qn_dist_wgrad_stream #(
 
   localparam integer LANE_W = 16;
 
-  reg [WORD_W-1:0] current_word[0:STREAMS-1];
-  reg [WORD_W-1:0] next_word[0:STREAMS-1];
   reg [STREAMS-1:0] current_valid;
   reg [STREAMS-1:0] next_valid;
   reg primed;
@@ -60,16 +58,20 @@ module qn_dist_wgrad_stream #(
     end
   end
 
+  // Every word moves or shifts in the same step, so the words are registers of their own.
   genvar stream;
   generate
     for (stream = 0; stream < STREAMS; stream = stream + 1) begin : g_stream
+      reg [WORD_W-1:0] current_word;
+      reg [WORD_W-1:0] next_word;
+
       always @(posedge clk) begin
-        if (move) current_word[stream] <= next_word[stream];
-        else if (shift)
-          current_word[stream] <= {{LANE_W{1'b0}}, current_word[stream][WORD_W-1:LANE_W]};
-        if (wr_valid && wr_index == stream) next_word[stream] <= wr_data;
+        if (move) current_word <= next_word;
+        else if (shift) current_word <= {{LANE_W{1'b0}}, current_word[WORD_W-1:LANE_W]};
+        if (wr_valid && wr_index == stream) next_word <= wr_data;
       end
-      assign head_data[stream*LANE_W+:LANE_W] = current_word[stream][LANE_W-1:0];
+
+      assign head_data[stream*LANE_W+:LANE_W] = current_word[LANE_W-1:0];
       assign head_valid[stream] = current_valid[stream];
     end
   endgenerate
