@@ -2,9 +2,11 @@
 +incdir+rtl/upd
 +incdir+rtl/vec
 rtl/common/qn_fifo.v
+rtl/common/qn_fifo_rf.v
 rtl/common/qn_rr_arb.v
 rtl/common/qn_rst_sync.v
 rtl/common/qn_ram_sp.v
+rtl/common/qn_ram_rf.v
 rtl/common/qn_bf16_mul.v
 rtl/common/qn_fp_unpack.v
 rtl/common/qn_fp_add.v

@@ -1,6 +1,8 @@
 +incdir+rtl/include
 +incdir+rtl/vec
 rtl/common/qn_fifo.v
+rtl/common/qn_fifo_rf.v
+rtl/common/qn_ram_rf.v
 rtl/common/qn_fp_unpack.v
 rtl/common/qn_fp_add.v
 rtl/common/qn_fp_mul.v

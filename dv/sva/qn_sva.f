@@ -10,6 +10,7 @@ dv/sva/qn_dma_rd_chk.sv
 dv/sva/qn_dma_rd_formal_chk.sv
 dv/sva/qn_dma_wr_chk.sv
 dv/sva/qn_fifo_chk.sv
+dv/sva/qn_fifo_rf_chk.sv
 dv/sva/qn_pe_chk.sv
 dv/sva/qn_regs_chk.sv
 dv/sva/qn_rr_arb_chk.sv

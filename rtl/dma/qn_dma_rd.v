@@ -41,8 +41,8 @@ module qn_dma_rd (
     output reg          axi_rready,
     // scratchpad write port
     output reg          dma_spad_wr_req,
-    output reg  [ 12:0] dma_spad_wr_addr,
-    output reg  [255:0] dma_spad_wr_data,
+    output wire [ 12:0] dma_spad_wr_addr,
+    output wire [255:0] dma_spad_wr_data,
     input  wire         spad_dma_wr_gnt,
     // screening
     output reg          dma_upd_scr_word,
@@ -366,16 +366,19 @@ module qn_dma_rd (
     end
   end
 
-  // landing FIFO and scratchpad write port
-  wire              land_valid;
-  wire              land_ready;
-  wire [LAND_W-1:0] land_data;
+  // Landing FIFO and scratchpad write port. The FIFO reads a word out on its pop, so its output
+  // is the write port register.
+  wire               land_valid;
+  wire               land_ready;
   // The RREADY margin keeps the landing FIFO from filling, so push_ready is not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              land_push_ready;
+  wire               land_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [ENTRY_W-1:0] wr_entry;
+  wire               wr_screen;
+  wire [   NF_W-1:0] wr_nonfinite;
 
-  qn_fifo #(
+  qn_fifo_rf #(
       .WIDTH(LAND_W),
       .DEPTH(LAND_DEPTH)
   ) u_land_fifo (
@@ -386,15 +389,12 @@ module qn_dma_rd (
       .push_data ({entry_s2, spad_s2, screen_s2, nonfinite_s2, word_s2}),
       .pop_valid (land_valid),
       .pop_ready (land_ready),
-      .pop_data  (land_data),
+      .out_data  ({wr_entry, dma_spad_wr_addr, wr_screen, wr_nonfinite, dma_spad_wr_data}),
       .count     (land_count)
   );
 
-  reg  [ENTRY_W-1:0] wr_entry;
   reg                retire_s1;
   reg  [ENTRY_W-1:0] retire_entry_s1;
-  reg                wr_screen;
-  reg  [   NF_W-1:0] wr_nonfinite;
 
   wire               wr_grant = dma_spad_wr_req && spad_dma_wr_gnt;
   assign land_ready = !dma_spad_wr_req || spad_dma_wr_gnt;
@@ -415,9 +415,6 @@ module qn_dma_rd (
 
   always @(posedge clk) begin
     if (wr_grant) retire_entry_s1 <= wr_entry;
-    if (land_ready && land_valid) begin
-      {wr_entry, dma_spad_wr_addr, wr_screen, wr_nonfinite, dma_spad_wr_data} <= land_data;
-    end
   end
 
   // slot and entry state

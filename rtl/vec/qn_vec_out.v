@@ -33,12 +33,12 @@ module qn_vec_out #(
     output wire         out_pop,
     output reg          vec_wb_valid,
     input  wire         wb_vec_ready,
-    output reg  [ 12:0] vec_wb_addr,
-    output reg  [255:0] vec_wb_data,
-    output reg  [  1:0] vec_wb_fmt,
-    output reg          vec_wb_grad,
-    output reg          vec_wb_last,
-    output reg  [  2:0] vec_wb_tag
+    output wire [ 12:0] vec_wb_addr,
+    output wire [255:0] vec_wb_data,
+    output wire [  1:0] vec_wb_fmt,
+    output wire         vec_wb_grad,
+    output wire         vec_wb_last,
+    output wire [  2:0] vec_wb_tag
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -153,11 +153,11 @@ module qn_vec_out #(
   wire out_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire out_head_valid;
-  wire [ENTRY_W-1:0] out_head;
 
+  // The FIFO reads a word out on its pop, so its output is the write-back register. The reservation
+  // counter of qn_vec replaces the fill count.
   /* verilator lint_off PINCONNECTEMPTY */
-  // The reservation counter of qn_vec replaces the fill count.
-  qn_fifo #(
+  qn_fifo_rf #(
       .WIDTH(ENTRY_W),
       .DEPTH(DEPTH)
   ) u_out_fifo (
@@ -168,24 +168,17 @@ module qn_vec_out #(
       .push_data (out_push_data),
       .pop_valid (out_head_valid),
       .pop_ready (out_pop),
-      .pop_data  (out_head),
+      .out_data  ({vec_wb_addr, vec_wb_data, vec_wb_fmt, vec_wb_grad, vec_wb_last, vec_wb_tag}),
       .count     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Write-back register
   assign out_pop = out_head_valid && (!vec_wb_valid || wb_vec_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) vec_wb_valid <= 1'b0;
     else if (out_pop) vec_wb_valid <= 1'b1;
     else if (wb_vec_ready) vec_wb_valid <= 1'b0;
-  end
-
-  always @(posedge clk) begin
-    if (out_pop) begin
-      {vec_wb_addr, vec_wb_data, vec_wb_fmt, vec_wb_grad, vec_wb_last, vec_wb_tag} <= out_head;
-    end
   end
 
 endmodule

@@ -5,6 +5,7 @@ SEED ?= 1
 
 SOURCES = $(addprefix $(ROOT)/,$(filter-out +incdir+%,$(shell cat $(ROOT)/rtl/vec.f))) \
   $(ROOT)/dv/sva/qn_fifo_chk.sv \
+  $(ROOT)/dv/sva/qn_fifo_rf_chk.sv \
   $(ROOT)/dv/sva/qn_vseq_chk.sv \
   $(ROOT)/dv/sva/qn_vseq_port_chk.sv \
   $(ROOT)/dv/sva/qn_vec_chk.sv \
