@@ -43,6 +43,36 @@ module qn_vec_sigmoid (
   localparam [FP32_W-1:0] POS_ZERO = 32'h0000_0000;
   localparam [FP32_W-1:0] NEG_ZERO = 32'h8000_0000;
 
+  // Coefficient columns. We look each power up in a table of its own, because Yosys infers a ROM
+  // from a constant table and a ROM of the whole row would be over the flow's memory limit.
+  localparam integer SEGMENTS = 1 << SEGMENT_W;
+  localparam integer POWERS = 6;
+
+  wire [SEGMENTS*FP32_W-1:0] coeff_column[0:POWERS-1];
+
+  genvar gp;
+  genvar gs;
+  generate
+    for (gp = 0; gp < POWERS; gp = gp + 1) begin : g_power
+      for (gs = 0; gs < SEGMENTS; gs = gs + 1) begin : g_segment
+        localparam [SEGMENT_W-1:0] SEGMENT = gs;
+        localparam [TRIP_W-1:0] POWER = gp;
+        assign coeff_column[gp][gs*FP32_W+:FP32_W] = sigmoid_coeff(SEGMENT, POWER);
+      end
+    end
+  endgenerate
+
+  function [FP32_W-1:0] coeff;
+    input [SEGMENT_W-1:0] segment;
+    input [TRIP_W-1:0] power;
+    integer column;
+    begin
+      coeff = {FP32_W{1'b0}};
+      for (column = 0; column < POWERS; column = column + 1)
+      if (power == column[TRIP_W-1:0]) coeff = coeff_column[column][segment*FP32_W+:FP32_W];
+    end
+  endfunction
+
   // Argument
   reg [FP32_W-1:0] x_e0;
   reg [FP32_W-1:0] factor_e0;
@@ -71,7 +101,7 @@ module qn_vec_sigmoid (
   always @(posedge clk) begin
     abs_e1 <= {1'b0, x_e0[SIGN-1:0]};
     factor_e1 <= factor_e0;
-    top_e1 <= sigmoid_coeff(x_segment, TOP_POWER);
+    top_e1 <= coeff_column[TOP_POWER][x_segment*FP32_W+:FP32_W];
     segment_e1 <= x_segment;
     neg_e1 <= x_neg;
     sat_e1 <= x_sat;
@@ -127,7 +157,7 @@ module qn_vec_sigmoid (
     lookup[1] <= {trip_segment, loop_trip, trip_neg};
     for (stage = 2; stage <= LOOKUP_AT; stage = stage + 1) lookup[stage] <= lookup[stage-1];
     if (lookup_trip == TRIP_REFLECT) addend <= lookup_neg ? FP32_ONE : NEG_ZERO;
-    else addend <= sigmoid_coeff(lookup_segment, TOP_POWER - POWER_ONE - lookup_trip);
+    else addend <= coeff(lookup_segment, TOP_POWER - POWER_ONE - lookup_trip);
   end
 
   qn_fp_add u_add (
