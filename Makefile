@@ -153,11 +153,16 @@ SYNTH_RUN     = $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)
 SYNTH_RESULTS = $(SYNTH_RUN)/results/asap7/$(UNIT)_n$(ARRAY_DIM)/base
 SYNTH_TIMING  = $(SYNTH_RUN)/reports/asap7/$(UNIT)_n$(ARRAY_DIM)/base/synth_timing.rpt
 
+# The macros come from the unit's own flow configuration, so timing reads the libraries that
+# synthesis used.
+flow_value = $(filter-out $(1):,$(shell $(MAKE) -s --no-print-directory $(FLOW_ARGS) print-$(1)))
+
 synth-timing:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || { echo "run make synth UNIT=$(UNIT) first"; exit 1; }
 	UNIT=$(UNIT) RESULTS=$(SYNTH_RESULTS) \
-	  SRAM_MACROS=$(if $(filter qn_top qn_spad qn_dist qn_dma,$(UNIT)),1,0) \
+	  MACRO_LEFS="$(filter %.lef,$(call flow_value,ADDITIONAL_LEFS))" \
+	  MACRO_LIBS="$(filter %.lib,$(call flow_value,ADDITIONAL_LIBS))" \
 	  openroad -exit -no_splash -threads $(JOBS) $(ROOT)/syn/synth_timing.tcl > $(SYNTH_TIMING).log 2>&1 \
 	  || { tail -20 $(SYNTH_TIMING).log; exit 1; }
 	grep -v STA-1111 $(SYNTH_TIMING).log > $(SYNTH_TIMING)

@@ -30,13 +30,24 @@ ifneq ($(filter qn_top qn_array,$(UNIT)),)
 export SYNTH_KEEP_MODULES  = qn_pe
 endif
 
-# Staging windows, the command queue and the sigmoid coefficient tables are read in parallel or
-# every cycle, so they stay in flops. The largest is the writeback transpose tile store, 32 kbit
-# at N = 16, which is written by rows and read by columns.
-export SYNTH_MEMORY_MAX_BITS = 32768
+# Storage above 4,096 bits sits in macros, and what stays in flops is written as registers, so the
+# flow's limit only has to catch a RAM that was meant for a macro and fell back to flops.
+export SYNTH_MEMORY_MAX_BITS = 4096
 
-# SRAM macros of the scratchpad banks, the kernel transposer and the DMA read buffer
-ifneq ($(filter qn_top qn_spad qn_dist qn_dma,$(UNIT)),)
-export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef
-export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib
+# Macros of each unit: the scratchpad banks and the kernel transposer (fakeram7_256x256, two
+# fakeram7_256x32 for the 64-bit transposer at N = 4), the landing FIFO of the DMA and the output
+# FIFO of the vector unit (fakeregfile_64x64), and the writeback tile store (fakeregfile_64x64 at
+# both sizes).
+QN_KTRANS_MACRO   = $(if $(filter 4,$(ARRAY_DIM)),fakeram7_256x32,fakeram7_256x256)
+QN_MACROS_qn_spad = fakeram7_256x256
+QN_MACROS_qn_dist = $(QN_KTRANS_MACRO)
+QN_MACROS_qn_dma  = fakeregfile_64x64
+QN_MACROS_qn_vec  = fakeregfile_64x64
+QN_MACROS_qn_wb   = fakeregfile_64x64
+QN_MACROS_qn_top  = $(sort fakeram7_256x256 $(QN_KTRANS_MACRO) fakeregfile_64x64)
+QN_MACROS         = $(QN_MACROS_$(UNIT))
+
+ifneq ($(QN_MACROS),)
+export ADDITIONAL_LEFS     = $(foreach macro,$(QN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(QN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 endif

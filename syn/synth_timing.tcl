@@ -15,9 +15,13 @@ foreach lib {
 } {
   read_liberty $lib_dir/$lib
 }
-if {$::env(SRAM_MACROS)} {
-  read_lef $lef_dir/fakeram7_256x256.lef
-  read_liberty $lib_dir/fakeram7_256x256.lib
+
+# macros of the unit, as its flow configuration lists them
+foreach lef $::env(MACRO_LEFS) {
+  read_lef $lef
+}
+foreach lib $::env(MACRO_LIBS) {
+  read_liberty $lib
 }
 read_verilog $results/1_2_yosys.v
 link_design $::env(UNIT)
