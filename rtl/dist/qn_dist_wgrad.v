@@ -10,55 +10,46 @@ module qn_dist_wgrad #(
     parameter integer CMD_W = 128,
     parameter integer TAG_W = 3
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire             start,
-    input wire [CMD_W-1:0] start_cmd,
-    input wire [TAG_W-1:0] start_tag,
-    input wire             port_idle,
-
-    // scratchpad read ports DIST_A0 and DIST_A1
-    output reg  [         1:0] dist_spad_rd_req,
-    output reg  [    2*AW-1:0] dist_spad_rd_addr,
-    input  wire [         1:0] spad_dist_rd_gnt,
-    input  wire [         1:0] spad_dist_rd_valid,
-    input  wire [2*WORD_W-1:0] spad_dist_rd_data,
-    output wire [         1:0] ret_expect,
-
-    // array
-    output wire            dist_arr_valid,
-    output wire            dist_arr_last,
-    output wire [N*16-1:0] dist_arr_row_data,
-    output wire [   N-1:0] dist_arr_row_act,
-    output wire [N*16-1:0] dist_arr_col_data,
-    output wire [   N-1:0] dist_arr_col_act,
-    output wire            dist_arr_pre_valid,
-    output wire [N*32-1:0] dist_arr_pre_data,
-    output wire [   N-1:0] dist_arr_pre_full,
-    input  wire            arr_dist_pre_ready,
-
-    // writeback descriptors
-    output wire             dist_wb_desc_valid,
-    input  wire             wb_dist_desc_ready,
-    output wire [   AW-1:0] dist_wb_desc_base,
-    output wire [      4:0] dist_wb_desc_rows,
-    output wire [      2:0] dist_wb_desc_phases,
-    output wire [      4:0] dist_wb_desc_cols,
-    output wire [      1:0] dist_wb_desc_lane_tile,
-    output wire             dist_wb_desc_complete,
-    output wire             dist_wb_desc_combine,
-    output wire             dist_wb_desc_discard,
-    output wire             dist_wb_desc_last,
-    output wire [TAG_W-1:0] dist_wb_desc_tag,
-
-    output wire [$clog2(N*N+1)-1:0] dist_regs_macs,
-
-    input  wire [1:0] slot_phase,
-    input  wire       chain_credit,
-    output wire       credit_spend,
-    output wire       cmd_done,
-    output wire       idle
+    clk,
+    rst_n,
+    start,
+    start_cmd,
+    start_tag,
+    port_idle,
+    dist_spad_rd_req,
+    dist_spad_rd_addr,
+    spad_dist_rd_gnt,
+    spad_dist_rd_valid,
+    spad_dist_rd_data,
+    ret_expect,
+    dist_arr_valid,
+    dist_arr_last,
+    dist_arr_row_data,
+    dist_arr_row_act,
+    dist_arr_col_data,
+    dist_arr_col_act,
+    dist_arr_pre_valid,
+    dist_arr_pre_data,
+    dist_arr_pre_full,
+    arr_dist_pre_ready,
+    dist_wb_desc_valid,
+    wb_dist_desc_ready,
+    dist_wb_desc_base,
+    dist_wb_desc_rows,
+    dist_wb_desc_phases,
+    dist_wb_desc_cols,
+    dist_wb_desc_lane_tile,
+    dist_wb_desc_complete,
+    dist_wb_desc_combine,
+    dist_wb_desc_discard,
+    dist_wb_desc_last,
+    dist_wb_desc_tag,
+    dist_regs_macs,
+    slot_phase,
+    chain_credit,
+    credit_spend,
+    cmd_done,
+    idle
 );
 
   `include "qn_params.vh"
@@ -71,6 +62,60 @@ module qn_dist_wgrad #(
   localparam integer LANE_W = 16;
   localparam integer FETCH_QUEUE_DEPTH = 2;
   localparam integer LAG_QUEUE_DEPTH = 4;
+  localparam integer PORTS = 2;
+  localparam integer PHASE_W = $clog2(QN_PHASES);
+  localparam integer MACS_W = $clog2(N * N + 1);
+  localparam integer DESC_COUNT_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire start;
+  input wire [CMD_W-1:0] start_cmd;
+  input wire [TAG_W-1:0] start_tag;
+  input wire port_idle;
+
+  // scratchpad read ports DIST_A0 and DIST_A1
+  output reg [PORTS-1:0] dist_spad_rd_req;
+  output reg [PORTS*AW-1:0] dist_spad_rd_addr;
+  input wire [PORTS-1:0] spad_dist_rd_gnt;
+  input wire [PORTS-1:0] spad_dist_rd_valid;
+  input wire [PORTS*WORD_W-1:0] spad_dist_rd_data;
+  output wire [PORTS-1:0] ret_expect;
+
+  // array
+  output wire dist_arr_valid;
+  output wire dist_arr_last;
+  output wire [N*LANE_W-1:0] dist_arr_row_data;
+  output wire [N-1:0] dist_arr_row_act;
+  output wire [N*LANE_W-1:0] dist_arr_col_data;
+  output wire [N-1:0] dist_arr_col_act;
+  output wire dist_arr_pre_valid;
+  output wire [N*QN_FP32_W-1:0] dist_arr_pre_data;
+  output wire [N-1:0] dist_arr_pre_full;
+  input wire arr_dist_pre_ready;
+
+  // writeback descriptors
+  output wire dist_wb_desc_valid;
+  input wire wb_dist_desc_ready;
+  output wire [AW-1:0] dist_wb_desc_base;
+  output wire [DESC_COUNT_W-1:0] dist_wb_desc_rows;
+  output wire [WG_PHASES_W-1:0] dist_wb_desc_phases;
+  output wire [DESC_COUNT_W-1:0] dist_wb_desc_cols;
+  output wire [WG_TILE_W-1:0] dist_wb_desc_lane_tile;
+  output wire dist_wb_desc_complete;
+  output wire dist_wb_desc_combine;
+  output wire dist_wb_desc_discard;
+  output wire dist_wb_desc_last;
+  output wire [TAG_W-1:0] dist_wb_desc_tag;
+
+  output wire [MACS_W-1:0] dist_regs_macs;
+
+  input wire [PHASE_W-1:0] slot_phase;
+  input wire chain_credit;
+  output wire credit_spend;
+  output wire cmd_done;
+  output wire idle;
 
   // block walk
   wire [WG_KERNEL_W-1:0] cmd_kernel;
@@ -284,7 +329,6 @@ module qn_dist_wgrad #(
 
   // Read ports. A port register holds one item, a read until its grant or an empty-word marker for
   // one cycle, so returns and markers leave the delay line in item order.
-  localparam integer PORTS = 2;
   localparam [WG_KIND_W-1:0] KIND_FEED = 2'd0;
   localparam [WG_KIND_W-1:0] KIND_ERROR = 2'd1;
   localparam [WG_KIND_W-1:0] KIND_PRELOAD = 2'd2;

@@ -5,30 +5,45 @@ module qn_dist_wgrad_err #(
     parameter integer AW = 13,
     parameter integer REC_W = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [   2:0] cmd_error_words,
-    input wire [   6:0] cmd_out_height,
-    input wire [AW-1:0] cmd_error_plane,
-
-    input  wire             record_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // the record carries the fields of every unit
-    input  wire [REC_W-1:0] record,
-    // verilator lint_on UNUSEDSIGNAL
-    output wire             record_pop,
-
-    input wire ahead_clear,
-
-    output wire          item_valid,
-    input  wire          item_ready,
-    output wire [AW-1:0] item_addr,
-    output wire [   6:0] item_index,
-    output wire          item_iter_last
+    clk,
+    rst_n,
+    cmd_error_words,
+    cmd_out_height,
+    cmd_error_plane,
+    record_valid,
+    record,
+    record_pop,
+    ahead_clear,
+    item_valid,
+    item_ready,
+    item_addr,
+    item_index,
+    item_iter_last
 );
 
   `include "qn_dist_wgrad_rec.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [WG_WORD_W-1:0] cmd_error_words;
+  input wire [WG_DIM_W-1:0] cmd_out_height;
+  input wire [AW-1:0] cmd_error_plane;
+
+  input wire record_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // the record carries the fields of every unit
+  input wire [REC_W-1:0] record;
+  // verilator lint_on UNUSEDSIGNAL
+  output wire record_pop;
+
+  input wire ahead_clear;
+
+  output wire item_valid;
+  input wire item_ready;
+  output wire [AW-1:0] item_addr;
+  output wire [WG_DIM_W-1:0] item_index;
+  output wire item_iter_last;
 
   wire [WG_ROWS_W-1:0] record_rows = record[WG_ROWS+:WG_ROWS_W];
   wire [AW-1:0] record_error_base = record[WG_ERROR_BASE+:AW];

@@ -6,36 +6,54 @@ module qn_dist_wgrad_feed #(
     parameter integer AW = 13,
     parameter integer REC_W = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [   4:0] cmd_kernel,
-    input wire [   2:0] cmd_row_words,
-    input wire [   6:0] cmd_height,
-    input wire [   6:0] cmd_out_height,
-    input wire [AW-1:0] cmd_channel_step,
-
-    input  wire             record_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // the record carries the fields of every unit
-    input  wire [REC_W-1:0] record,
-    // verilator lint_on UNUSEDSIGNAL
-    output wire             record_pop,
-
-    input wire ahead_clear,
-
-    output wire          item_valid,
-    input  wire          item_ready,
-    output wire [AW-1:0] item_addr,
-    output wire [   6:0] item_index,
-    output wire          item_read,
-    output wire          item_iter_last
+    clk,
+    rst_n,
+    cmd_kernel,
+    cmd_row_words,
+    cmd_height,
+    cmd_out_height,
+    cmd_channel_step,
+    record_valid,
+    record,
+    record_pop,
+    ahead_clear,
+    item_valid,
+    item_ready,
+    item_addr,
+    item_index,
+    item_read,
+    item_iter_last
 );
 
   `include "qn_dist_wgrad_rec.vh"
 
   localparam integer SLOTS = 4 * N;
-  localparam [WG_DIM_W-1:0] SLOT_COUNT = SLOTS[6:0];
+  localparam [WG_DIM_W-1:0] SLOT_COUNT = SLOTS[WG_DIM_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [WG_KERNEL_W-1:0] cmd_kernel;
+  input wire [WG_WORD_W-1:0] cmd_row_words;
+  input wire [WG_DIM_W-1:0] cmd_height;
+  input wire [WG_DIM_W-1:0] cmd_out_height;
+  input wire [AW-1:0] cmd_channel_step;
+
+  input wire record_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  // the record carries the fields of every unit
+  input wire [REC_W-1:0] record;
+  // verilator lint_on UNUSEDSIGNAL
+  output wire record_pop;
+
+  input wire ahead_clear;
+
+  output wire item_valid;
+  input wire item_ready;
+  output wire [AW-1:0] item_addr;
+  output wire [WG_DIM_W-1:0] item_index;
+  output wire item_read;
+  output wire item_iter_last;
 
   wire [WG_DIM_W-1:0] record_slots = record[WG_SLOTS+:WG_DIM_W];
   wire [WG_TAP_W-1:0] record_kx_first = record[WG_KX_FIRST+:WG_TAP_W];

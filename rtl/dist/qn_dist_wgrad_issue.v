@@ -9,81 +9,64 @@ module qn_dist_wgrad_issue #(
     parameter integer TAG_W = 3,
     parameter integer REC_W = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire restart,
-
-    // command constants
-    input wire [      4:0] cmd_kernel,
-    input wire [      6:0] cmd_out_height,
-    input wire [      6:0] cmd_out_width,
-    input wire [      6:0] cmd_width,
-    input wire [      2:0] cmd_row_words,
-    input wire [      2:0] cmd_pad_left,
-    input wire [      2:0] cmd_pad_right,
-    input wire [TAG_W-1:0] cmd_tag,
-
-    // block records
-    input  wire             record_valid,
-    input  wire [REC_W-1:0] record,
-    output wire             record_pop,
-
-    // input feed streams
-    input  wire [(4*N+1)*16-1:0] feed_head_data,
-    input  wire [     4*N+1-1:0] feed_head_valid,
-    input  wire                  feed_next_full,
-    input  wire                  feed_primed,
-    output wire                  feed_advance,
-    output wire                  feed_shift,
-
-    // error streams
-    input  wire [N*16-1:0] error_head_data,
-    input  wire            error_next_full,
-    input  wire            error_primed,
-    output wire            error_advance,
-    output wire            error_shift,
-
-    // array slots
-    output reg             dist_arr_valid,
-    output reg             dist_arr_last,
-    output reg  [N*16-1:0] dist_arr_row_data,
-    output reg  [   N-1:0] dist_arr_row_act,
-    output reg  [N*16-1:0] dist_arr_col_data,
-    output reg  [   N-1:0] dist_arr_col_act,
-    output wire            dist_arr_pre_valid,
-    output wire [N*32-1:0] dist_arr_pre_data,
-    output wire [   N-1:0] dist_arr_pre_full,
-    input  wire            arr_dist_pre_ready,
-
-    // preload vectors
-    input  wire            preload_vector_valid,
-    input  wire [N*32-1:0] preload_vector_data,
-    input  wire [   N-1:0] preload_vector_full,
-    output wire            preload_vector_pop,
-    input  wire            preload_stream_left,
-
-    // writeback descriptors
-    output reg              dist_wb_desc_valid,
-    input  wire             wb_dist_desc_ready,
-    output reg  [   AW-1:0] dist_wb_desc_base,
-    output reg  [      4:0] dist_wb_desc_rows,
-    output reg  [      2:0] dist_wb_desc_phases,
-    output reg  [      4:0] dist_wb_desc_cols,
-    output reg  [      1:0] dist_wb_desc_lane_tile,
-    output reg              dist_wb_desc_complete,
-    output reg              dist_wb_desc_combine,
-    output reg              dist_wb_desc_discard,
-    output reg              dist_wb_desc_last,
-    output reg  [TAG_W-1:0] dist_wb_desc_tag,
-
-    output reg [$clog2(N*N+1)-1:0] dist_regs_macs,
-
-    input  wire [1:0] slot_phase,
-    input  wire       chain_credit,
-    output wire       credit_spend,
-    output reg        cmd_done,
-    output wire       idle
+    clk,
+    rst_n,
+    restart,
+    cmd_kernel,
+    cmd_out_height,
+    cmd_out_width,
+    cmd_width,
+    cmd_row_words,
+    cmd_pad_left,
+    cmd_pad_right,
+    cmd_tag,
+    record_valid,
+    record,
+    record_pop,
+    feed_head_data,
+    feed_head_valid,
+    feed_next_full,
+    feed_primed,
+    feed_advance,
+    feed_shift,
+    error_head_data,
+    error_next_full,
+    error_primed,
+    error_advance,
+    error_shift,
+    dist_arr_valid,
+    dist_arr_last,
+    dist_arr_row_data,
+    dist_arr_row_act,
+    dist_arr_col_data,
+    dist_arr_col_act,
+    dist_arr_pre_valid,
+    dist_arr_pre_data,
+    dist_arr_pre_full,
+    arr_dist_pre_ready,
+    preload_vector_valid,
+    preload_vector_data,
+    preload_vector_full,
+    preload_vector_pop,
+    preload_stream_left,
+    dist_wb_desc_valid,
+    wb_dist_desc_ready,
+    dist_wb_desc_base,
+    dist_wb_desc_rows,
+    dist_wb_desc_phases,
+    dist_wb_desc_cols,
+    dist_wb_desc_lane_tile,
+    dist_wb_desc_complete,
+    dist_wb_desc_combine,
+    dist_wb_desc_discard,
+    dist_wb_desc_last,
+    dist_wb_desc_tag,
+    dist_regs_macs,
+    slot_phase,
+    chain_credit,
+    credit_spend,
+    cmd_done,
+    idle
 );
 
   `include "qn_params.vh"
@@ -97,6 +80,83 @@ module qn_dist_wgrad_issue #(
   localparam integer CHAIN = SLOTS + 15;
   localparam integer COUNT_W = $clog2(N + 1);
   localparam integer MACS_W = $clog2(N * N + 1);
+  localparam integer DESC_COUNT_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire restart;
+
+  // command constants
+  input wire [WG_KERNEL_W-1:0] cmd_kernel;
+  input wire [WG_DIM_W-1:0] cmd_out_height;
+  input wire [WG_DIM_W-1:0] cmd_out_width;
+  input wire [WG_DIM_W-1:0] cmd_width;
+  input wire [WG_WORD_W-1:0] cmd_row_words;
+  input wire [WG_PAD_W-1:0] cmd_pad_left;
+  input wire [WG_PAD_W-1:0] cmd_pad_right;
+  input wire [TAG_W-1:0] cmd_tag;
+
+  // block records
+  input wire record_valid;
+  input wire [REC_W-1:0] record;
+  output wire record_pop;
+
+  // input feed streams
+  input wire [(SLOTS+1)*LANE_W-1:0] feed_head_data;
+  input wire [SLOTS:0] feed_head_valid;
+  input wire feed_next_full;
+  input wire feed_primed;
+  output wire feed_advance;
+  output wire feed_shift;
+
+  // error streams
+  input wire [N*LANE_W-1:0] error_head_data;
+  input wire error_next_full;
+  input wire error_primed;
+  output wire error_advance;
+  output wire error_shift;
+
+  // array slots
+  output reg dist_arr_valid;
+  output reg dist_arr_last;
+  output reg [N*LANE_W-1:0] dist_arr_row_data;
+  output reg [N-1:0] dist_arr_row_act;
+  output reg [N*LANE_W-1:0] dist_arr_col_data;
+  output reg [N-1:0] dist_arr_col_act;
+  output wire dist_arr_pre_valid;
+  output wire [N*QN_FP32_W-1:0] dist_arr_pre_data;
+  output wire [N-1:0] dist_arr_pre_full;
+  input wire arr_dist_pre_ready;
+
+  // preload vectors
+  input wire preload_vector_valid;
+  input wire [N*QN_FP32_W-1:0] preload_vector_data;
+  input wire [N-1:0] preload_vector_full;
+  output wire preload_vector_pop;
+  input wire preload_stream_left;
+
+  // writeback descriptors
+  output reg dist_wb_desc_valid;
+  input wire wb_dist_desc_ready;
+  output reg [AW-1:0] dist_wb_desc_base;
+  output reg [DESC_COUNT_W-1:0] dist_wb_desc_rows;
+  output reg [WG_PHASES_W-1:0] dist_wb_desc_phases;
+  output reg [DESC_COUNT_W-1:0] dist_wb_desc_cols;
+  output reg [WG_TILE_W-1:0] dist_wb_desc_lane_tile;
+  output reg dist_wb_desc_complete;
+  output reg dist_wb_desc_combine;
+  output reg dist_wb_desc_discard;
+  output reg dist_wb_desc_last;
+  output reg [TAG_W-1:0] dist_wb_desc_tag;
+
+  output reg [MACS_W-1:0] dist_regs_macs;
+
+  input wire [PHASE_W-1:0] slot_phase;
+  input wire chain_credit;
+  output wire credit_spend;
+  output reg cmd_done;
+  output wire idle;
 
   // record fields
   wire [SLOTS-1:0] record_feed_mask = record[WG_FEED_MASK+:SLOTS];

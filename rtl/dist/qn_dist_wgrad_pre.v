@@ -9,34 +9,26 @@ module qn_dist_wgrad_pre #(
     parameter integer WORD_W = 256,
     parameter integer REC_W = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // block records
-    input  wire             record_valid,
-    input  wire [REC_W-1:0] record,
-    output wire             record_pop,
-
-    // reads
-    output wire          item_valid,
-    input  wire          item_ready,
-    output wire [AW-1:0] item_addr,
-    output wire [   6:0] item_index,
-    output wire          item_read,
-
-    input wire                 return_valid,
-    input wire [$clog2(N)+1:0] return_index,
-    input wire                 return_row_valid,
-    input wire [   WORD_W-1:0] return_data,
-
-    // preload vectors
-    output reg             vector_valid,
-    output reg  [N*32-1:0] vector_data,
-    output reg  [   N-1:0] vector_full,
-    input  wire            vector_pop,
-
-    input  wire walk_left,
-    output wire stream_left
+    clk,
+    rst_n,
+    record_valid,
+    record,
+    record_pop,
+    item_valid,
+    item_ready,
+    item_addr,
+    item_index,
+    item_read,
+    return_valid,
+    return_index,
+    return_row_valid,
+    return_data,
+    vector_valid,
+    vector_data,
+    vector_full,
+    vector_pop,
+    walk_left,
+    stream_left
 );
 
   `include "qn_params.vh"
@@ -44,12 +36,41 @@ module qn_dist_wgrad_pre #(
 
   localparam integer LOGN = $clog2(N);
   localparam integer SLOTS = 4 * N;
-  localparam [WG_DIM_W-1:0] SLOT_COUNT = SLOTS[6:0];
-  localparam [WG_DIM_W-1:0] N_COUNT = N[6:0];
+  localparam [WG_DIM_W-1:0] SLOT_COUNT = SLOTS[WG_DIM_W-1:0];
+  localparam [WG_DIM_W-1:0] N_COUNT = N[WG_DIM_W-1:0];
   localparam integer PHASE_W = $clog2(QN_PHASES);
   localparam integer ROW_W = (N == 16) ? 3 : LOGN;
   localparam integer ROW_MAX = (N == 16) ? 7 : N - 1;
   localparam [ROW_W-1:0] ROW_TOP = ROW_MAX[ROW_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // block records
+  input wire record_valid;
+  input wire [REC_W-1:0] record;
+  output wire record_pop;
+
+  // reads
+  output wire item_valid;
+  input wire item_ready;
+  output wire [AW-1:0] item_addr;
+  output wire [WG_DIM_W-1:0] item_index;
+  output wire item_read;
+
+  input wire return_valid;
+  input wire [LOGN+1:0] return_index;
+  input wire return_row_valid;
+  input wire [WORD_W-1:0] return_data;
+
+  // preload vectors
+  output reg vector_valid;
+  output reg [N*QN_FP32_W-1:0] vector_data;
+  output reg [N-1:0] vector_full;
+  input wire vector_pop;
+
+  input wire walk_left;
+  output wire stream_left;
 
   wire [WG_DIM_W-1:0] record_slots = record[WG_SLOTS+:WG_DIM_W];
   wire record_split = record[WG_SPLIT];

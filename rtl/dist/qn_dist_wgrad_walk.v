@@ -9,40 +9,34 @@ module qn_dist_wgrad_walk #(
     parameter integer TAG_W = 3,
     parameter integer REC_W = 4 * N + 41 + 3 * AW
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire             start,
-    input wire [CMD_W-1:0] start_cmd,
-    input wire [TAG_W-1:0] start_tag,
-    input wire             port_idle,
-
-    // command constants
-    output wire [      4:0] cmd_kernel,
-    output wire [      6:0] cmd_height,
-    output wire [      6:0] cmd_width,
-    output wire             cmd_accumulate,
-    output reg  [TAG_W-1:0] cmd_tag,
-    output reg  [      2:0] cmd_pad_left,
-    output reg  [      2:0] cmd_pad_right,
-    output reg  [      6:0] cmd_out_height,
-    output reg  [      6:0] cmd_out_width,
-    output reg  [      2:0] cmd_row_words,
-    output reg  [      2:0] cmd_error_words,
-    output reg  [   AW-1:0] cmd_channel_step,
-    output reg  [   AW-1:0] cmd_error_plane,
-
-    // block records
-    output wire [REC_W-1:0] record,
-    input  wire             fetch_ready,
-    input  wire             preload_ready,
-    input  wire             issue_ready,
-    output wire             fetch_push,
-    output wire             preload_push,
-    output wire             issue_push,
-
-    output wire restart,
-    output wire busy
+    clk,
+    rst_n,
+    start,
+    start_cmd,
+    start_tag,
+    port_idle,
+    cmd_kernel,
+    cmd_height,
+    cmd_width,
+    cmd_accumulate,
+    cmd_tag,
+    cmd_pad_left,
+    cmd_pad_right,
+    cmd_out_height,
+    cmd_out_width,
+    cmd_row_words,
+    cmd_error_words,
+    cmd_channel_step,
+    cmd_error_plane,
+    record,
+    fetch_ready,
+    preload_ready,
+    issue_ready,
+    fetch_push,
+    preload_push,
+    issue_push,
+    restart,
+    busy
 );
 
   `include "qn_params.vh"
@@ -51,43 +45,90 @@ module qn_dist_wgrad_walk #(
 
   localparam integer LOGN = $clog2(N);
   localparam integer SLOTS = 4 * N;
-  localparam [WG_DIM_W-1:0] SLOT_COUNT = SLOTS[6:0];
-  localparam [WG_TILE_SLOTS_W-1:0] SLOT_COUNT_WIDE = SLOTS[14:0];
-  localparam [WG_TILE_SLOTS_W-1:0] N_COUNT_WIDE = N[14:0];
-  localparam [WG_DIM_W-1:0] N_ROWS = N[6:0];
-  localparam [WG_DIM_W-1:0] TILE_CHANNELS = 7'd16;
-  localparam [WG_DIM_W-1:0] TWO_TILES = 7'd32;
+  localparam [WG_DIM_W-1:0] SLOT_COUNT = SLOTS[WG_DIM_W-1:0];
+  localparam [WG_TILE_SLOTS_W-1:0] SLOT_COUNT_WIDE = SLOTS[WG_TILE_SLOTS_W-1:0];
+  localparam [WG_TILE_SLOTS_W-1:0] N_COUNT_WIDE = N[WG_TILE_SLOTS_W-1:0];
+  localparam [WG_DIM_W-1:0] N_ROWS = N[WG_DIM_W-1:0];
+  localparam [WG_DIM_W-1:0] TILE_CHANNELS = 16;
+  localparam [WG_DIM_W-1:0] TWO_TILES = 32;
   localparam integer TILE_CHANNELS_LOG = 4;
+  localparam integer LANES_LOG = 4;
+
+  // zero extensions and steps
+  localparam integer PAD_EXT_W = WG_DIM_W - WG_PAD_W;
+  localparam integer KERNEL_EXT_W = WG_DIM_W - WG_KERNEL_W;
+  localparam integer TAP_EXT_W = WG_DIM_W - WG_TAP_W;
+  localparam [WG_DIM_W-1:0] DIM_ONE = 1;
+  localparam [WG_KERNEL_W-1:0] KERNEL_ONE = 1;
+  localparam [WG_TAP_W-1:0] TAP_ONE = 1;
+  localparam signed [WG_IY_W-1:0] IY_ONE = 1;
+  localparam [WG_TILE_W-1:0] ZERO_BLOCK_TILE = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire start;
+  input wire [CMD_W-1:0] start_cmd;
+  input wire [TAG_W-1:0] start_tag;
+  input wire port_idle;
+
+  // command constants
+  output wire [WG_KERNEL_W-1:0] cmd_kernel;
+  output wire [WG_DIM_W-1:0] cmd_height;
+  output wire [WG_DIM_W-1:0] cmd_width;
+  output wire cmd_accumulate;
+  output reg [TAG_W-1:0] cmd_tag;
+  output reg [WG_PAD_W-1:0] cmd_pad_left;
+  output reg [WG_PAD_W-1:0] cmd_pad_right;
+  output reg [WG_DIM_W-1:0] cmd_out_height;
+  output reg [WG_DIM_W-1:0] cmd_out_width;
+  output reg [WG_WORD_W-1:0] cmd_row_words;
+  output reg [WG_WORD_W-1:0] cmd_error_words;
+  output reg [AW-1:0] cmd_channel_step;
+  output reg [AW-1:0] cmd_error_plane;
+
+  // block records
+  output wire [REC_W-1:0] record;
+  input wire fetch_ready;
+  input wire preload_ready;
+  input wire issue_ready;
+  output wire fetch_push;
+  output wire preload_push;
+  output wire issue_push;
+
+  output wire restart;
+  output wire busy;
 
   localparam integer STATE_W = 3;
-  localparam [STATE_W-1:0] S_IDLE = 3'd0;
-  localparam [STATE_W-1:0] S_SETUP = 3'd1;
-  localparam [STATE_W-1:0] S_DISCARD = 3'd2;
-  localparam [STATE_W-1:0] S_PASS = 3'd3;
-  localparam [STATE_W-1:0] S_EMIT = 3'd4;
-  localparam [STATE_W-1:0] S_START = 3'd5;
-  localparam [STATE_W-1:0] S_ZERO = 3'd6;
+  localparam [STATE_W-1:0] S_IDLE = 0;
+  localparam [STATE_W-1:0] S_SETUP = 1;
+  localparam [STATE_W-1:0] S_DISCARD = 2;
+  localparam [STATE_W-1:0] S_PASS = 3;
+  localparam [STATE_W-1:0] S_EMIT = 4;
+  localparam [STATE_W-1:0] S_START = 5;
+  localparam [STATE_W-1:0] S_ZERO = 6;
 
   // command fields
   reg [CMD_W-1:0] command;
-  wire [3:0] field_edge = command[QN_F_ARR_EDGE_LSB+:QN_F_ARR_EDGE_W];
+  wire [QN_F_ARR_EDGE_W-1:0] field_edge = command[QN_F_ARR_EDGE_LSB+:QN_F_ARR_EDGE_W];
   wire [WG_PAD_W-1:0] field_pad = command[QN_F_ARR_PAD_LSB+:QN_F_ARR_PAD_W];
   wire [AW-1:0] field_input = command[QN_F_ARR_A_LSB+:AW];
   wire [AW-1:0] field_error = command[QN_F_ARR_B_LSB+:AW];
   wire [AW-1:0] field_grad = command[QN_F_ARR_C_LSB+:AW];
   wire field_accumulate = command[QN_F_ARR_ACC];
-  wire [WG_DIM_W-1:0] field_cin = {1'b0, command[QN_F_CONV_CIN_LSB+:QN_F_CONV_CIN_W]} + 7'd1;
-  wire [WG_DIM_W-1:0] field_cout = {1'b0, command[QN_F_CONV_COUT_LSB+:QN_F_CONV_COUT_W]} + 7'd1;
-  wire [WG_DIM_W-1:0] field_height = {1'b0, command[QN_F_CONV_H_LSB+:QN_F_CONV_H_W]} + 7'd1;
-  wire [WG_DIM_W-1:0] field_width = {1'b0, command[QN_F_CONV_W_LSB+:QN_F_CONV_W_W]} + 7'd1;
-  wire [WG_KERNEL_W-1:0] field_kernel = {1'b0, command[QN_F_CONV_K_LSB+:QN_F_CONV_K_W]} + 5'd1;
+  wire [WG_DIM_W-1:0] field_cin = {1'b0, command[QN_F_CONV_CIN_LSB+:QN_F_CONV_CIN_W]} + DIM_ONE;
+  wire [WG_DIM_W-1:0] field_cout = {1'b0, command[QN_F_CONV_COUT_LSB+:QN_F_CONV_COUT_W]} + DIM_ONE;
+  wire [WG_DIM_W-1:0] field_height = {1'b0, command[QN_F_CONV_H_LSB+:QN_F_CONV_H_W]} + DIM_ONE;
+  wire [WG_DIM_W-1:0] field_width = {1'b0, command[QN_F_CONV_W_LSB+:QN_F_CONV_W_W]} + DIM_ONE;
+  wire [WG_KERNEL_W-1:0] field_kernel =
+      {1'b0, command[QN_F_CONV_K_LSB+:QN_F_CONV_K_W]} + KERNEL_ONE;
 
   // setup, one stage a cycle
   localparam integer SETUP_STAGE_W = 2;
-  localparam [SETUP_STAGE_W-1:0] SETUP_PADS = 2'd0;
-  localparam [SETUP_STAGE_W-1:0] SETUP_SIZES = 2'd1;
-  localparam [SETUP_STAGE_W-1:0] SETUP_ERROR_WORDS = 2'd2;
-  localparam [SETUP_STAGE_W-1:0] SETUP_LAST = 2'd3;
+  localparam [SETUP_STAGE_W-1:0] SETUP_PADS = 0;
+  localparam [SETUP_STAGE_W-1:0] SETUP_SIZES = 1;
+  localparam [SETUP_STAGE_W-1:0] SETUP_ERROR_WORDS = 2;
+  localparam [SETUP_STAGE_W-1:0] SETUP_LAST = 3;
 
   reg [WG_PAD_W-1:0] pad_top;
   reg [WG_SQUARE_W-1:0] kernel_square;
@@ -95,14 +136,22 @@ module qn_dist_wgrad_walk #(
   reg [AW-1:0] input_row_first;
   reg [SETUP_STAGE_W-1:0] setup_stage;
 
-  wire [WG_PAD_W-1:0] pad_bottom = field_edge[QN_EDGE_BOTTOM] ? field_pad : 3'd0;
-  wire [WG_DIM_W-1:0] out_height_value = field_height + {4'd0, pad_top} + {4'd0, pad_bottom} -
-      {2'd0, field_kernel} + 7'd1;
-  wire [WG_DIM_W-1:0] out_width_value = field_width + {4'd0, cmd_pad_left} +
-      {4'd0, cmd_pad_right} - {2'd0, field_kernel} + 7'd1;
-  wire [AW-1:0] row_step = {{(AW - 3) {1'b0}}, cmd_row_words};
-  wire [AW-1:0] rows_per_channel = {{(AW - 7) {1'b0}}, field_height} -
-      {{(AW - 5) {1'b0}}, field_kernel} + 1'b1;
+  wire [WG_PAD_W-1:0] pad_bottom = field_edge[QN_EDGE_BOTTOM] ? field_pad : {WG_PAD_W{1'b0}};
+  wire [WG_DIM_W-1:0] kernel_dim = {{KERNEL_EXT_W{1'b0}}, field_kernel};
+  wire [WG_DIM_W-1:0] out_height_value = field_height + {{PAD_EXT_W{1'b0}}, pad_top} +
+      {{PAD_EXT_W{1'b0}}, pad_bottom} - kernel_dim + DIM_ONE;
+  wire [WG_DIM_W-1:0] out_width_value = field_width + {{PAD_EXT_W{1'b0}}, cmd_pad_left} +
+      {{PAD_EXT_W{1'b0}}, cmd_pad_right} - kernel_dim + DIM_ONE;
+  wire [AW-1:0] row_step = {{(AW - WG_WORD_W) {1'b0}}, cmd_row_words};
+  wire [AW-1:0] rows_per_channel = {{(AW - WG_DIM_W) {1'b0}}, field_height} -
+      {{(AW - WG_KERNEL_W) {1'b0}}, field_kernel} + 1'b1;
+
+  // words of 16 lanes that a row of the given width takes
+  function [WG_WORD_W-1:0] row_words;
+    input [WG_DIM_W-1:0] width;
+    row_words = width[WG_DIM_W-1:LANES_LOG] +
+        {{(WG_WORD_W - 1) {1'b0}}, width[LANES_LOG-1:0] != {LANES_LOG{1'b0}}};
+  endfunction
 
   always @(posedge clk) begin
     if (start) begin
@@ -111,25 +160,27 @@ module qn_dist_wgrad_walk #(
     end
     case (setup_stage)
       SETUP_PADS: begin
-        pad_top <= field_edge[QN_EDGE_TOP] ? field_pad : 3'd0;
-        cmd_pad_left <= field_edge[QN_EDGE_LEFT] ? field_pad : 3'd0;
-        cmd_pad_right <= field_edge[QN_EDGE_RIGHT] ? field_pad : 3'd0;
-        cmd_row_words <= field_width[6:4] + {2'd0, field_width[3:0] != 4'd0};
-        kernel_square <= {4'd0, field_kernel} * {4'd0, field_kernel};
+        pad_top <= field_edge[QN_EDGE_TOP] ? field_pad : {WG_PAD_W{1'b0}};
+        cmd_pad_left <= field_edge[QN_EDGE_LEFT] ? field_pad : {WG_PAD_W{1'b0}};
+        cmd_pad_right <= field_edge[QN_EDGE_RIGHT] ? field_pad : {WG_PAD_W{1'b0}};
+        cmd_row_words <= row_words(field_width);
+        kernel_square <= {{(WG_SQUARE_W - WG_KERNEL_W) {1'b0}}, field_kernel} *
+            {{(WG_SQUARE_W - WG_KERNEL_W) {1'b0}}, field_kernel};
       end
       SETUP_SIZES: begin
         cmd_out_height <= out_height_value;
         cmd_out_width <= out_width_value;
-        tile_slots <= {8'd0, field_cin} * {6'd0, kernel_square};
+        tile_slots <= {{(WG_TILE_SLOTS_W - WG_DIM_W) {1'b0}}, field_cin} *
+            {{(WG_TILE_SLOTS_W - WG_SQUARE_W) {1'b0}}, kernel_square};
         cmd_channel_step <= rows_per_channel * row_step;
-        input_row_first <= field_input - {{(AW - 3) {1'b0}}, pad_top} * row_step;
+        input_row_first <= field_input - {{(AW - WG_PAD_W) {1'b0}}, pad_top} * row_step;
       end
       SETUP_ERROR_WORDS: begin
-        cmd_error_words <= cmd_out_width[6:4] + {2'd0, cmd_out_width[3:0] != 4'd0};
+        cmd_error_words <= row_words(cmd_out_width);
       end
       default: begin
-        cmd_error_plane <= {{(AW - 7) {1'b0}}, cmd_out_height} *
-            {{(AW - 3) {1'b0}}, cmd_error_words};
+        cmd_error_plane <= {{(AW - WG_DIM_W) {1'b0}}, cmd_out_height} *
+            {{(AW - WG_WORD_W) {1'b0}}, cmd_error_words};
       end
     endcase
   end
@@ -162,9 +213,9 @@ module qn_dist_wgrad_walk #(
   reg [WG_TAP_W-1:0] group_tail_offset;
   reg [WG_TAP_W-1:0] next_kx_first;
 
-  wire [WG_TAP_W-1:0] kernel_last = field_kernel[3:0] - 4'd1;
-  wire signed [WG_IY_W-1:0] iy_top = -$signed({5'd0, pad_top});
-  wire [WG_DIM_W-1:0] group_first = group_slot - {2'd0, field_kernel} + 7'd1;
+  wire [WG_TAP_W-1:0] kernel_last = field_kernel[WG_TAP_W-1:0] - TAP_ONE;
+  wire signed [WG_IY_W-1:0] iy_top = -$signed({{(WG_IY_W - WG_PAD_W) {1'b0}}, pad_top});
+  wire [WG_DIM_W-1:0] group_first = group_slot - kernel_dim + DIM_ONE;
   // A last pass of more than N slots that are not a multiple of N goes as two blocks, the whole
   // phases and then the rest, because a transposed descriptor writes the same columns in every
   // phase. Both keep the sequential order of a full pass.
@@ -174,7 +225,8 @@ module qn_dist_wgrad_walk #(
   wire ragged = slots_fit && (slots_left > N_COUNT_WIDE) && (slots_left_low != {LOGN{1'b0}}) &&
       !tail_part;
   wire [WG_DIM_W-1:0] pass_length = !slots_fit ? SLOT_COUNT :
-      ragged ? slots_left[6:0] - {{(7 - LOGN) {1'b0}}, slots_left_low} : slots_left[6:0];
+      ragged ? slots_left[WG_DIM_W-1:0] - {{(WG_DIM_W - LOGN) {1'b0}}, slots_left_low} :
+      slots_left[WG_DIM_W-1:0];
   wire walk_end = (group_slot >= pass_length);
   wire last_pass = slots_fit && !ragged;
   wire row_tile_last = (rows_left <= N_ROWS);
@@ -198,14 +250,14 @@ module qn_dist_wgrad_walk #(
   assign record[WG_TAIL_OFFSET+:WG_TAP_W] = group_tail_offset;
   assign record[WG_SLOTS+:WG_DIM_W] = pass_length;
   assign record[WG_SPLIT] = (slots_left <= N_COUNT_WIDE) && !tail_part;
-  assign record[WG_ROWS+:WG_ROWS_W] = zero_block ? 5'd0 :
-      row_tile_last ? rows_left[4:0] : N_ROWS[4:0];
+  assign record[WG_ROWS+:WG_ROWS_W] = zero_block ? {WG_ROWS_W{1'b0}} :
+      row_tile_last ? rows_left[WG_ROWS_W-1:0] : N_ROWS[WG_ROWS_W-1:0];
   assign record[WG_DISCARD] = discard_block;
   assign record[WG_ARM] = discard_block && !discard_second;
   assign record[WG_LAST] = !discard_block && final_pass &&
       (zero_block || (row_tile_last && !need_zero));
   assign record[WG_GRAD_BASE+:AW] = grad_pass_base;
-  assign record[WG_ROW_TILE+:WG_TILE_W] = zero_block ? 2'd2 : row_tile;
+  assign record[WG_ROW_TILE+:WG_TILE_W] = zero_block ? ZERO_BLOCK_TILE : row_tile;
   assign record[WG_COMPLETE] = discard_block || zero_block || row_tile_last ||
       ((N == 4) && row_tile[0]);
   assign record[WG_KX_FIRST+:WG_TAP_W] = pass_kx_first;
@@ -227,7 +279,7 @@ module qn_dist_wgrad_walk #(
           if (start) state <= S_SETUP;
         end
         S_SETUP: begin
-          if (setup_stage != SETUP_LAST) setup_stage <= setup_stage + 2'd1;
+          if (setup_stage != SETUP_LAST) setup_stage <= setup_stage + 1'b1;
           else if (port_idle) begin
             state <= field_accumulate ? S_DISCARD : S_START;
             discard_second <= 1'b0;
@@ -255,21 +307,24 @@ module qn_dist_wgrad_walk #(
     end
   end
 
+  wire cout_whole_tiles = (field_cout[TILE_CHANNELS_LOG-1:0] == {TILE_CHANNELS_LOG{1'b0}});
+
   always @(posedge clk) begin
     if (state == S_SETUP) begin
-      cout_tile <= 3'd0;
-      cout_tile_last <= field_cout[6:4] - {2'd0, field_cout[3:0] == 4'd0};
+      cout_tile <= {WG_COUT_TILE_W{1'b0}};
+      cout_tile_last <= field_cout[WG_DIM_W-1:TILE_CHANNELS_LOG] -
+          {{(WG_COUT_TILE_W - 1) {1'b0}}, cout_whole_tiles};
       cout_rows_left <= field_cout;
       rows_left <= (field_cout > TILE_CHANNELS) ? TILE_CHANNELS : field_cout;
-      row_tile <= 2'd0;
+      row_tile <= {WG_TILE_W{1'b0}};
       slots_left <= tile_slots;
       tail_part <= 1'b0;
       grad_tile_base <= field_grad;
       grad_pass_base <= field_grad;
       error_tile_base <= field_error;
       error_row_base <= field_error;
-      pass_kx_first <= 4'd0;
-      pass_ky_first <= 4'd0;
+      pass_kx_first <= {WG_TAP_W{1'b0}};
+      pass_ky_first <= {WG_TAP_W{1'b0}};
       pass_input_row <= input_row_first;
       pass_iy_first <= iy_top;
     end
@@ -282,24 +337,24 @@ module qn_dist_wgrad_walk #(
     if (state == S_PASS) begin
       if (!walk_end) begin
         group_mask[group_slot[LOGN+1:0]] <= 1'b1;
-        group_slot <= group_slot + {2'd0, field_kernel};
+        group_slot <= group_slot + kernel_dim;
         if (group_ky == kernel_last) begin
-          group_ky <= 4'd0;
+          group_ky <= {WG_TAP_W{1'b0}};
           group_input_row <= group_input_row + cmd_channel_step;
           group_iy <= iy_top;
         end else begin
-          group_ky <= group_ky + 4'd1;
+          group_ky <= group_ky + TAP_ONE;
           group_input_row <= group_input_row + row_step;
-          group_iy <= group_iy + 8'sd1;
+          group_iy <= group_iy + IY_ONE;
         end
       end else begin
         if (group_slot < SLOT_COUNT) group_mask[group_slot[LOGN+1:0]] <= 1'b1;
         group_tail <= (group_slot >= SLOT_COUNT) && (group_first < SLOT_COUNT);
-        group_tail_offset <= group_slot[3:0] - SLOT_COUNT[3:0];
-        next_kx_first <= pass_length[3:0] - group_first[3:0];
+        group_tail_offset <= group_slot[WG_TAP_W-1:0] - SLOT_COUNT[WG_TAP_W-1:0];
+        next_kx_first <= pass_length[WG_TAP_W-1:0] - group_first[WG_TAP_W-1:0];
       end
     end else if (state == S_START) begin
-      group_slot <= {3'd0, kernel_last} - {3'd0, pass_kx_first};
+      group_slot <= {{TAP_EXT_W{1'b0}}, kernel_last} - {{TAP_EXT_W{1'b0}}, pass_kx_first};
       group_ky <= pass_ky_first;
       group_input_row <= pass_input_row;
       group_iy <= pass_iy_first;
@@ -307,17 +362,17 @@ module qn_dist_wgrad_walk #(
 
     // row tiles, passes and output-channel tiles
     if (emit && !row_tile_last) begin
-      row_tile <= row_tile + 2'd1;
+      row_tile <= row_tile + 1'b1;
       rows_left <= rows_left - N_ROWS;
       error_row_base <= error_row_base + (cmd_error_plane << LOGN);
     end
     if (pass_done) begin
-      row_tile <= 2'd0;
+      row_tile <= {WG_TILE_W{1'b0}};
       if (!last_pass) begin
         rows_left <= (cout_rows_left > TILE_CHANNELS) ? TILE_CHANNELS : cout_rows_left;
         error_row_base <= error_tile_base;
-        slots_left <= slots_left - {8'd0, pass_length};
-        grad_pass_base <= grad_pass_base + {{(AW - 8) {1'b0}}, pass_length, 1'b0};
+        slots_left <= slots_left - {{(WG_TILE_SLOTS_W - WG_DIM_W) {1'b0}}, pass_length};
+        grad_pass_base <= grad_pass_base + {{(AW - WG_DIM_W - 1) {1'b0}}, pass_length, 1'b0};
         tail_part <= ragged;
         pass_kx_first <= next_kx_first;
         pass_ky_first <= group_ky;
@@ -325,7 +380,7 @@ module qn_dist_wgrad_walk #(
         pass_iy_first <= group_iy;
       end else begin
         tail_part <= 1'b0;
-        cout_tile <= cout_tile + 3'd1;
+        cout_tile <= cout_tile + 1'b1;
         cout_rows_left <= cout_rows_left - TILE_CHANNELS;
         rows_left <= (cout_rows_left > TWO_TILES) ? TILE_CHANNELS : cout_rows_left - TILE_CHANNELS;
         error_tile_base <= error_tile_base + (cmd_error_plane << TILE_CHANNELS_LOG);
@@ -333,8 +388,8 @@ module qn_dist_wgrad_walk #(
         slots_left <= tile_slots;
         grad_tile_base <= grad_tile_base + {tile_slots[AW-2:0], 1'b0};
         grad_pass_base <= grad_tile_base + {tile_slots[AW-2:0], 1'b0};
-        pass_kx_first <= 4'd0;
-        pass_ky_first <= 4'd0;
+        pass_kx_first <= {WG_TAP_W{1'b0}};
+        pass_ky_first <= {WG_TAP_W{1'b0}};
         pass_input_row <= input_row_first;
         pass_iy_first <= iy_top;
       end
