@@ -51,6 +51,11 @@ These live in rtl/common. Arithmetic modules are plain pipelines with an enable 
    * - qn_fifo #(WIDTH, DEPTH)
      - clk, rst_n, push_valid, push_ready, push_data, pop_valid, pop_ready, pop_data, count
      - Show-ahead FIFO. DEPTH need not be a power of two. count has $clog2(DEPTH+1) bits.
+   * - qn_fifo_rf #(WIDTH, DEPTH)
+     - clk, rst_n, push_valid, push_ready, push_data, pop_valid, pop_ready, out_data, count
+     - FIFO in 64-bit slices of qn_ram_rf. The head is read on the pop, so out_data shows the popped
+       word one cycle later and holds it until the next pop. It replaces a show-ahead FIFO and the
+       register that its head was loaded into.
    * - qn_rr_arb #(N)
      - clk, rst_n, req[N], advance, grant[N]
      - grant is one-hot and combinational from req. The highest priority moves to the requester after
@@ -61,7 +66,13 @@ These live in rtl/common. Arithmetic modules are plain pipelines with an enable 
    * - qn_ram_sp #(AW, DW)
      - clk, ce, we, addr, wdata, rdata
      - Single port, one cycle read latency, no write mask. With QN_ASAP7_MACROS defined and
-       AW = 8, DW = 256 it instantiates fakeram7_256x256, otherwise its own simulation model.
+       AW = 8 it instantiates fakeram7_256x256 for DW = 256 and DW/32 columns of fakeram7_256x32
+       (rounded up) for a narrower word, otherwise its own simulation model.
+   * - qn_ram_rf #(AW, DW)
+     - clk, we, waddr, wdata, re, raddr, rdata
+     - One write and one read port, one cycle read latency, read data held while re is low. With
+       QN_ASAP7_MACROS defined, AW up to 7 and DW up to 64 it instantiates fakeregfile_64x64 or
+       fakeregfile_128x64. A word must not be read in the cycle it is written.
    * - qn_bf16_mul
      - clk, en, in_a[15:0], in_b[15:0], out_product[31:0]
      - BF16 times BF16 into FP32, QN_BMUL_LAT cycles.
@@ -82,6 +93,94 @@ These live in rtl/common. Arithmetic modules are plain pipelines with an enable 
 
 An enabled pipeline stage advances when ``en`` is high. All arithmetic follows the numerics section
 of the interface specification.
+
+Storage
+-------
+
+Any array of more than 4,096 bits is either a macro behind qn_ram_sp or qn_ram_rf, or is written as
+registers because many of its words are read in the same cycle. The flow stops synthesis when it
+finds an inferred memory of more than 4,096 bits (SYNTH_MEMORY_MAX_BITS in syn/config.mk), so a RAM
+that we meant for a macro and that fell back to the simulation model is caught there. syn/config.mk
+also lists the macros of each unit, and the flow and ``make synth-timing`` both read them from it.
+
+.. list-table:: Storage in macros
+   :header-rows: 1
+
+   * - Storage
+     - Module
+     - Words × bits
+     - Macros
+   * - Scratchpad banks
+     - qn_spad_bank
+     - 2 × 256 × 256 per bank
+     - fakeram7_256x256, two per bank
+   * - Kernel transposer RAM
+     - qn_dist_ktrans
+     - 256 × 16N
+     - fakeram7_256x256 at N = 16, two fakeram7_256x32 at N = 4
+   * - Landing FIFO
+     - qn_dma_rd
+     - 16 × 278
+     - five fakeregfile_64x64 (qn_fifo_rf)
+   * - Output FIFO
+     - qn_vec_out
+     - 20 × 276
+     - five fakeregfile_64x64 (qn_fifo_rf)
+
+The two FIFOs read the head word on the pop, and the register file output is the register that the
+head used to be loaded into (the scratchpad write port of the DMA and the write-back port of the
+vector unit). Their timing from pop to data is unchanged.
+
+The stores of the next table are read or written many words at a time, and a RAM would need a port
+for each of those words. Each word or lane is a register of its own inside a generate loop, so
+Yosys never infers a memory for it. The areas come from a Yosys run of each module on its own
+(``synth -flatten``, ``dfflibmap`` and ``abc`` with the ASAP7 RVT slow-corner libraries), and they
+include the module's control logic and output registers.
+
+.. list-table:: Storage in flops
+   :header-rows: 1
+
+   * - Storage
+     - Module
+     - Bits at N = 16 (N = 4)
+     - Reason
+     - Area at N = 16
+   * - Feed stream words, current and next
+     - qn_dist_wgrad_stream (u_feed_stream)
+     - 65 × 2 × 256 = 33,280 (8,704)
+     - Every stream shifts its current word each step, and all next words move in one step.
+     - 19,192 µm²
+   * - Error stream words, current and next
+     - qn_dist_wgrad_stream (u_error_stream)
+     - 16 × 2 × 256 = 8,192 (2,048)
+     - As the feed streams.
+     - 4,596 µm²
+   * - Preload transposer buffer
+     - qn_dist_wgrad_pre
+     - 64 × 256 = 16,384 (4,096)
+     - A preload vector takes one 32-bit lane from each of N words.
+     - 10,456 µm²
+   * - FC row, column and preload buffers
+     - qn_dist_fc_slot
+     - 3 × 32 × 256 = 24,576 (6,144)
+     - A slot takes one lane from each of N words of a buffer.
+     - not measured, its Yosys run did not finish
+   * - Row staging entries
+     - qn_dist_rows
+     - 12 × 512 = 6,144 (3,840)
+     - Both returned words of a cycle are written lane by lane, into different entries.
+     - 5,204 µm²
+   * - Command queue
+     - qn_cmd_queue
+     - 32 × 146 = 4,672 (4,672)
+     - Two commands can be pushed in one cycle. The words are written by a loop over the entries,
+       which Yosys turns into registers.
+     - 3,191 µm²
+
+The sigmoid coefficients are constants and synthesize to logic. qn_vec_sigmoid looks each power up
+in a 32-word table of its own, because Yosys turns a constant table into a ROM cell, and the flow
+counts a ROM of the whole 224-bit row (5,760 bits after constant columns are removed) against the
+memory limit.
 
 Scratchpad (qn_spad)
 --------------------
