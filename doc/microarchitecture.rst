@@ -164,7 +164,7 @@ include the module's control logic and output registers.
      - qn_dist_fc_slot
      - 3 × 32 × 256 = 24,576 (6,144)
      - A slot takes one lane from each of N words of a buffer.
-     - not measured, its Yosys run did not finish
+     - 16,405 µm²
    * - Row staging entries
      - qn_dist_rows
      - 12 × 512 = 6,144 (3,840)
