@@ -2,6 +2,7 @@
 +incdir+rtl/upd
 +incdir+rtl/vec
 rtl/common/qn_fifo.v
+rtl/common/qn_fifo_rf.v
 rtl/common/qn_rr_arb.v
 rtl/common/qn_rst_sync.v
 rtl/common/qn_ram_sp.v
