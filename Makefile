@@ -167,12 +167,13 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) $(FLOW_ARGS)
 
-# Gate-level checks of a synthesized unit (outside CI): make gls UNIT=qn_upd, NETLIST= for another run
+# Gate-level checks of a synthesized unit or top (outside CI): make gls UNIT=qn_upd,
+# make gls UNIT=qn_top ARRAY_DIM=4, NETLIST= for another run
 NETLIST ?= $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)/results/asap7/$(UNIT)_n$(ARRAY_DIM)/base/1_2_yosys.v
 .PHONY: gls
 gls:
-	@$(MAKE) -s -f dv/gls/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/gls/$(UNIT) UNIT=$(UNIT) NETLIST=$(NETLIST) \
-	  JOBS=$(JOBS)
+	@$(MAKE) -s -f dv/gls/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/gls/$(UNIT)_n$(ARRAY_DIM) UNIT=$(UNIT) \
+	  NETLIST=$(NETLIST) ARRAY_DIM=$(ARRAY_DIM) JOBS=$(JOBS)
 
 clean:
 	rm -rf $(BUILD)
