@@ -578,20 +578,66 @@ axi_bready used to be driven.
 Gate-level simulation
 ---------------------
 
-``make gls UNIT=qn_upd`` runs two checks on the synthesized netlist of a unit, outside CI. This
-version of the flow writes the netlist as 1_2_yosys.v in the results directory of the layout run
-(1_synth.odb holds the same netlist as a database), and the target reads it from
-$(BUILD)/flow/qn_upd_n16 or from ``NETLIST=`` on the make line. A missing netlist, cell model,
-testbench or tool fails the target, and so does any Yosys, Icarus or Verilator error.
+``make gls`` runs two checks on a synthesized netlist, outside CI. With ``UNIT=qn_upd`` the
+netlist of the update unit is checked on its own and then takes the place of the unit RTL in the
+N = 4 top. With ``UNIT=qn_top ARRAY_DIM=4`` the netlist is the whole top at N = 4. This version of
+the flow writes the netlist as 1_2_yosys.v in the results directory of the layout run (1_synth.odb
+holds the same netlist as a database), and the target reads it from $(BUILD)/flow/qn_upd_n16 or
+$(BUILD)/flow/qn_top_n4, or from ``NETLIST=`` on the make line. A missing netlist, cell model,
+macro model, testbench or tool fails the target, and so does any Yosys, Icarus or Verilator error.
 
-The first check simulates the netlist in Icarus with the ASAP7 cell models. Their flops are UDP
-tables, so every flop starts at X. dv/gls/qn_upd_xstart_tb.v holds rst_n and unit_rst_n low for
-five cycles with every input idle (valids low, register inputs at their reset values), releases
-both and samples the outputs below at every falling clock edge for 64 cycles. It then sends one
-STEP_BEGIN and keeps checking for another 16 cycles. The command must come back done with its tag
-and leave upd_regs_in_step set, which shows that the clock reaches the flops and the pass is not
-the work of the asynchronous reset alone. The same simulation is then run without reset and must
-fail, so we know the X of the flops reaches the checked outputs.
+The first check simulates the netlist in Icarus with the ASAP7 RVT cell models of the platform.
+Their flops are UDP tables, so every flop starts at X. A testbench holds reset with every input
+idle, releases it and checks the outputs at every falling clock edge. It then gives the netlist
+some real work, which shows that the clock reaches the flops and the pass is not the work of the
+asynchronous reset alone. The same simulation is then run without reset and must fail, so we know
+the X of the flops reaches the checked outputs.
+
+The second check runs top-level tests of dv/tb with the netlist in place of the RTL, compared
+against the model and NumPy as usual. Verilator cannot read UDP tables, so
+dv/gls/netlist_to_verilator.tcl has Yosys build every cell from the function in its liberty file,
+flatten the netlist into one module under the RTL name and write it out. Its ports are the RTL
+ports, so no wrapper is needed. ``TEST=`` picks the tests.
+
+SRAM macros
+~~~~~~~~~~~
+
+The target finds the macros by name in the netlist (every instance of a ``fake`` cell). Yosys keeps
+each as a black box read from its liberty file, and both simulators take its model from dv/gls,
+which has a file per macro under the macro name. We do not use the platform models. Those of the
+register files have the ports of a single-port RAM instead of the pins of their liberty files, and
+the one of fakeram7_256x256 ORs the write data into the stored word.
+
+Our models have one cycle of read latency, and the read data is X until the first read. After
+that it holds through writes and idle cycles, as in the flop models of qn_ram_sp and qn_ram_rf. A
+write with an unknown enable or address turns the whole array to X. A fakeregfile read of the word
+written at the same edge gives X, because qn_ram_rf leaves that case undefined. In Verilator every
+X becomes a random value (``--x-assign unique``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Pins
+     - Instantiated by
+   * - fakeram7_256x256
+     - clk, ce_in, we_in, addr_in[7:0], wd_in[255:0], rd_out[255:0]
+     - qn_ram_sp with AW = 8 and DW = 256 (the scratchpad banks)
+   * - fakeram7_256x32
+     - clk, ce_in, we_in, addr_in[7:0], wd_in[31:0], rd_out[31:0]
+     - no wrapper yet
+   * - fakeregfile_64x64, fakeregfile_128x64
+     - rclk, wclk, ren_in, raddr_in, rdata_out[63:0], wen_in, waddr_in, wdata_in[63:0],
+       wmask_in[63:0]
+     - qn_ram_rf
+
+Update unit
+~~~~~~~~~~~
+
+dv/gls/qn_upd_xstart_tb.v holds rst_n and unit_rst_n low for five cycles with every input idle
+(valids low, register inputs at their reset values), releases both and samples the outputs below
+at every falling clock edge for 64 cycles. It then sends one STEP_BEGIN and keeps checking for
+another 16 cycles. The command must come back done with its tag and leave upd_regs_in_step set.
 
 .. list-table::
    :header-rows: 1
@@ -609,15 +655,11 @@ fail, so we know the X of the flops reaches the checked outputs.
        upd_wb_data, upd_wb_fmt, upd_dma_rec_addr, upd_dma_rec_data
      - known while their qualifier (done, err_valid, rd_req, wb_valid, rec_valid) is high
 
-The second check runs a top-level test with the netlist in place of the RTL. Verilator cannot read
-UDP tables, so dv/gls/netlist_to_verilator.tcl has Yosys build every cell from the function in its
-liberty file, flatten the netlist into one module named qn_upd and write it out. Its ports are the
-RTL ports, so no wrapper is needed. The N = 4 top is built from rtl/qn_top.f with rtl/upd replaced
-by that module. qn_upd_formal_chk is left out because it binds to signals inside the unit, and
+For the second check the N = 4 top is built from rtl/qn_top.f with rtl/upd replaced by the flat
+qn_upd module. qn_upd_formal_chk is left out because it binds to signals inside the unit, and
 every other bound checker stays. The update unit has no array parameter, so the N = 16 netlist is
 the same logic as at N = 4. The default test is step_fc, a fully connected training step whose
-COMMIT runs the table check, pass 1, the norm and pass 2 over both weight matrices, and it is
-compared against the model and NumPy as usual. ``TEST=`` picks another test.
+COMMIT runs the table check, pass 1, the norm and pass 2 over both weight matrices.
 
 We ran both on the synthesized netlist of the current update unit, after the rename and split of
 rtl/upd (1,365 flops with asynchronous reset and 7,942 without). Yosys turned it into 173,588
@@ -649,6 +691,65 @@ machine.
 
 upd_regs_exp_taken and upd_regs_step_done become known at the first clock even without reset,
 because they are cleared in every cycle that does not set them.
+
+Whole top
+~~~~~~~~~
+
+dv/gls/qn_top_xstart_tb.v keeps APB idle and the AXI subordinate silent (every ready and valid
+input low, so no transfer completes). It holds rst_n low for five cycles and then checks that
+apb_pready, axi_rready, axi_bready and every valid output are low, as the Reset section of the
+interface specification requires. After the release it checks the outputs below at every falling
+clock edge for 100 cycles, and then in every cycle of six APB transfers. PRDATA and PSLVERR are
+sampled a quarter cycle into the access phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Rule
+   * - apb_pready, apb_pslverr, axi_arvalid, axi_rready, axi_awvalid, axi_wvalid, axi_bready, irq
+     - 0 or 1 in every cycle
+   * - axi_arid, axi_araddr, axi_arlen, axi_arsize, axi_arburst
+     - known while axi_arvalid is high
+   * - axi_awid, axi_awaddr, axi_awlen, axi_awsize, axi_awburst
+     - known while axi_awvalid is high
+   * - axi_wstrb, axi_wlast
+     - known while axi_wvalid is high
+   * - apb_prdata
+     - known in the access phase
+
+The expected values of the transfers come from the Registers section of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Expected
+   * - read ID (0x000)
+     - 0x514E0100, apb_pslverr low
+   * - read STATUS (0x008)
+     - 0
+   * - read RING_LOG2 (0x018)
+     - 4
+   * - read 0x002 (not a multiple of 4)
+     - 0 with apb_pslverr high
+   * - write 9 to RING_LOG2, then read it
+     - 9
+
+For the top-level tests netlist_to_verilator.tcl flattens every module except those that
+dv/tb/qn_tb.vlt names, so qn_spad keeps its own level and the skip latency tests still find its
+write ports. The flat qn_top declares ARRAY_DIM again with the value it was synthesized with,
+because Verilator rejects ``-GARRAY_DIM`` on a module without that parameter. The target fails if
+the name of the synthesized array module gives another N than ARRAY_DIM. Every checker of dv/sva
+binds into an RTL module that the netlist no longer has, so this build has no bound checker, and
+only the comparisons of the tests themselves remain. The default tests are regs and step_fc.
+
+The macro models were first tried on the synthesized netlist of qn_spad at N = 16 (32
+fakeram7_256x256), which has no array parameter, in place of rtl/spad in the N = 4 top (``make -f dv/gls/Makefile
+top UNIT=qn_spad NETLIST=...``, there is no X-start testbench of qn_spad). regs,
+step_fc, skip_latency, conv_layer, step_conv and hard_reset passed on that build. The netlist of the
+whole top at N = 4 has not been through either check yet, because its synthesis had not finished.
 
 The simulations have zero delay and the netlist has no clock tree yet, so they check the logic of
 synthesis and the reset values, not timing. The routed netlist (6_final.v) has not been tried.
