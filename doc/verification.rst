@@ -740,16 +740,37 @@ specification.
 For the top-level tests netlist_to_verilator.tcl flattens every module except those that
 dv/tb/qn_tb.vlt names, so qn_spad keeps its own level and the skip latency tests still find its
 write ports. The flat qn_top declares ARRAY_DIM again with the value it was synthesized with,
-because Verilator rejects ``-GARRAY_DIM`` on a module without that parameter. The target fails if
-the name of the synthesized array module gives another N than ARRAY_DIM. Every checker of dv/sva
+because Verilator rejects ``-GARRAY_DIM`` on a module without that parameter. Synthesis keeps
+every PE whole, so the target fails unless the netlist holds ARRAY_DIM² instances of qn_pe. Every checker of dv/sva
 binds into an RTL module that the netlist no longer has, so this build has no bound checker, and
 only the comparisons of the tests themselves remain. The default tests are regs and step_fc.
 
 The macro models were first tried on the synthesized netlist of qn_spad at N = 16 (32
-fakeram7_256x256), which has no array parameter, in place of rtl/spad in the N = 4 top (``make -f dv/gls/Makefile
-top UNIT=qn_spad NETLIST=...``, there is no X-start testbench of qn_spad). regs,
-step_fc, skip_latency, conv_layer, step_conv and hard_reset passed on that build. The netlist of the
-whole top at N = 4 has not been through either check yet, because its synthesis had not finished.
+fakeram7_256x256), which has no array parameter, in place of rtl/spad in the N = 4 top
+(``make -f dv/gls/Makefile top UNIT=qn_spad NETLIST=...``, as qn_spad has no X-start testbench).
+The netlist of the whole top at N = 4 came from the current design with 837,874 standard cells
+(147,369 of them flops), 32 fakeram7_256x256 and 16 qn_pe kept whole. Neither check has finished on
+it yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+   * - qn_spad netlist in the N = 4 top: regs, step_fc, skip_latency, conv_layer, step_conv,
+       hard_reset
+     - 6 of 6 pass
+   * - qn_top X start in Icarus
+     - not run. Icarus was killed when the machine ran out of memory while it elaborated the
+       netlist with the cell models (about 12 GB and still growing).
+   * - qn_top netlist in the harness (regs, step_fc)
+     - not run. The Yosys rebuild of the netlist for Verilator needed more than 7 GB and did not
+       finish in the time we had.
+
+The X start of the whole top was checked against the N = 4 RTL in Icarus instead, where every
+register also starts at X. It passes, and without reset it fails with 592 unknown outputs, so the
+testbench itself works. A run of the netlist needs a machine with more memory than the 23 GB we
+shared with other jobs.
 
 The simulations have zero delay and the netlist has no clock tree yet, so they check the logic of
 synthesis and the reset values, not timing. The routed netlist (6_final.v) has not been tried.

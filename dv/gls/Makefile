@@ -29,9 +29,8 @@ MACROS := $(if $(wildcard $(NETLIST)),$(shell sed -n 's/^ *\(fake[a-z0-9_]*\) .*
 MACRO_MODELS := $(foreach macro,$(MACROS),$(ROOT)/dv/gls/$(macro).v)
 MACRO_LIBS := $(foreach macro,$(MACROS),$(PLATFORM)/lib/NLDM/$(macro).lib)
 
-# N of a top netlist, read from the name of its array module when synthesis kept it
-NETLIST_DIM := $(if $(and $(WHOLE_TOP),$(wildcard $(NETLIST))),\
-  $(shell grep -m1 -o "qn_array.N=s32'[01]*" $(NETLIST) | sed "s/.*'//"))
+# Synthesis keeps every PE whole, so a top netlist must hold N * N instances of qn_pe.
+NETLIST_PES := $(if $(and $(WHOLE_TOP),$(wildcard $(NETLIST))),$(shell grep -c '^ *qn_pe ' $(NETLIST)))
 
 # RTL that the netlist replaces in the top, and the checkers bound into it. Every checker binds
 # below qn_top, so none is left for a netlist of the whole top.
@@ -60,8 +59,8 @@ inputs:
 	@test -f "$(NETLIST)" || { echo "gls: missing netlist $(NETLIST)"; exit 1; }
 	@test -n "$(CELL_MODELS)" || { echo "gls: missing cell models in $(PLATFORM)/verilog/stdcell"; exit 1; }
 	@for file in $(MACRO_MODELS) $(MACRO_LIBS); do test -f $$file || { echo "gls: missing $$file"; exit 1; }; done
-	@test -z "$(NETLIST_DIM)" || test $$((2#$(NETLIST_DIM))) -eq $(TOP_DIM) || \
-	  { echo "gls: the netlist has N = $$((2#$(NETLIST_DIM))), not ARRAY_DIM=$(TOP_DIM)"; exit 1; }
+	@test -z "$(WHOLE_TOP)" || test "$(NETLIST_PES)" = $$(($(TOP_DIM) * $(TOP_DIM))) || \
+	  { echo "gls: the netlist has $(NETLIST_PES) PEs, not $$(($(TOP_DIM) * $(TOP_DIM))) for ARRAY_DIM=$(TOP_DIM)"; exit 1; }
 	@for tool in $(IVERILOG) $(VVP) $(YOSYS) $(VERILATOR); do \
 	  command -v $$tool >/dev/null || { echo "gls: missing tool $$tool"; exit 1; }; \
 	done
