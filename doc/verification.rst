@@ -764,8 +764,8 @@ it yet.
      - not run. Icarus was killed when the machine ran out of memory while it elaborated the
        netlist with the cell models (about 12 GB and still growing).
    * - qn_top netlist in the harness (regs, step_fc)
-     - not run. The Yosys rebuild of the netlist for Verilator needed more than 7 GB and did not
-       finish in the time we had.
+     - not run. The Yosys rebuild of the netlist for Verilator passed 15 GB during the flatten and
+       was stopped before the machine ran out of memory.
 
 The X start of the whole top was checked against the N = 4 RTL in Icarus instead, where every
 register also starts at X. It passes, and without reset it fails with 592 unknown outputs, so the
