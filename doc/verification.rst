@@ -812,11 +812,11 @@ buffering.
      - +552 / +491
      - axi_wready to the write beat counter (u_wr.w_beat). Between registers +818
    * - qn_regs
-     - 3,412
-     - 503
-     - −526 / −543
-     - apb_paddr to apb_prdata, the read mux with no register. Between registers +1,089, the
-       64-bit performance counters
+     - 3,535
+     - 528
+     - +412 / +359
+     - apb_paddr to the holding register of the counter high halves (perf_high). Between
+       registers +1,162
    * - qn_spad
      - 63,790
      - 96,746
@@ -836,36 +836,92 @@ buffering.
      - vseq_vec_a to the pooling operand register (u_pool.pre_a_s0). Between registers +435, in
        a lane adder
 
-Every figure comes from ``make synth UNIT=<unit> ARRAY_DIM=16``. Every unit but qn_wb was
-synthesized while that target still ended in the flow's own report, and ``make synth-timing`` was
-run on it afterwards, which is the same step. The areas of qn_spad and qn_dist contain
+Every figure comes from ``make synth UNIT=<unit> ARRAY_DIM=16``. The rows of qn_array, qn_cmd,
+qn_dist, qn_dma, qn_spad and qn_vec come from the release before the stores above 4,096 bits moved
+into macros or registers, and only qn_regs and qn_upd were synthesized again on this release. The areas of qn_spad and qn_dist contain
 the SRAM macros (32 and 1 of fakeram7_256x256, 2,752 µm² each). The qn_dist row predates the
 second bank of the kernel transposer, which adds one more macro and has not been synthesized.
 Synthesis of a unit took from half a minute (qn_regs) to 26 minutes (qn_dist) of Yosys time on
-one core. The run of qn_wb has no figures. It was stopped after 39 minutes, 35 of them in ABC on the flattened unit (about
-411,000 generic gates, with the 32 kbit writeback tile store in flops).
+one core. qn_wb has no figures. Its run of the previous release was stopped after 39 minutes in
+ABC on the flattened unit, with the 32 kbit tile store still in flops, and the run of qn_dist with
+the new stores was killed in ABC after 81 minutes at 8.3 GB on the shared machine.
 
-Two units miss 533 MHz, and in both the failing path runs from an input port to an output port with
-no register, which the half-cycle port budgets cannot close at any size:
+qn_regs used to miss by 543 ps from apb_paddr through the read decode to apb_prdata. The read
+data is now registered at the end of the APB setup phase, which the interface specification
+states as the sampling cycle of a read.
 
-* qn_regs decodes apb_paddr (12 bits, about 40 registers) and muxes the read value onto
-  apb_prdata in the same cycle. The path has 6 gates and 9 buffers (543 ps). Because PADDR is
-  stable from the APB setup phase, the read value can be registered in that phase without a wait
-  state.
-* qn_spad folds rd_addr into a bank number (two XNOR levels), compares it with each of the 16 bank
-  numbers, runs the round-robin arbiter of every bank and ORs the 16 bank grants into rd_gnt. The
-  path has 9 gates and 5 buffers (671 ps). The same path exists for wr_addr to wr_gnt.
+qn_spad still misses at unit level, on a path from an input port to an output port that the two
+half-cycle port budgets cannot close at any size. It folds rd_addr into a bank number (two XNOR
+levels), compares it with each of the 16 bank numbers, runs the round-robin arbiter of every bank
+and ORs the 16 bank grants into rd_gnt (9 gates and 5 buffers, 671 ps). The same path exists for
+wr_addr to wr_gnt. The real path starts at a requester's address register and ends at its next
+state, so we synthesized each requester on its own and added its logic on both sides of the
+scratchpad path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read or write port
+     - Requester register to register (ps)
+     - Margin at 1,876 ps
+   * - qn_dist_rows (convolution)
+     - 1,534
+     - +342
+   * - qn_dist_wgrad
+     - 1,429
+     - +447
+   * - qn_dist_fc
+     - 1,382
+     - +494
+   * - qn_upd_pass
+     - 1,144
+     - +732
+   * - qn_dma_wr
+     - 1,109
+     - +767
+   * - qn_vseq_port
+     - 1,037
+     - +839
+
+The margin has to cover the wires to and from the 32 macros of the scratchpad and the clock skew,
+and none of it has been timed at the top level. If it turns out short, a balanced grant OR saves
+about 100 ps, and requesters that register their bank number save the hash (about 180 ps).
 
 The buffered figures leave out wire delay, and every path that crosses the array does so on nets
-that are long after placement. Note also that Yosys merges registers with the same input, so the
-replicated fan-out registers of qn_array (mode_l1, valid_l1, tree_l1 and the others, copied once
-per block of PEs) end up as one flop each, and mode_l1 shares its flop with tree_delay[0]. The
-unbuffered −6,965 ps is that single mode bit driving 2,049 pins. Placement buffers the net again,
-but the RTL's replication is lost unless the copies carry a keep attribute.
+that are long after placement. The qn_array row predates the keep attributes on its replicated
+fan-out registers. Yosys used to merge registers with the same input, so the mode bit drove 2,049
+pins (the unbuffered −6,965 ps). Each copy now sits in a process of its own marked keep, which
+opt_merge leaves alone, and the largest load of any array flop is 36 at N = 16 (generic Yosys
+synthesis with qn_pe as a black box) and 33 at N = 4 (the flow's netlist). At N = 4 the flow's
+timing is unchanged (+567 ps buffered).
 
-The full design (``make synth UNIT=qn_top ARRAY_DIM=16``) has not been synthesized with this
-configuration. It contains every unit above and qn_upd, so it should take somewhat more than the
-sum of their times, about an hour.
+The full design (``make synth UNIT=qn_top ARRAY_DIM=16``) has not been synthesized. A run at
+N = 4 on the RTL before the macro changes of this release produced an 837,874-cell netlist after
+about two hours of Yosys time on the loaded machine, and its timing step was stopped unfinished.
+
+Layout of the register file
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr UNIT=qn_regs`` took the register file with the registered APB read data through the
+whole flow at 533 MHz with syn/constraint.sdc, and ``make pnr-corners`` read the figures from the
+final database with its extracted parasitics. It is the first unit laid out to the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Figure
+   * - Cells and area
+     - 5,066 cells, 615 µm² (670 flops)
+   * - Routing
+     - every net routed, 0 router DRC violations
+   * - Setup slack (WC / BC)
+     - +406.8 ps / +697.7 ps, worst from apb_paddr to ring_base
+   * - Hold slack (WC / BC)
+     - +64.0 ps / +34.2 ps
+
+The same flow on the register file before the change (a combinational read) also routed with no
+violation but missed setup by 525.8 ps on the same input-to-output path that synthesis showed.
 
 Layout of the update unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~

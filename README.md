@@ -74,8 +74,10 @@ top-level tests (sigmoid_sweep, util_step, train200, stream_soak, stream_soak_st
 stream_soak_reset).
 
 Outside CI, `make synth UNIT=<unit> ARRAY_DIM=16` and `make pnr UNIT=<unit>` run the OpenROAD flow
-on ASAP7 from `$FLOW_HOME`, one unit at a time, and `make gls UNIT=qn_upd` runs the gate-level
-checks on the synthesized netlist of a layout run.
+on ASAP7 from `$FLOW_HOME`, one unit at a time. `make pnr` ends with `make pnr-corners`, which
+prints the router's DRC count and the worst setup and hold slack at the slow (WC) and fast (BC)
+corners. `make gls UNIT=qn_upd` and `make gls UNIT=qn_top ARRAY_DIM=4` run the gate-level checks
+on a synthesized netlist.
 
 ## Results
 
@@ -96,21 +98,25 @@ measured yet (see Known issues).
 | 200 training steps of a network of two 3×3 convolutions and two fully connected layers (train200, 8,413,342 cycles) | loss within 2.66% of NumPy at every step (tolerance 10%), every register and memory check against the model matching | `make -C dv/tb run TEST=train200` |
 | Active-MAC utilization over one training step of a 16-to-16 channel 3×3 layer on 32×32 maps at mini-batch 16, 200-cycle memory latency (target 75%) | 79.2% (CONV_FWD and CONV_BWD passes 95.5%, CONV_WGRAD passes 86.1%) | `make -C dv/tb run TEST=util_step` |
 | Active-MAC utilization, eight forward 3×3 convolutions 16→16 on 32×32 maps | 91.9% | `make test` (speed) |
+| CONV_FWD and CONV_BWD alone on a 16-to-16 channel 32×32 layer at N = 16, active MACs over N²·PERF_CYC (target: CONV_BWD at K = 5 and 7 at least 80% of CONV_FWD) | K = 3: 0.909 against 0.924. K = 5: 0.904 against 0.914 (99%). K = 7: 0.881 against 0.890 (99%). Bit-exact against the model | `make -C dv/tb run TEST=perf_conv_bwd_large_k` |
+| CONV_WGRAD alone, 16 output channels, 32×32 maps, N = 16, active MACs over N²·PERF_CYC | 3, 8 and 24 input channels: 0.187, 0.689 and 0.614 at K = 3, 0.696, 0.798 and 0.757 at K = 5 (N = 4 figures in doc/verification.rst) | `make -C dv/tb run TEST=perf_conv_wgrad` |
+| Two-layer fully connected steps at N = 16 (256-64-16 on 16 images and 32-32-16 on 8 images) | FC_BWD with FP32 output costs 0.43% of the 256-64-16 step against BF16 output, and FC_FWD blocks under 64 features wait 1.27% of the 32-32-16 step | `make -C dv/tb run TEST=perf_fc_step` |
 | STEP_SKIPPED after the scratchpad write of the flagged gradient word, for CONV_BWD, CONV_WGRAD, MSE_GRAD, a load inside a step and an overflow (target 64) | 4 cycles in every case, at N = 16 and N = 4 | `make test` (skip_latency, skip_latency_wgrad) |
 | Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] (targets 1e-6 and 2e-6) | 2.78e-7 and 2.75e-7 | `make -C dv/tb run TEST=sigmoid_sweep` |
 | Customer corner cases: NaN in the last lane of the last tile, kernel equal to its map and one larger, SLVERR inside the master store burst, rst_n during COMMIT, every bad commit table entry, loss-scale limits | pass at N = 16 (rst_n during COMMIT at N = 16 only) and N = 4 | `make test` (corner_*) |
-| Registers: reset values, access types, PSLVERR, interrupt causes with enables, counters, same-cycle APB and hardware updates | pass | `make test` (regs, regs_*) and `make test-unit` (dv/unit/regs) |
+| Registers: reset values, access types, PSLVERR, interrupt causes with enables, counters, same-cycle APB and hardware updates, reads that sample the register in their setup cycle (updates at the end of the setup and of the access cycle not seen) | pass | `make test` (regs, regs_*) and `make test-unit` (dv/unit/regs) |
 | Random mixed command streams (every command kind, overlapping scratchpad regions, stores and reloads that hit the same memory beats again between checks, soft resets while commands run including a running COMMIT, random AXI timing, malformed commands, SLVERR and DECERR inside and outside steps, ring fetch errors, non-finite and overflowing gradients) | bit-exact against the model with a scratchpad and master check every 30 commands, sampled array results within the NumPy bound. 135 runs at N = 4 and 20 at N = 16 passed with the final generator | `make test` (stream_*), `make -C dv/tb long` (stream_soak_reset) |
 | Firmware moving RING_TAIL or RING_BASE while a ring fetch is outstanding (ENABLE cleared and set again before the beats return) | only the commands at the new tail run, against the model. Both tests fail on the previous RTL | `make test` (review_tail_move_in_flight, review_base_move_in_flight) |
 | Writeback unit testbench with mode B (FC_BWD) columns: BF16 and FP32, ACC, partial columns, one to four neuron groups, slow and frozen ports, FC_BWD commands with and without the distributor's gap between them | pass at N = 16 and N = 4, column write rate 1.000 words a cycle with and without the gap | `make test-unit` (unit-wb-16, unit-wb-4) |
+| Writeback transpose tile store in 16 skewed register-file banks (4 at N = 4) against a C++ transpose: wide, combining and passed groups, a group filling while the previous one is read, random stalls | pass at N = 16 and N = 4, back-to-back groups with no gap (272 vectors in 272 cycles at N = 16) | `make test-unit` (unit-wbt-16, unit-wbt-4) |
 | Random single commands on the distributor testbench (K up to 16, COUT up to 64, IN and OUT up to 1,024, OUTER with and without ACC) under five stall profiles | 1,120 runs at N = 4 and N = 16 pass | `dv/unit/dist/sweep.py` on the binary of `make test-unit` |
-| Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4) | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
+| Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4), the harness setting the reset synchronizers released at time 0 | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
 | Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100% (2,137 of 2,137, 19 excluded with reasons in dv/cov/exclusions.txt), branches 100% (630 of 630), 32 of 32 cover points hit | `make coverage` |
 | CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | 8 min 51 s and 31 min 20 s, every step passed (memory was short during the run, see Known issues) | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
-| Update unit on ASAP7 at 533 MHz, fourth layout (minimum input delay of the clock insertion, slang front end as before the change of syn/config.mk) | after global route: 74,523 cells, 9,866 µm², setup slack +175 ps at the slow corner (clock period minimum 1,701 ps), no hold violation. Detailed routing did not finish (see Known issues) | `make pnr UNIT=qn_upd` |
-| Synthesized update unit (1,365 flops with and 7,942 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc and 18 reset, COMMIT, skip and stream tests pass against the model | `make gls UNIT=qn_upd` |
-| Synthesis at N = 16 on ASAP7, slow corner, ideal clock and no wires, after buffering nets to 16 loads (target 533 MHz) | setup slack qn_array +560 ps (1,120,044 cells, PE synthesized once), qn_cmd +298, qn_dist +316, qn_dma +491, qn_vec +250, qn_regs −543 and qn_spad −671 (see Known issues). qn_wb and qn_top not finished | `make synth UNIT=<unit> ARRAY_DIM=16` |
+| Register file on ASAP7 at 533 MHz, laid out alone | 5,066 cells, 615 µm², every net routed with 0 router DRC violations. Setup slack +406.8 ps (WC) and +697.7 ps (BC), hold slack +64.0 ps (WC) and +34.2 ps (BC) | `make pnr UNIT=qn_regs` |
+| Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
+| Synthesis at N = 16 on ASAP7, slow corner, ideal clock and no wires, after buffering nets to 16 loads (target 533 MHz) | setup slack qn_regs +359 ps (APB read data registered in the setup phase), qn_upd +30 ps (38,826 cells, 5,260 µm², down from 70,758). From the previous release, before the macro changes: qn_array +560 ps, qn_cmd +298, qn_dist +316, qn_dma +491, qn_vec +250, qn_spad −671 (see Known issues) | `make synth UNIT=<unit> ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
@@ -124,16 +130,16 @@ measured yet (see Known issues).
 | --- | --- |
 | CONV_BWD with K ≥ 12 runs at less than half the CONV_FWD rate (23.5% against 53.2% at K = 12, 16-channel 32×32 layer, N = 16, distributor testbench) | From K = 12 on the kernel transposer moves one output channel a unit and needs N scratchpad reads for every kernel word, which the two read ports cannot give in the four cycles the word is used. Without stalls CONV_BWD comes within two points of CONV_FWD up to K = 8, and K = 9 reaches 87% of it. |
 | A last CONV_WGRAD pass of more than N slots that is not a multiple of N sweeps the map twice, and the split last pass stalls on its error stream | The combining writeback writes the same columns in every phase, so one block cannot describe such a pass, and the error stream keeps one word ahead. The 16-channel 3×3 layer has neither case at N = 16. |
-| FC_BWD with FP32 output runs at half rate, and FC_FWD blocks shorter than 64 slots wait for the shadow chain | The mode B column buffer writes one word a cycle and the chain needs 4N shifts per block. Not measured on a workload. |
-| `make synth UNIT=qn_top ARRAY_DIM=16` and `make synth UNIT=qn_wb` have no results | The PE is now synthesized once (Yosys Verilog front end, qn_pe kept), and the unit runs take about 45 minutes of Yosys time together. The qn_wb run was stopped after 35 minutes in ABC on the flattened unit, and qn_top was not started. |
-| qn_regs and qn_spad miss 533 MHz after synthesis (−543 ps and −671 ps) | Both paths go from an input port to an output port with no register between, apb_paddr through the read decode to apb_prdata and rd_addr through the bank arbiters to rd_gnt, and the half-cycle port budgets leave them no time. Registering the APB read data in the setup phase would fix the first but moves the sampling cycle of every register read by one. The second needs its budget from a top-level run. |
-| Yosys merges the replicated fan-out registers of qn_array into one flop each | The mode bit then drives 2,049 pins, which fan-out buffering recovers (+560 ps) without wire delay. Keeping the copies needs keep attributes. |
-| The writeback array path stalls on one combinational enable that reaches every register of its combine adders | The enable is built from the port-queue flags and the tile store occupancy. A registered stall with skid buffers would shorten it, but qn_wb has no synthesis result to show whether that is needed. |
-| No unit has been detail-routed | The fourth layout of the update unit meets setup (+175 ps) and hold after global route, but its detailed routing of about 74,500 cells was killed for memory (19.5 GB peak on a 23 GB machine that also ran CI), and a restart did not finish within the session. The third layout had missed by 166 ps on input paths, because a minimum input delay of 0 against about 400 ps of clock insertion made hold repair buffer every input. syn/constraint.sdc now gives inputs a minimum delay of 200 ps, the fast-corner insertion. syn/config.mk has since moved to the Yosys Verilog front end, and no layout has been run with it. |
-| The gate-level checks cover the synthesized netlist of the update unit only, with zero delay | The routed netlist needs models of its filler and tap cells and delays on its clock tree, and the top-level swap works only for units without an array parameter. |
-| The writeback tile store (32 kbit) is flops and has not been synthesized | Area and timing are unknown. syn/config.mk lets the flow keep register files of up to 32 kbit. The weight-gradient feed streams are synthesized as part of qn_dist. |
-| Module ports in rtl/cmd, rtl/vec, rtl/upd and the weight-gradient sequencer keep literal widths, and a few sized literals remain (`7'd1`, `[6:4]` slices in the weight-gradient walker) | A Verilog-2005 port list comes before the localparam include of its module. Every signal inside the modules uses named widths. |
+| CONV_WGRAD with 3 input channels at K = 3 runs at 0.187 of the array rate at N = 16, slower in cycles than the same shape at K = 5 | Found by perf_conv_wgrad. The customer gives no target for it, and the cause has not been analysed. |
+| `make synth UNIT=qn_top ARRAY_DIM=16`, `make synth UNIT=qn_wb` and `make synth UNIT=qn_dist` have no results on this release | The flow's memory limit is back at 4,096 bits, and every store above it is in a macro or written as registers. The qn_dist run with the new stores was killed in ABC after 81 minutes (8.3 GB). A qn_top run at N = 4 on the RTL before this release's macro changes synthesized (837,874 cells) in about two hours on the shared machine, and its timing step did not finish. No paths between units have been timed. |
+| qn_spad misses 533 MHz at unit level (−671 ps, rd_addr through the bank hash, the arbiters and the grant OR to rd_gnt) | The path runs from an input port to an output port against two half-cycle port budgets. Summing the synthesized requester logic around it gives a full-cycle path of 1,534 ps for the convolution read port (+342 ps before wires), but it has not been timed at the top level. |
+| The writeback array path stalls on one combinational enable that reaches every register of its combine adders (about 10,000 flop enables at N = 16) | An estimate from the RTL gives 16 gate levels and a four-level buffer tree, about 0.8 to 0.9 ns of the 1.876 ns period, so no skid buffers were added. qn_wb has no synthesis result to confirm it. |
+| Only qn_regs has been laid out to the end | The update unit, now 38,826 cells after synthesis, was started again and stopped before CI (see the verification plan). The other units are above 60,000 cells or carry macros and were not started, and qn_vec (273,924 cells at the previous synthesis) will need to be laid out as its sub-units. |
+| The gate-level checks have run on the synthesized netlist of the update unit only, with zero delay | `make gls UNIT=qn_top ARRAY_DIM=4` exists, with models of every SRAM macro, but on the 837,874-cell N = 4 netlist Icarus was killed at about 12 GB and the flattening for Verilator passed 15 GB on the 23 GB machine. The X-start testbench passes on the RTL, and the macro models pass six top-level tests with the qn_spad netlist. Routed netlists need models of their filler and tap cells. |
+| The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | No proved bound on a whole committed COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 does not decide the PASS_TWO deadline of the COMMIT length harness, even for one table entry, so the bound of 345 cycles for one entry stays in the `long` target. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
 | The whole CI run took 31 min 20 s against the thirty-minute aim | The mutants step took 905 s, most of it the eqy proof of m24 (814 s beside the other mutants, 108 s alone). A stopped layout process held about 17 GB of memory during that run. The run was not repeated without it. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
+| Some new assertions restate the RTL they check | In qn_wb_transpose_chk the bank read and collision checks follow from the lines that drive them, and in qn_wb_b_chk the flag count checks follow from the other two. They cannot fail first. |
+| Only the writeback unit testbench runs FC_BWD commands without the distributor's gap | The top-level distributor keeps its gap, so two mode B column completions in one cycle occur in the unit testbench only (directed pairs at N = 4). |
