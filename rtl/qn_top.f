@@ -67,8 +67,10 @@ rtl/vec/qn_vec_tree.v
 rtl/vec/qn_vec_out.v
 rtl/vec/qn_vec.v
 rtl/upd/qn_upd_norm.v
+rtl/upd/qn_upd_fpu.v
 rtl/upd/qn_upd_pass_two.v
 rtl/upd/qn_upd_pass.v
 rtl/upd/qn_upd_persistent.v
+rtl/upd/qn_upd_record.v
 rtl/upd/qn_upd.v
 rtl/top/qn_top.v

@@ -82,16 +82,9 @@ module qn_upd (
   localparam integer WB_NONFINITE_W = 6;
   localparam integer DMA_NONFINITE_W = 5;
   localparam integer SCREENED_W = WB_NONFINITE_W + 1;
-  localparam integer SKIP_CAUSES = QN_HF_CAUSE_W;
   localparam integer FIELD_W = 32;
   localparam integer FORMAT_W = 2;
   localparam integer RECORD_OFFSET_W = 5;
-  localparam integer RECORD_BASE_W = QN_AXI_AW - RECORD_OFFSET_W;
-  localparam integer RECORD_STEP = 0;
-  localparam integer RECORD_NORM = 1;
-  localparam integer RECORD_NONFINITE = 2;
-  localparam integer RECORD_FLAGS = 3;
-  localparam integer RECORD_CAUSE = 4;
 
   localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd4;
   localparam [SETTLE_W-1:0] SETTLE_ONE = 1;
@@ -158,14 +151,14 @@ module qn_upd (
   output wire upd_regs_step_faulted;
   output wire upd_regs_committing;
   output reg upd_regs_step_skipped;
-  output reg upd_regs_step_done;
-  output reg [FIELD_W-1:0] upd_regs_h_step;
-  output reg [FIELD_W-1:0] upd_regs_h_norm;
-  output reg [FIELD_W-1:0] upd_regs_h_nonfinite;
-  output reg [FIELD_W-1:0] upd_regs_h_flags;
-  output reg upd_regs_err_valid;
-  output reg [QN_RING_IDX_W-1:0] upd_regs_err_index;
-  output reg [QN_CAUSE_W-1:0] upd_regs_err_cause;
+  output wire upd_regs_step_done;
+  output wire [FIELD_W-1:0] upd_regs_h_step;
+  output wire [FIELD_W-1:0] upd_regs_h_norm;
+  output wire [FIELD_W-1:0] upd_regs_h_nonfinite;
+  output wire [FIELD_W-1:0] upd_regs_h_flags;
+  output wire upd_regs_err_valid;
+  output wire [QN_RING_IDX_W-1:0] upd_regs_err_index;
+  output wire [QN_CAUSE_W-1:0] upd_regs_err_cause;
 
   // scratchpad read port
   output wire upd_spad_rd_req;
@@ -183,10 +176,10 @@ module qn_upd (
   input wire wb_upd_written;
 
   // health record
-  output reg upd_dma_rec_valid;
+  output wire upd_dma_rec_valid;
   input wire dma_upd_rec_ready;
-  output reg [QN_AXI_AW-1:0] upd_dma_rec_addr;
-  output reg [QN_WORD_W-1:0] upd_dma_rec_data;
+  output wire [QN_AXI_AW-1:0] upd_dma_rec_addr;
+  output wire [QN_WORD_W-1:0] upd_dma_rec_data;
   input wire dma_upd_rec_done;
   input wire [QN_REC_ERR_W-1:0] dma_upd_rec_err;
 
@@ -287,41 +280,47 @@ module qn_upd (
       {1'b0, nonfinite_count} + {{(QN_NONFINITE_W + 1 - SCREENED_W) {1'b0}}, screened_nonfinite};
   wire screened_any = (screen_words_q != {SCREEN_WORDS_W{1'b0}}) || screen_dma_word_q;
 
-  // record slot and contents
-  wire [QN_REC_SLOT_W-1:0] slot_mask = ~({QN_REC_SLOT_W{1'b1}} << regs_upd_rec_log2);
-  wire [QN_REC_SLOT_W-1:0] record_slot = step_count[QN_REC_SLOT_W-1:0] & slot_mask;
-  wire [RECORD_BASE_W-1:0] record_base =
-      regs_upd_rec_base + {{(RECORD_BASE_W - QN_REC_SLOT_W) {1'b0}}, record_slot};
-  reg [SKIP_CAUSES-1:0] skip_causes;
-  reg [FIELD_W-1:0] health_flags;
-  reg [QN_WORD_W-1:0] record_data;
+  // health record and registers
+  wire record_failed = (state == ST_RECORD_WAIT) && dma_upd_rec_done &&
+      (dma_upd_rec_err != {QN_REC_ERR_W{1'b0}});
 
-  always @(*) begin
-    skip_causes = {SKIP_CAUSES{1'b0}};
-    skip_causes[QN_SKIP_NONFINITE] = flag_nonfinite;
-    skip_causes[QN_SKIP_OVERFLOW] = flag_overflow;
-    skip_causes[QN_SKIP_FAULT] = flag_fault;
-    skip_causes[QN_SKIP_PENDING] = flag_pending;
-    skip_causes[QN_SKIP_TABLE] = flag_table;
-    skip_causes[QN_SKIP_GRAD_READ] = flag_grad_read;
-  end
-
-  always @(*) begin
-    health_flags = {FIELD_W{1'b0}};
-    health_flags[QN_HF_SKIPPED] = any_flag;
-    health_flags[QN_HF_CAUSE_LSB+:QN_HF_CAUSE_W] = skip_causes;
-    health_flags[QN_HF_EXP_LSB+:QN_LS_EXP_W] = step_exp;
-    health_flags[QN_HF_NEXT_EXP_LSB+:QN_LS_EXP_W] = scale_exp;
-  end
-
-  always @(*) begin
-    record_data = {QN_WORD_W{1'b0}};
-    record_data[RECORD_STEP*FIELD_W+:QN_STEP_W] = step_count;
-    record_data[RECORD_NORM*FIELD_W+:QN_FP32_W] = grad_norm;
-    record_data[RECORD_NONFINITE*FIELD_W+:QN_NONFINITE_W] = nonfinite_count;
-    record_data[RECORD_FLAGS*FIELD_W+:FIELD_W] = health_flags;
-    record_data[RECORD_CAUSE*FIELD_W+:QN_CAUSE_W] = first_cause;
-  end
+  qn_upd_record u_record (
+      .clk                 (clk),
+      .rst_n               (unit_rst_n),
+      .record_issue        (state == ST_RECORD),
+      .record_waiting      (state == ST_RECORD_WAIT),
+      .record_failed       (record_failed),
+      .table_error         (state == ST_CHECK && check_done && table_bad),
+      .publish             (state == ST_PUBLISH),
+      .ring_index          (ring_index),
+      .any_flag            (any_flag),
+      .flag_nonfinite      (flag_nonfinite),
+      .flag_overflow       (flag_overflow),
+      .flag_fault          (flag_fault),
+      .flag_pending        (flag_pending),
+      .flag_table          (flag_table),
+      .flag_grad_read      (flag_grad_read),
+      .step_exp            (step_exp),
+      .scale_exp           (scale_exp),
+      .step_count          (step_count),
+      .grad_norm           (grad_norm),
+      .nonfinite_count     (nonfinite_count),
+      .first_cause         (first_cause),
+      .regs_upd_rec_base   (regs_upd_rec_base),
+      .regs_upd_rec_log2   (regs_upd_rec_log2),
+      .upd_regs_step_done  (upd_regs_step_done),
+      .upd_regs_h_step     (upd_regs_h_step),
+      .upd_regs_h_norm     (upd_regs_h_norm),
+      .upd_regs_h_nonfinite(upd_regs_h_nonfinite),
+      .upd_regs_h_flags    (upd_regs_h_flags),
+      .upd_regs_err_valid  (upd_regs_err_valid),
+      .upd_regs_err_index  (upd_regs_err_index),
+      .upd_regs_err_cause  (upd_regs_err_cause),
+      .upd_dma_rec_valid   (upd_dma_rec_valid),
+      .dma_upd_rec_ready   (dma_upd_rec_ready),
+      .upd_dma_rec_addr    (upd_dma_rec_addr),
+      .upd_dma_rec_data    (upd_dma_rec_data)
+  );
 
   qn_upd_pass u_pass (
       .clk              (clk),
@@ -408,8 +407,7 @@ module qn_upd (
       .pending_clear(regs_upd_pend_clear),
       .fault_late(fault_late),
       .step_open(in_step && !decided),
-      .record_failed  (state == ST_RECORD_WAIT && dma_upd_rec_done &&
-                       dma_upd_rec_err != {QN_REC_ERR_W{1'b0}}),
+      .record_failed(record_failed),
       .step_begin(state == ST_BEGIN && settle_count == {SETTLE_W{1'b0}}),
       .exp_held(regs_upd_exp_held),
       .exp_value(regs_upd_exp_value),
@@ -463,17 +461,6 @@ module qn_upd (
       upd_cmd_tag           <= {QN_TAG_W{1'b0}};
       upd_regs_exp_taken    <= 1'b0;
       upd_regs_step_skipped <= 1'b0;
-      upd_regs_step_done    <= 1'b0;
-      upd_regs_h_step       <= {QN_STEP_W{1'b0}};
-      upd_regs_h_norm       <= {QN_FP32_W{1'b0}};
-      upd_regs_h_nonfinite  <= {QN_NONFINITE_W{1'b0}};
-      upd_regs_h_flags      <= {FIELD_W{1'b0}};
-      upd_regs_err_valid    <= 1'b0;
-      upd_regs_err_index    <= {QN_RING_IDX_W{1'b0}};
-      upd_regs_err_cause    <= {QN_CAUSE_W{1'b0}};
-      upd_dma_rec_valid     <= 1'b0;
-      upd_dma_rec_addr      <= {QN_AXI_AW{1'b0}};
-      upd_dma_rec_data      <= {QN_WORD_W{1'b0}};
     end else begin
       check_start           <= 1'b0;
       pass_one_start        <= 1'b0;
@@ -482,8 +469,6 @@ module qn_upd (
       upd_cmd_done          <= 1'b0;
       upd_regs_exp_taken    <= 1'b0;
       upd_regs_step_skipped <= 1'b0;
-      upd_regs_step_done    <= 1'b0;
-      upd_regs_err_valid    <= 1'b0;
 
       // screening and faults
       if (screening && screened_any) begin
@@ -577,11 +562,8 @@ module qn_upd (
         ST_CHECK: begin
           if (check_done) begin
             if (table_bad) begin
-              flag_table         <= 1'b1;
-              decided            <= 1'b1;
-              upd_regs_err_valid <= 1'b1;
-              upd_regs_err_index <= ring_index;
-              upd_regs_err_cause <= QN_CAUSE_COMMIT_TABLE;
+              flag_table <= 1'b1;
+              decided    <= 1'b1;
               if (!first_cause_seen) begin
                 first_cause_seen <= 1'b1;
                 first_cause      <= QN_CAUSE_COMMIT_TABLE;
@@ -641,38 +623,22 @@ module qn_upd (
         end
 
         ST_RECORD: begin
-          upd_dma_rec_valid <= 1'b1;
-          upd_dma_rec_addr  <= {record_base, {RECORD_OFFSET_W{1'b0}}};
-          upd_dma_rec_data  <= record_data;
-          state             <= ST_RECORD_WAIT;
+          state <= ST_RECORD_WAIT;
         end
 
         ST_RECORD_WAIT: begin
-          if (upd_dma_rec_valid && dma_upd_rec_ready) begin
-            upd_dma_rec_valid <= 1'b0;
-          end
           if (dma_upd_rec_done) begin
-            if (dma_upd_rec_err != {QN_REC_ERR_W{1'b0}}) begin
-              upd_regs_err_valid <= 1'b1;
-              upd_regs_err_index <= ring_index;
-              upd_regs_err_cause <= QN_CAUSE_REC_WRITE;
-            end
             state <= ST_PUBLISH;
           end
         end
 
         ST_PUBLISH: begin
-          upd_regs_step_done   <= 1'b1;
-          upd_regs_h_step      <= step_count;
-          upd_regs_h_norm      <= grad_norm;
-          upd_regs_h_nonfinite <= nonfinite_count;
-          upd_regs_h_flags     <= health_flags;
-          upd_cmd_done         <= 1'b1;
-          upd_cmd_tag          <= cmd_tag;
-          in_step              <= 1'b0;
-          committing           <= 1'b0;
-          decided              <= 1'b0;
-          state                <= ST_IDLE;
+          upd_cmd_done <= 1'b1;
+          upd_cmd_tag  <= cmd_tag;
+          in_step      <= 1'b0;
+          committing   <= 1'b0;
+          decided      <= 1'b0;
+          state        <= ST_IDLE;
         end
 
         default: state <= ST_IDLE;

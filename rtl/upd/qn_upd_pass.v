@@ -2,8 +2,8 @@
 // The walker reads the commit table one entry at a time and streams the entry's gradient words
 // (and in pass 2 its master words) into a landing FIFO with reserved room. A serializer feeds one
 // element a cycle. Pass 1 squares the descaled gradient into four partial sums that circulate
-// through one adder, each element entering in the slot of its phase (j mod 4). The two multipliers
-// and the adder also serve the step factor, pass 2 and the norm sequence, which never overlap.
+// through the shared adder, each element entering in the slot of its phase (j mod 4). The shared
+// multiplier and adder of qn_upd_fpu also serve the step factor, pass 2 and the norm sequence.
 module qn_upd_pass (
     clk,
     rst_n,
@@ -62,10 +62,6 @@ module qn_upd_pass (
   localparam integer DRAIN_W = $clog2(DRAIN_CYCLES);
   localparam integer CLEAR_W = $clog2(QN_PHASES + 1);
 
-  localparam [QN_FP32_W-1:0] FP_NEG_ZERO = 32'h8000_0000;
-  localparam [QN_FP32_W-1:0] FP_TWO_POW_MINUS_127 = 32'h0040_0000;
-  localparam [QN_LS_EXP_W-1:0] EXP_MAX = 8'd127;
-  localparam [QN_LS_EXP_W-1:0] EXP_BIAS = FP_BIAS[QN_LS_EXP_W-1:0];
   localparam [31:0] OVERFLOW_BIASED_U = QN_OVF_EXP + FP_BIAS;
   localparam [BOUND_W-1:0] OVERFLOW_BIASED = OVERFLOW_BIASED_U[BOUND_W-1:0];
   localparam [QN_FP32_EXP_W-1:0] EXP_SPECIAL = {QN_FP32_EXP_W{1'b1}};
@@ -190,10 +186,7 @@ module qn_upd_pass (
   wire entry_ok = entry_count_ok && entry_grad_ok && entry_master_ok && entry_copy_ok &&
       entry_eta_ok;
 
-  // 2^-e, which is subnormal for e = 127
-  wire [QN_FP32_EXP_W-1:0] descale_exp = EXP_BIAS - scale_exp;
-  wire [QN_FP32_W-1:0] descale_factor = (scale_exp == EXP_MAX) ? FP_TWO_POW_MINUS_127 :
-      {1'b0, descale_exp, {QN_FP32_EXP_LSB{1'b0}}};
+  // gradient overflow bound
   wire [BOUND_W-1:0] overflow_limit =
       OVERFLOW_BIASED + {{(BOUND_W - QN_LS_EXP_W) {scale_exp[QN_LS_EXP_W-1]}}, scale_exp};
 
@@ -571,57 +564,30 @@ module qn_upd_pass (
     end
   end
 
-  // Shared multiplier and adder. The pass 2 pipeline stalls with pipe_advance, which stays high
-  // whenever pass 2 is drained, so the other users see the free-running units they expect.
-  reg [QN_FP32_W-1:0] mul_in_a;
-  reg [QN_FP32_W-1:0] mul_in_b;
-  reg [QN_FP32_W-1:0] add_in_a;
-  reg [QN_FP32_W-1:0] add_in_b;
-
-  always @(*) begin
-    if (norm_busy) begin
-      mul_in_a = norm_mul_a;
-      mul_in_b = norm_mul_b;
-    end else if (walk_state == WALK_SCALE) begin
-      // k = -((eta * clip) * 2^-e)
-      mul_in_a = (scale_count <= SCALE_FIRST) ? entry_eta : eta_clip;
-      mul_in_b = (scale_count <= SCALE_FIRST) ? clip_factor : descale_factor;
-    end else if (mode == MODE_TWO) begin
-      mul_in_a = step_factor;
-      mul_in_b = grad_s0;
-    end else begin
-      mul_in_a = grad_s0;
-      mul_in_b = descale_factor;
-    end
-  end
-
-  always @(*) begin
-    if (norm_busy) begin
-      add_in_a = norm_add_a;
-      add_in_b = norm_add_b;
-    end else if (mode == MODE_TWO) begin
-      add_in_a = update_master;
-      add_in_b = mul_product;
-    end else begin
-      add_in_a = square_valid[SQUARE_DELAY-1] ? square : FP_NEG_ZERO;
-      add_in_b = (clear_count != {CLEAR_W{1'b0}}) ? FP_NEG_ZERO : add_sum;
-    end
-  end
-
-  qn_fp_mul u_mul (
-      .clk        (clk),
-      .en         (pipe_advance),
-      .in_a       (mul_in_a),
-      .in_b       (mul_in_b),
-      .out_product(mul_product)
-  );
-
-  qn_fp_add u_add (
-      .clk    (clk),
-      .en     (pipe_advance),
-      .in_a   (add_in_a),
-      .in_b   (add_in_b),
-      .out_sum(add_sum)
+  // shared multiplier and adder
+  qn_upd_fpu u_fpu (
+      .clk          (clk),
+      .pipe_advance (pipe_advance),
+      .norm_busy    (norm_busy),
+      .norm_mul_a   (norm_mul_a),
+      .norm_mul_b   (norm_mul_b),
+      .norm_add_a   (norm_add_a),
+      .norm_add_b   (norm_add_b),
+      .scaling      (walk_state == WALK_SCALE),
+      .scale_first  (scale_count <= SCALE_FIRST),
+      .scale_exp    (scale_exp),
+      .entry_eta    (entry_eta),
+      .clip_factor  (clip_factor),
+      .eta_clip     (eta_clip),
+      .pass_two     (mode == MODE_TWO),
+      .step_factor  (step_factor),
+      .grad_s0      (grad_s0),
+      .update_master(update_master),
+      .square_valid (square_valid[SQUARE_DELAY-1]),
+      .square       (square),
+      .clear_sums   (clear_count != {CLEAR_W{1'b0}}),
+      .mul_product  (mul_product),
+      .add_sum      (add_sum)
   );
 
 endmodule
