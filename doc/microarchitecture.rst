@@ -755,10 +755,12 @@ pending-fault flag, the health record and the pulses upd_regs_step_done and upd_
 It takes from qn_regs the loss-scale write (value and strobe), minimum, maximum, growth interval,
 clip threshold, record base and size, the pending-fault clear and the abort pulse.
 
-The unit is built from the five modules below. Only qn_upd_persistent is on the hard reset, so the
+The unit is built from the seven modules below. Only qn_upd_persistent is on the hard reset, so the
 loss-scale state, the counters and the pending-fault flag survive a soft reset. qn_upd_pass walks
 the commit table in all three walks (table check, pass 1, pass 2) and hands each pass 2 element to
-qn_upd_pass_two, which owns the writeback port.
+qn_upd_pass_two, which owns the writeback port. The sequencer in qn_upd tells qn_upd_record when to
+send the health record and when to publish it, and qn_upd_record owns the record port of the DMA
+and the health and error registers.
 
 .. list-table::
    :header-rows: 1
@@ -767,16 +769,24 @@ qn_upd_pass_two, which owns the writeback port.
      - Contents
      - Reset
    * - qn_upd
-     - Step state and flags, STEP_SKIPPED, the COMMIT decision, record address and contents
+     - Step state and flags, STEP_SKIPPED, the COMMIT decision and the step and commit sequencer
      - unit_rst_n (rst_n for the instance of qn_upd_persistent)
+   * - qn_upd_record
+     - Record address and contents, the record handshake with the DMA, the published health fields
+       and the error pulses of a bad table or a failed record write
+     - unit_rst_n
    * - qn_upd_persistent
      - Loss-scale exponent, clean counter, step counter, pending-fault flag, input registers of
        cmd_upd_fault, cmd_upd_set_pending and regs_upd_pend_clear
      - rst_n
    * - qn_upd_pass
-     - Table walker, scratchpad reads, landing FIFO, serializer, pass 1 descale, square and partial
-       sums, per-entry step factor k, the FP32 units of the whole unit
+     - Table walker, scratchpad reads, landing FIFO, serializer, pass 1 screen, square and partial
+       sums, per-entry step factor k
      - unit_rst_n
+   * - qn_upd_fpu
+     - The shared FP32 multiplier and adder with their operand selection, and the descale factor
+       2^-e
+     - none (pipeline registers only)
    * - qn_upd_pass_two
      - Master delay of W + k*g, the BF16 copy, word assembly, the queue and output register to the
        writeback, count of open writeback words
@@ -789,7 +799,8 @@ Shared FP32 units
 ~~~~~~~~~~~~~~~~~
 
 Pass 1, the step factor, the norm sequence and pass 2 never run at the same time, so they share two
-FP32 multipliers and one FP32 adder in qn_upd_pass. The first multiplier descales the gradient in
+FP32 multipliers and one FP32 adder. The first multiplier and the adder are placed in qn_upd_fpu,
+and the second multiplier is placed in qn_upd_pass. The first multiplier descales the gradient in
 pass 1, forms k in the scale step of each entry, multiplies k by g in pass 2 and runs the
 multiplications of the norm sequence. The second multiplier squares the descaled gradient. The
 adder accumulates the four partial sums in pass 1, adds W + k*g in pass 2 and runs the additions of
@@ -822,7 +833,9 @@ Area
 The table gives the cells of the synthesized unit (``make synth UNIT=qn_upd``, report
 synth_stat.txt) before and after the sharing of the FP32 units and the smaller buffers. Each module
 is counted without its FP32 units, which have rows of their own, and the FIFOs are flattened into
-the module that holds them. The setup slack of the synthesized netlist at the slow corner went from
+the module that holds them. The figures were taken before qn_upd_record and qn_upd_fpu were split
+off, so the row of qn_upd includes the record logic and the row of qn_upd_pass includes the operand
+selection. The setup slack of the synthesized netlist at the slow corner went from
 +78 ps to +30 ps. The worst path still runs from the regs_upd_clip input through the norm operand
 select into the multiplier, and it now passes one more select.
 
