@@ -182,7 +182,7 @@ qualifies ``spad_upd_rd_valid``, and the scratchpad raises that exactly QN_SPAD_
 it grants a port that requests, so the pipeline never changes the outcome. dv/mutants/prove.sh
 builds a gold tree (the RTL as it is) and a gate tree (the row applied) and runs eqy on
 dv/mutants/eqy/m24.eqy. The design under proof is qn_upd_pass with its pass 2 pipeline
-(qn_upd_pass_two) inside a small wrapper (dv/mutants/eqy/qn_upd_pass_env.v) that gives the grant
+(qn_upd_pass_two) and its shared FP32 units (qn_upd_fpu) inside a small wrapper (dv/mutants/eqy/qn_upd_pass_env.v) that gives the grant
 only to a requesting port and raises the read valid from the grants, as the scratchpad does. The FP
 blocks are black boxes, which is sound here because both sides share them. The grant, the read
 valid and both valid pipelines are kept out of the name matching so that they stay inside one
