@@ -828,7 +828,7 @@ buffering.
      - 5,260
      - +67 / +30
      - regs_upd_clip through the norm operand select to the shared multiplier
-       (u_pass.u_mul.sig_a_s0). Between registers +473, in the square multiplier
+       (u_pass.u_fpu.u_mul.sig_a_s0). Between registers +473, in the square multiplier
    * - qn_vec
      - 273,924
      - 37,652
