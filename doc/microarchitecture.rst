@@ -554,8 +554,96 @@ and its descriptor (lane_tile 0, complete, rows 0) writes the second words as +0
 A transposed descriptor writes the same columns in every phase, so a last pass of more than N slots
 that are not a multiple of N goes as two blocks, its whole phases and then the rest. Both keep the
 sequential order of a full pass. For example 27 slots at N = 16 take a block of 16 slots in one
-phase and a block of 11. The second block sweeps the map again with one phase in use, which costs
-time only for such shapes (the 16-channel 3×3 layer has none at N = 16 or N = 4).
+phase and a block of 11. The 16-channel 3×3 layer has no such pass at N = 16 or N = 4.
+
+Rate of ragged passes
+^^^^^^^^^^^^^^^^^^^^^
+
+A slot in sequential order owns one of the four phase accumulators of its PE, so it takes one term
+per quad. Every block that is not split therefore sweeps the map at one position per quad, however
+many of its phases hold slots. On a 32×32 map with one fill quad per output row that is
+32 · 33 · 4 = 4,224 cycles per block. A split block goes one position per cycle and costs about
+1,800 cycles on the same map at K = 3.
+
+This is why CONV_WGRAD with 3 input channels at K = 3 is slow at N = 16. Its 27 slots are one
+ragged last pass, which becomes a block of 16 and a block of 11, two sweeps with one phase of four
+in use. The two sweeps take 8,448 of the 8,491 busy cycles. At K = 5 the 75 slots are a full pass
+of 64 and a split pass of 11, so 2.7 times the MACs take fewer cycles. With 2 input channels the
+18 slots cost the same 8,491 cycles as 27, because the block of 2 slots also sweeps the map at the
+quad rate. The 8-channel layer at K = 3 (72 slots) ends with a split pass of 8 and runs well. The
+24-channel layer has a ragged last pass of 24 slots at K = 3 and at K = 5, after three and nine
+full passes. The table gives the distributor testbench figures at N = 16 without stalls, for 16
+output channels on 32×32 maps with padding (K − 1)/2 on every edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CIN
+     - K
+     - Slots
+     - Blocks (slots)
+     - Busy cycles
+     - Rate
+   * - 1
+     - 3
+     - 9
+     - 9 split
+     - 1,819
+     - 0.304
+   * - 2
+     - 3
+     - 18
+     - 16, 2
+     - 8,491
+     - 0.130
+   * - 3
+     - 3
+     - 27
+     - 16, 11
+     - 8,491
+     - 0.195
+   * - 8
+     - 3
+     - 72
+     - 64, 8 split
+     - 6,063
+     - 0.729
+   * - 24
+     - 3
+     - 216
+     - 64, 64, 64, 16, 8
+     - 21,199
+     - 0.625
+   * - 3
+     - 5
+     - 75
+     - 64, 11 split
+     - 6,051
+     - 0.735
+   * - 8
+     - 5
+     - 200
+     - 64, 64, 64, 8 split
+     - 14,517
+     - 0.817
+   * - 24
+     - 5
+     - 600
+     - 9 × 64, 16, 8
+     - 46,594
+     - 0.763
+
+The rate is active MACs over N² times the busy cycles. The top-level perf_conv_wgrad test sees the
+same pattern (8,878 cycles at K = 3 against 6,392 at K = 5 for 3 input channels), with the memory
+latency on top. The unit testbench prints these rates for 3, 8 and 24 input channels at K = 3
+and 5 without a threshold.
+
+We can halve the time of a ragged pass by issuing it as one block with the whole phases and the
+rest side by side, which is one sweep. The slot issue already knows the columns of the last phase
+(cols_last in qn_dist_wgrad_issue), but the transposed descriptor of the writeback has a single
+column count for every phase. Such a block needs either a column count for the last phase in the
+descriptor or two descriptors for one swap group, both changes in qn_wb. The accumulation order
+stays that of a full pass, so the result is unchanged bit for bit.
 
 Fully connected sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1494,8 +1494,28 @@ int main(int argc, char** argv) {
     }
   }
 
+  // CONV_WGRAD rate of 16 output channels on 32x32 maps by input channels and kernel size, without
+  // stalls. Printed only, because the customer gives no target for these shapes.
+  const int wgrad_channels[3] = {3, 8, 24};
+  const int wgrad_kernels[2] = {3, 5};
+  double rate_wgrad[3][2] = {{0, 0}, {0, 0}, {0, 0}};
+  if (N == 16) {
+    tb.p_grant = 1.0;
+    tb.p_wb = 1.0;
+    tb.p_desc = 1.0;
+    tb.credit_delay_max = 8;
+    for (int i = 0; i < 3; i++)
+      for (int j = 0; j < 2; j++) {
+        int k = wgrad_kernels[j];
+        run_one(tb, wgrad(wgrad_channels[i], 16, 32, 32, k, (k - 1) / 2, 0xF, false), &rate_wgrad[i][j]);
+      }
+  }
+
   printf("utilization 16->16 3x3 32x32 CONV_WGRAD: %.1f%% without stalls, %.1f%% with ACC and random stalls\n",
          100.0 * util_wgrad, 100.0 * util_wgrad_acc);
+  for (int i = 0; i < 3 && N == 16; i++)
+    printf("utilization CONV_WGRAD %d->16 32x32 without stalls: %.1f%% at 3x3, %.1f%% at 5x5\n", wgrad_channels[i],
+           100.0 * rate_wgrad[i][0], 100.0 * rate_wgrad[i][1]);
   printf("utilization 16->16 3x3 32x32 CONV_FWD: %.1f%% without stalls, %.1f%% with random stalls\n",
          100.0 * util_full, 100.0 * util_stall);
   printf("utilization 3x3 32x32 CONV_BWD with random stalls: %.1f%% (CIN 16, COUT 16), %.1f%% (CIN 16, COUT 32)\n",
