@@ -147,6 +147,9 @@ module qn_dist #(
     end
   end
 
+  // read tag of the fully connected sequencer, a destination and a buffer index per port
+  localparam integer FC_TAG_W = 2 + $clog2(2 * N);
+
   // sequencer outputs
   wire [              1:0] cv_rd_req;
   wire [         2*AW-1:0] cv_rd_addr;
@@ -216,6 +219,8 @@ module qn_dist #(
   wire [         2*AW-1:0] fc_rd_addr;
   wire [              1:0] fc_rd_gnt;
   wire [              1:0] fc_ret_valid;
+  wire [   2*FC_TAG_W-1:0] fc_rd_tag;
+  wire [   2*FC_TAG_W-1:0] fc_ret_tag;
   wire                     fc_reader_idle;
   wire                     fc_arr_valid;
   wire                     fc_arr_mode;
@@ -248,7 +253,8 @@ module qn_dist #(
   wire                     fc_in_flight;
 
   qn_dist_read #(
-      .AW(AW)
+      .AW      (AW),
+      .FC_TAG_W(FC_TAG_W)
   ) u_read (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -258,6 +264,7 @@ module qn_dist #(
       .wgrad_rd_addr     (wg_rd_addr),
       .fc_rd_req         (fc_rd_req),
       .fc_rd_addr        (fc_rd_addr),
+      .fc_rd_tag         (fc_rd_tag),
       .dist_spad_rd_req  (dist_spad_rd_req),
       .dist_spad_rd_addr (dist_spad_rd_addr),
       .spad_dist_rd_gnt  (spad_dist_rd_gnt),
@@ -268,6 +275,7 @@ module qn_dist #(
       .conv_ret_valid    (cv_ret_valid),
       .wgrad_ret_valid   (wg_ret_valid),
       .fc_ret_valid      (fc_ret_valid),
+      .fc_ret_tag        (fc_ret_tag),
       .conv_in_flight    (conv_in_flight),
       .fc_in_flight      (fc_in_flight)
   );
@@ -409,6 +417,8 @@ module qn_dist #(
       .rd_ret_valid           (fc_ret_valid),
       .rd_in_flight           (fc_in_flight),
       .rd_data                (spad_dist_rd_data),
+      .rd_tag                 (fc_rd_tag),
+      .rd_ret_tag             (fc_ret_tag),
       .reader_idle            (fc_reader_idle),
       .slot_phase             (slot_phase),
       .chain_credit           (chain_credit),

@@ -59,6 +59,10 @@ module qn_dist_fc #(
     input  wire                rd_in_flight,
     input  wire [2*WORD_W-1:0] rd_data,
 
+    // buffer indices of the reads, carried by the grant record of qn_dist_read
+    output wire [2*($clog2(2*N)+2)-1:0] rd_tag,
+    input  wire [2*($clog2(2*N)+2)-1:0] rd_ret_tag,
+
     output wire idle
 );
 
@@ -303,9 +307,7 @@ module qn_dist_fc #(
   wire stream_take = load_req[1] && stream_turn;
   wire col_job_take = load_req[1] && !stream_turn;
 
-  // buffer indices of the reads in flight
-  reg [IDX_W-1:0] row_index_pipe[0:QN_SPAD_RD_LAT-1];
-  reg [FC_DEST_W+IDX_W-1:0] col_index_pipe[0:QN_SPAD_RD_LAT-1];
+  // buffer indices of the requested reads
   reg [FC_DEST_W-1:0] col_req_dest;
   reg [IDX_W-1:0] row_req_index;
   reg [IDX_W-1:0] col_req_index;
@@ -556,9 +558,9 @@ module qn_dist_fc #(
     end
   end
 
-  // returns
-  integer stage;
+  assign rd_tag = {col_req_dest, col_req_index, {FC_DEST_W{1'b0}}, row_req_index};
 
+  // returns
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_row_valid <= 1'b0;
@@ -569,16 +571,16 @@ module qn_dist_fc #(
     end
   end
 
+  localparam integer RD_TAG_W = FC_DEST_W + IDX_W;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire [FC_DEST_W-1:0] unused_row_dest = rd_ret_tag[IDX_W+:FC_DEST_W];
+  // verilator lint_on UNUSEDSIGNAL
+
   always @(posedge clk) begin
-    row_index_pipe[0] <= row_req_index;
-    col_index_pipe[0] <= {col_req_dest, col_req_index};
-    for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1) begin
-      row_index_pipe[stage] <= row_index_pipe[stage-1];
-      col_index_pipe[stage] <= col_index_pipe[stage-1];
-    end
-    ret_row_index <= row_index_pipe[QN_SPAD_RD_LAT-1];
-    ret_col_dest  <= col_index_pipe[QN_SPAD_RD_LAT-1][IDX_W+:FC_DEST_W];
-    ret_col_index <= col_index_pipe[QN_SPAD_RD_LAT-1][IDX_W-1:0];
+    ret_row_index <= rd_ret_tag[0+:IDX_W];
+    ret_col_dest  <= rd_ret_tag[RD_TAG_W+IDX_W+:FC_DEST_W];
+    ret_col_index <= rd_ret_tag[RD_TAG_W+:IDX_W];
     ret_data      <= rd_data;
   end
 

@@ -17,14 +17,16 @@ module qn_dist_fc_path #(
     input wire             owner,
 
     // scratchpad read ports DIST_A0 and DIST_A1
-    input  wire                may_read,
-    output wire [         1:0] rd_req,
-    output wire [    2*AW-1:0] rd_addr,
-    input  wire [         1:0] rd_gnt,
-    input  wire [         1:0] rd_ret_valid,
-    input  wire                rd_in_flight,
-    input  wire [2*WORD_W-1:0] rd_data,
-    output wire                reader_idle,
+    input  wire                         may_read,
+    output wire [                  1:0] rd_req,
+    output wire [             2*AW-1:0] rd_addr,
+    input  wire [                  1:0] rd_gnt,
+    input  wire [                  1:0] rd_ret_valid,
+    input  wire                         rd_in_flight,
+    input  wire [         2*WORD_W-1:0] rd_data,
+    output wire [2*($clog2(2*N)+2)-1:0] rd_tag,
+    input  wire [2*($clog2(2*N)+2)-1:0] rd_ret_tag,
+    output wire                         reader_idle,
 
     // slot rotation and chain credit
     input  wire [1:0] slot_phase,
@@ -147,6 +149,8 @@ module qn_dist_fc_path #(
       .rd_ret_valid  (rd_ret_valid),
       .rd_in_flight  (rd_in_flight),
       .rd_data       (rd_data),
+      .rd_tag        (rd_tag),
+      .rd_ret_tag    (rd_ret_tag),
       .idle          (reader_idle)
   );
 

@@ -1,20 +1,23 @@
 // Read ports DIST_A0 and DIST_A1, shared by the three sequencers of the distributor.
 // Only one sequencer requests a port at a time, so the requests are merged by OR. At each grant we
 // record the owner of the port and carry the record through the read latency of the scratchpad,
-// and the returning valid goes to the sequencer the record names.
+// and the returning valid goes to the sequencer the record names. The fully connected sequencer
+// also gets its read tag back beside the returned word.
 module qn_dist_read #(
-    parameter integer AW = 13
+    parameter integer AW = 13,
+    parameter integer FC_TAG_W = 7
 ) (
     input wire clk,
     input wire rst_n,
 
     // sequencer requests
-    input wire [     1:0] conv_rd_req,
-    input wire [2*AW-1:0] conv_rd_addr,
-    input wire [     1:0] wgrad_rd_req,
-    input wire [2*AW-1:0] wgrad_rd_addr,
-    input wire [     1:0] fc_rd_req,
-    input wire [2*AW-1:0] fc_rd_addr,
+    input wire [           1:0] conv_rd_req,
+    input wire [      2*AW-1:0] conv_rd_addr,
+    input wire [           1:0] wgrad_rd_req,
+    input wire [      2*AW-1:0] wgrad_rd_addr,
+    input wire [           1:0] fc_rd_req,
+    input wire [      2*AW-1:0] fc_rd_addr,
+    input wire [2*FC_TAG_W-1:0] fc_rd_tag,
 
     // scratchpad
     output wire [     1:0] dist_spad_rd_req,
@@ -29,6 +32,7 @@ module qn_dist_read #(
     output wire [1:0] conv_ret_valid,
     output wire [1:0] wgrad_ret_valid,
     output wire [1:0] fc_ret_valid,
+    output wire [2*FC_TAG_W-1:0] fc_ret_tag,
 
     // reads granted and not yet returned
     output reg conv_in_flight,
@@ -85,6 +89,18 @@ module qn_dist_read #(
       grant_record[stage] <= grant_record[stage-1];
     end
   end
+
+  // The tag is taken every cycle without looking at the grant, to keep the grant off its path. Only
+  // a granted read reaches a return valid, so the tag of any other stage is never looked at.
+  reg [2*FC_TAG_W-1:0] tag_record[0:QN_SPAD_RD_LAT-1];
+
+  always @(posedge clk) begin
+    tag_record[0] <= fc_rd_tag;
+    for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1)
+    tag_record[stage] <= tag_record[stage-1];
+  end
+
+  assign fc_ret_tag = tag_record[QN_SPAD_RD_LAT-1];
 
   // return steering
   wire [2*OWNER_W-1:0] return_owner = grant_record[QN_SPAD_RD_LAT-1];
