@@ -336,13 +336,15 @@ the chain credit that all three share, and merges their outputs.
 A read port serves one sequencer at a time, so qn_dist_read merges the requests by OR. At every
 grant it records which sequencer owns the read, and the record moves along a shift register as
 long as the scratchpad read latency (4 cycles). The valid that returns on a port is passed only to
-the sequencer named in the last stage. Beside the owner, the record carries the read tag of the
-fully connected sequencer (a destination and a buffer index per port), and qn_dist_fc takes the
-tag back with the returned word. The tag stage loads every cycle from the requesting side and is
-never gated by the grant, so the grant path is no longer than the owner record alone. The
-convolution path and the weight-gradient sequencer still carry their own tags through the read
-latency. The record also tells qn_dist which sequencer still has reads in flight, which is what
-holds back the first read of the next command.
+the sequencer named in the last stage. Beside the owner, the record carries the read tags of the
+weight-gradient sequencer (kind, flags and index) and of the fully connected sequencer
+(destination and buffer index), and each takes its tag back with the returned word. The tag
+fields load every cycle and are not gated by the grant, which keeps them off the grant path. The
+weight-gradient sequencer also enters its empty-word markers in the record, without a grant, so
+that they leave in item order with its reads. A marker must never meet a grant of another
+sequencer on the same port, and the bound checker asserts this. The convolution path still
+carries its own tags through the read latency. The record also tells qn_dist which sequencer
+still has reads in flight, which is what holds back the first read of the next command.
 
 CONV_BWD needs the kernel rotated and channel-transposed, so its row lanes come from a transposer
 (qn_dist_ktrans). For every (ky, kx) it reads the N forward kernel words of the input-channel tile

@@ -55,6 +55,9 @@ module qn_dist_chk #(
     input logic [              1:0] cv_ret_valid,
     input logic [              1:0] wg_ret_valid,
     input logic [              1:0] wg_ret_expect,
+    input logic [              1:0] wg_rd_issue,
+    input logic [              1:0] cv_rd_gnt,
+    input logic [              1:0] fc_rd_gnt,
     input logic [              1:0] fc_ret_valid,
     input logic                     fc_spend,
     input logic                     cmd_take,
@@ -360,6 +363,13 @@ module qn_dist_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       (cv_ret_valid | wg_ret_valid | fc_ret_valid) == spad_dist_rd_valid)
   else $error("qn_dist: read return without a grant record");
+
+  // The grant record holds one owner per port, and a weight-gradient marker takes a slot in it
+  // without a grant, so it must never meet a grant of another sequencer.
+  a_record_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (wg_rd_issue & (cv_rd_gnt | fc_rd_gnt)) == 2'b00)
+  else $error("qn_dist: two sequencers enter the grant record on one port");
 
   a_wgrad_returns :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) wg_ret_expect == wg_ret_valid)

@@ -85,6 +85,7 @@ module qn_dist #(
 
   `include "qn_params.vh"
   `include "qn_isa.vh"
+  `include "qn_dist_wgrad_rec.vh"
 
   // verilator lint_off UNUSEDSIGNAL
   // observed by the bound checker only
@@ -147,7 +148,9 @@ module qn_dist #(
     end
   end
 
-  // read tag of the fully connected sequencer, a destination and a buffer index per port
+  // read tags per port, a kind, flags and an index for the weight-gradient sequencer, a destination
+  // and a buffer index for the fully connected one
+  localparam integer WG_TAG_W = WG_DIM_W + WG_KIND_W + 2;
   localparam integer FC_TAG_W = 2 + $clog2(2 * N);
 
   // sequencer outputs
@@ -192,6 +195,10 @@ module qn_dist #(
   wire [         2*AW-1:0] wg_rd_addr;
   wire [              1:0] wg_rd_gnt;
   wire [              1:0] wg_ret_valid;
+  wire [              1:0] wg_rd_issue;
+  wire [   2*WG_TAG_W-1:0] wg_rd_tag;
+  wire [              1:0] wg_ret_item;
+  wire [   2*WG_TAG_W-1:0] wg_ret_tag;
   wire                     wg_arr_valid;
   wire                     wg_arr_last;
   wire [         N*16-1:0] wg_arr_row_data;
@@ -254,6 +261,7 @@ module qn_dist #(
 
   qn_dist_read #(
       .AW      (AW),
+      .WG_TAG_W(WG_TAG_W),
       .FC_TAG_W(FC_TAG_W)
   ) u_read (
       .clk               (clk),
@@ -265,6 +273,8 @@ module qn_dist #(
       .fc_rd_req         (fc_rd_req),
       .fc_rd_addr        (fc_rd_addr),
       .fc_rd_tag         (fc_rd_tag),
+      .wgrad_issue       (wg_rd_issue),
+      .wgrad_rd_tag      (wg_rd_tag),
       .dist_spad_rd_req  (dist_spad_rd_req),
       .dist_spad_rd_addr (dist_spad_rd_addr),
       .spad_dist_rd_gnt  (spad_dist_rd_gnt),
@@ -276,6 +286,8 @@ module qn_dist #(
       .wgrad_ret_valid   (wg_ret_valid),
       .fc_ret_valid      (fc_ret_valid),
       .fc_ret_tag        (fc_ret_tag),
+      .wgrad_ret_item    (wg_ret_item),
+      .wgrad_ret_tag     (wg_ret_tag),
       .conv_in_flight    (conv_in_flight),
       .fc_in_flight      (fc_in_flight)
   );
@@ -363,6 +375,10 @@ module qn_dist #(
       .spad_dist_rd_valid    (wg_ret_valid),
       .spad_dist_rd_data     (spad_dist_rd_data),
       .ret_expect            (wg_ret_expect),
+      .rd_issue              (wg_rd_issue),
+      .rd_tag                (wg_rd_tag),
+      .rd_ret_item           (wg_ret_item),
+      .rd_ret_tag            (wg_ret_tag),
       .dist_arr_valid        (wg_arr_valid),
       .dist_arr_last         (wg_arr_last),
       .dist_arr_row_data     (wg_arr_row_data),

@@ -1,10 +1,12 @@
 // Read ports DIST_A0 and DIST_A1, shared by the three sequencers of the distributor.
 // Only one sequencer requests a port at a time, so the requests are merged by OR. At each grant we
 // record the owner of the port and carry the record through the read latency of the scratchpad,
-// and the returning valid goes to the sequencer the record names. The fully connected sequencer
-// also gets its read tag back beside the returned word.
+// and the returning valid goes to the sequencer the record names. The record also carries the read
+// tags of the weight-gradient and fully connected sequencers, which get them back beside the
+// returned words. The weight-gradient sequencer records its empty-word markers here as well.
 module qn_dist_read #(
     parameter integer AW = 13,
+    parameter integer WG_TAG_W = 11,
     parameter integer FC_TAG_W = 7
 ) (
     input wire clk,
@@ -18,6 +20,10 @@ module qn_dist_read #(
     input wire [           1:0] fc_rd_req,
     input wire [      2*AW-1:0] fc_rd_addr,
     input wire [2*FC_TAG_W-1:0] fc_rd_tag,
+
+    // weight-gradient items leaving the port registers, reads at their grant and markers
+    input wire [           1:0] wgrad_issue,
+    input wire [2*WG_TAG_W-1:0] wgrad_rd_tag,
 
     // scratchpad
     output wire [     1:0] dist_spad_rd_req,
@@ -33,6 +39,8 @@ module qn_dist_read #(
     output wire [1:0] wgrad_ret_valid,
     output wire [1:0] fc_ret_valid,
     output wire [2*FC_TAG_W-1:0] fc_ret_tag,
+    output wire [1:0] wgrad_ret_item,
+    output wire [2*WG_TAG_W-1:0] wgrad_ret_tag,
 
     // reads granted and not yet returned
     output reg conv_in_flight,
@@ -73,7 +81,7 @@ module qn_dist_read #(
   always @(*) begin
     for (q = 0; q < 2; q = q + 1) begin
       if (conv_rd_gnt[q]) grant_owner[q*OWNER_W+:OWNER_W] = OWNER_CONV;
-      else if (wgrad_rd_gnt[q]) grant_owner[q*OWNER_W+:OWNER_W] = OWNER_WGRAD;
+      else if (wgrad_issue[q]) grant_owner[q*OWNER_W+:OWNER_W] = OWNER_WGRAD;
       else if (fc_rd_gnt[q]) grant_owner[q*OWNER_W+:OWNER_W] = OWNER_FC;
       else grant_owner[q*OWNER_W+:OWNER_W] = OWNER_NONE;
     end
@@ -90,17 +98,20 @@ module qn_dist_read #(
     end
   end
 
-  // The tag is taken every cycle without looking at the grant, to keep the grant off its path. Only
-  // a granted read reaches a return valid, so the tag of any other stage is never looked at.
-  reg [2*FC_TAG_W-1:0] tag_record[0:QN_SPAD_RD_LAT-1];
+  // Tags are taken every cycle without looking at the grant, to keep the grant off their path. Each
+  // sequencer has its own field and reads it only on a return the owner record gives it.
+  localparam integer TAG_RECORD_W = 2 * WG_TAG_W + 2 * FC_TAG_W;
+
+  reg [TAG_RECORD_W-1:0] tag_record[0:QN_SPAD_RD_LAT-1];
 
   always @(posedge clk) begin
-    tag_record[0] <= fc_rd_tag;
+    tag_record[0] <= {wgrad_rd_tag, fc_rd_tag};
     for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1)
     tag_record[stage] <= tag_record[stage-1];
   end
 
-  assign fc_ret_tag = tag_record[QN_SPAD_RD_LAT-1];
+  assign fc_ret_tag = tag_record[QN_SPAD_RD_LAT-1][0+:2*FC_TAG_W];
+  assign wgrad_ret_tag = tag_record[QN_SPAD_RD_LAT-1][2*FC_TAG_W+:2*WG_TAG_W];
 
   // return steering
   wire [2*OWNER_W-1:0] return_owner = grant_record[QN_SPAD_RD_LAT-1];
@@ -109,8 +120,8 @@ module qn_dist_read #(
     for (p = 0; p < 2; p = p + 1) begin : g_return
       assign conv_ret_valid[p] = spad_dist_rd_valid[p] &&
           (return_owner[p*OWNER_W+:OWNER_W] == OWNER_CONV);
-      assign wgrad_ret_valid[p] = spad_dist_rd_valid[p] &&
-          (return_owner[p*OWNER_W+:OWNER_W] == OWNER_WGRAD);
+      assign wgrad_ret_item[p] = (return_owner[p*OWNER_W+:OWNER_W] == OWNER_WGRAD);
+      assign wgrad_ret_valid[p] = spad_dist_rd_valid[p] && wgrad_ret_item[p];
       assign fc_ret_valid[p] = spad_dist_rd_valid[p] &&
           (return_owner[p*OWNER_W+:OWNER_W] == OWNER_FC);
     end

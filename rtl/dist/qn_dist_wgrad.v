@@ -22,6 +22,10 @@ module qn_dist_wgrad #(
     spad_dist_rd_valid,
     spad_dist_rd_data,
     ret_expect,
+    rd_issue,
+    rd_tag,
+    rd_ret_item,
+    rd_ret_tag,
     dist_arr_valid,
     dist_arr_last,
     dist_arr_row_data,
@@ -82,6 +86,10 @@ module qn_dist_wgrad #(
   input wire [PORTS-1:0] spad_dist_rd_valid;
   input wire [PORTS*WORD_W-1:0] spad_dist_rd_data;
   output wire [PORTS-1:0] ret_expect;
+  output wire [PORTS-1:0] rd_issue;
+  output wire [PORTS*(WG_DIM_W+WG_KIND_W+2)-1:0] rd_tag;
+  input wire [PORTS-1:0] rd_ret_item;
+  input wire [PORTS*(WG_DIM_W+WG_KIND_W+2)-1:0] rd_ret_tag;
 
   // array
   output wire dist_arr_valid;
@@ -388,33 +396,25 @@ module qn_dist_wgrad #(
     end
   end
 
-  // return delay lines
-  reg [PORTS-1:0] delay_valid[0:QN_SPAD_RD_LAT-1];
-  reg [PORT_TAG_W-1:0] delay_tag[0:1][0:QN_SPAD_RD_LAT-1];
+  // Every item that leaves a port register, read or empty-word marker, goes into the grant record
+  // of qn_dist_read, which hands it back after the read latency.
+  assign rd_issue = port_fire;
+  assign rd_tag   = {port_tag[1], port_tag[0]};
+
+  // returns
   reg [PORTS-1:0] return_valid;
   reg [PORT_TAG_W-1:0] return_tag[0:1];
   reg [WORD_W-1:0] return_word[0:1];
-  integer stage;
   integer side;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (stage = 0; stage < QN_SPAD_RD_LAT; stage = stage + 1) delay_valid[stage] <= 2'b00;
-      return_valid <= 2'b00;
-    end else begin
-      delay_valid[0] <= port_fire;
-      for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1)
-      delay_valid[stage] <= delay_valid[stage-1];
-      return_valid <= delay_valid[QN_SPAD_RD_LAT-1];
-    end
+    if (!rst_n) return_valid <= 2'b00;
+    else return_valid <= rd_ret_item;
   end
 
   always @(posedge clk) begin
     for (side = 0; side < PORTS; side = side + 1) begin
-      delay_tag[side][0] <= port_tag[side];
-      for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1)
-      delay_tag[side][stage] <= delay_tag[side][stage-1];
-      return_tag[side]  <= delay_tag[side][QN_SPAD_RD_LAT-1];
+      return_tag[side]  <= rd_ret_tag[side*PORT_TAG_W+:PORT_TAG_W];
       return_word[side] <= spad_dist_rd_data[side*WORD_W+:WORD_W];
     end
   end
@@ -424,8 +424,7 @@ module qn_dist_wgrad #(
   // verilator lint_off UNUSEDSIGNAL
   wire [PORTS-1:0] unused_rd_valid = spad_dist_rd_valid;
   // verilator lint_on UNUSEDSIGNAL
-  assign ret_expect = delay_valid[QN_SPAD_RD_LAT-1] &
-      {delay_tag[1][QN_SPAD_RD_LAT-1][TAG_READ], delay_tag[0][QN_SPAD_RD_LAT-1][TAG_READ]};
+  assign ret_expect = rd_ret_item & {rd_ret_tag[PORT_TAG_W+TAG_READ], rd_ret_tag[TAG_READ]};
 
   wire feed_write = return_valid[0];
   wire error_write = return_valid[1] && (return_tag[1][TAG_KIND+:WG_KIND_W] == KIND_ERROR);
