@@ -105,7 +105,6 @@ module qn_dist_rows #(
   // port registers
   reg [RET_TAG_W-1:0] port_tag[0:1];
   reg [RET_TAG_W-1:0] delay_tag[0:1][0:QN_SPAD_RD_LAT-1];
-  reg [1:0] delay_vld[0:QN_SPAD_RD_LAT-1];
   reg [RET_TAG_W-1:0] ret_tag[0:1];
   reg [WORD_W-1:0] ret_word[0:1];
   reg [1:0] ret_vld;
@@ -261,11 +260,8 @@ module qn_dist_rows #(
   integer d;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (d = 0; d < QN_SPAD_RD_LAT; d = d + 1) delay_vld[d] <= 2'b00;
       ret_vld <= 2'b00;
     end else begin
-      delay_vld[0] <= dist_spad_rd_req & spad_dist_rd_gnt;
-      for (d = 1; d < QN_SPAD_RD_LAT; d = d + 1) delay_vld[d] <= delay_vld[d-1];
       ret_vld <= spad_dist_rd_valid;
     end
   end
