@@ -714,6 +714,14 @@ Unit testbenches
        flags. A younger mode A command may complete before an older FC_BWD command, because the
        mode B fence waits for every mode A fence the writeback has been promised, and that is the
        only reordering accepted.
+   * - Writeback tile store
+     - dv/unit/wbt
+     - qn_wb_transpose alone against a C++ transpose of its input rows: wide and combining
+       transposed groups, passed vectors between them, the next group filling the lines the
+       previous one has just read, random en and in_valid gaps, and a full-rate run of
+       back-to-back groups that must leave no gap at the output, at N = 4 and N = 16. A directed
+       test of qn_ram_rf checks write and read back, reads and writes of different words in one
+       cycle, and read data held while re is low
 
 Backward data rate by kernel size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1455,8 +1463,8 @@ arranged to run those side by side:
 * ``make test`` runs its four parts (model, unit testbenches, top level at N = 16 and top level at
   N = 4) at the same time. The N = 16 model is the longest build and starts first, and the unit
   builds and the N = 4 model fill the cores beside it.
-* ``make test-unit`` runs the ten unit testbench builds and runs (array, spad, wb at N = 16 and
-  N = 4, dist at N = 16 and N = 4, vec, dma, cmd, regs) as parallel make jobs. They share no
+* ``make test-unit`` runs the twelve unit testbench builds and runs (array, spad, wb and wbt at
+  N = 16 and N = 4, dist at N = 16 and N = 4, vec, dma, cmd, regs) as parallel make jobs. They share no
   files.
 * ``make test-top-16`` and ``make test-top-4`` (together ``make test-top``) build their model once,
   and dv/tb/run_tests.sh runs the tests of one binary as parallel processes, JOBS at a time, in the
