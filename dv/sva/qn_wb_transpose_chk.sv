@@ -110,6 +110,12 @@ module qn_wb_transpose_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) |bank_collide |-> forward_expected)
   else $error("qn_wb_transpose: unexpected bank read and write of one word");
 
+  // the forwarded word is the last row of the group being read, never a row of the next group
+  a_forward_own_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |bank_collide |-> write_flip_s1 == read_flip && write_line_s1 == '0 && write_phase_s1 == '0)
+  else $error("qn_wb_transpose: bank word of an unread column overwritten");
+
   // verilator lint_on SYNCASYNCNET
 
 endmodule
