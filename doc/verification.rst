@@ -934,6 +934,13 @@ violation but missed setup by 525.8 ps on the same input-to-output path that syn
 Layout of the update unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The fifth run of ``make pnr UNIT=qn_upd`` took the unit after its FP32 units were shared and its
+buffers halved. After global route it had 42,700 cells and 5,578 µm² (40,329 after synthesis),
+worst setup slack +127.7 ps and hold slack +29.9 ps as the flow reports them, and no antenna
+violation. Its detailed routing ran for about half an hour on six threads and was stopped
+unfinished, because CI must not run beside a layout. The runs below are of earlier states of the
+unit.
+
 .. list-table::
    :header-rows: 1
 
