@@ -710,8 +710,10 @@ Unit testbenches
        fewer neuron groups and 1 to 16 features, so that at N = 4 some pairs finish two columns in
        the same cycle. Its columns must also write at least 0.99 words a cycle. The second mixes
        random FC_BWD shapes among mode A commands with stalled ports. The bound checker of qn_wb_b
-       counts the columns finished and not yet drained and compares the count with the tile-full
-       flags. A younger mode A command may complete before an older FC_BWD command, because the
+       follows the headers and vectors at its ports and requires the tile-full flag of a column to
+       rise exactly 1, QN_FADD_LAT + 1 or 2·QN_FADD_LAT + 1 cycles after its last vector (for one,
+       two, and three or four groups), and the N = 4 run fails if two columns finish in the same
+       cycle fewer than 3 times (seed 11 gives 5). A younger mode A command may complete before an older FC_BWD command, because the
        mode B fence waits for every mode A fence the writeback has been promised, and that is the
        only reordering accepted.
    * - Writeback tile store

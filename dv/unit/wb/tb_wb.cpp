@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vqn_wb.h"
+#include "Vqn_wb___024root.h"
 #include "verilated.h"
 
 namespace {
@@ -43,6 +44,7 @@ constexpr int kModeBRegion = 2560;
 constexpr int kModeBSpan = 1400;
 constexpr int kColumnCredits = 2;
 constexpr int kWordCredits = 16;
+constexpr int kBothDoneMin = 3;
 
 constexpr int log2_of(int n) { return n <= 1 ? 0 : 1 + log2_of(n / 2); }
 
@@ -272,6 +274,11 @@ class Bench {
   }
 
   int errors() const { return errors_; }
+
+  // cycles in which both tiles of the mode B buffer were set, counted by the bound checker
+  int both_tiles_done() const {
+    return top_->rootp->qn_wb__DOT__u_b__DOT__u_chk__DOT__same_cycle;
+  }
 
   void dump_state() const {
     std::printf("  descriptors %zu (taken %llu), drains %zu (taken %llu), expected addresses %zu\n",
@@ -1134,9 +1141,15 @@ int main(int argc, char** argv) {
   if (no_gap_rate < 0.99) std::printf("ERROR: mode B column rate not sustained without the gap\n");
   bench.run(4, 4, 4, stalls, 12, b_mixed_no_gap);
 
+  // Only the directed pairs reach this case, so we hold it to a floor below N = 16.
+  int both_done = bench.both_tiles_done();
+  std::printf("mode B columns finished in both tiles in one cycle %d times\n", both_done);
+  bool both_missing = kN < 16 && both_done < kBothDoneMin;
+  if (both_missing) std::printf("ERROR: too few mode B columns finished in the same cycle\n");
+
   bench.report();
   if (bench.errors() || rate < 0.99 || transposed_rate < 0.95 || column_rate < 0.99 ||
-      no_gap_rate < 0.99) {
+      no_gap_rate < 0.99 || both_missing) {
     std::printf("FAIL tb_wb: %d errors\n", bench.errors());
     return 1;
   }
