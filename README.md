@@ -140,7 +140,7 @@ measured yet (see Known issues).
 | The whole CI run took 31 min 20 s against the thirty-minute aim | The mutants step took 905 s, most of it the eqy proof of m24 (814 s beside the other mutants, 108 s alone). A stopped layout process held about 17 GB of memory during that run. The run was not repeated without it. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
-| Some new assertions restate the RTL they check | In qn_wb_transpose_chk the bank read and collision checks follow from the lines that drive them, and in qn_wb_b_chk the flag count checks follow from the other two. They cannot fail first. |
+| Some assertions of qn_wb_transpose_chk restate the RTL they check | Its bank read and collision checks follow from the lines that drive them, so they cannot fail first. The checker also asserts that a forwarded word belongs to the group being read, which they do not imply. |
 | Only the writeback unit testbench runs FC_BWD commands without the distributor's gap | The top-level distributor keeps its gap, so two mode B column completions in one cycle occur in the unit testbench only (directed pairs at N = 4). |
 | rtl/top/qn_top.v has 706 lines of logic against the split rule of about 600 | Nearly all of them are the instances of the units and the nets between them. Every other RTL file is below 500. |
 | The convolution read path of the distributor keeps its own return tag pipe beside the shared grant record of the fully connected and weight-gradient sequencers | Its tag width depends on a stage count set inside qn_dist_conv_path, so moving it needs that count in the include files first. Behaviour is the same either way. |
