@@ -336,15 +336,30 @@ the chain credit that all three share, and merges their outputs.
 A read port serves one sequencer at a time, so qn_dist_read merges the requests by OR. At every
 grant it records which sequencer owns the read, and the record moves along a shift register as
 long as the scratchpad read latency (4 cycles). The valid that returns on a port is passed only to
-the sequencer named in the last stage. Beside the owner, the record carries the read tags of the
-weight-gradient sequencer (kind, flags and index) and of the fully connected sequencer
-(destination and buffer index), and each takes its tag back with the returned word. The tag
-fields load every cycle and are not gated by the grant, which keeps them off the grant path. The
-weight-gradient sequencer also enters its empty-word markers in the record, without a grant, so
-that they leave in item order with its reads. A marker must never meet a grant of another
-sequencer on the same port, and the bound checker asserts this. The convolution path still
-carries its own tags through the read latency. The record also tells qn_dist which sequencer
-still has reads in flight, which is what holds back the first read of the next command.
+the sequencer named in the last stage. Beside the owner, the record carries the read tags of all
+three sequencers, and each takes its tag back with the returned word. The tags are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequencer
+     - Tag fields
+   * - Convolution (qn_dist_rows)
+     - Kind (preload, row, kernel or transposer word), staging buffer, phase, word, last word,
+       transposer row
+   * - Weight-gradient
+     - Kind, flags and index
+   * - Fully connected
+     - Destination and buffer index
+
+The tag fields load every cycle and are not gated by the grant, which keeps them off the grant
+path. A sequencer reads its field only on a return that the owner record gives it. The width of
+the convolution tag follows from the number of staging buffers (CONV_STAGES), so both are kept in
+qn_dist_conv_rec.vh and qn_dist passes the width down as a parameter. The weight-gradient
+sequencer also enters its empty-word markers in the record, without a grant, so that they leave
+in item order with its reads. A marker must never meet a grant of another sequencer on the same
+port, and the bound checker asserts this. The record also tells qn_dist which sequencer still has
+reads in flight, which is what holds back the first read of the next command.
 
 CONV_BWD needs the kernel rotated and channel-transposed, so its row lanes come from a transposer
 (qn_dist_ktrans). For every (ky, kx) it reads the N forward kernel words of the input-channel tile

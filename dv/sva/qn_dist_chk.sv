@@ -2,7 +2,8 @@
 module qn_dist_chk #(
     parameter integer N = 16,
     parameter integer AW = 13,
-    parameter integer TAG_W = 3
+    parameter integer TAG_W = 3,
+    parameter integer RET_TAG_W = 13
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -53,6 +54,10 @@ module qn_dist_chk #(
     input logic [              1:0] cv_rd_req,
     input logic [              1:0] wg_rd_req,
     input logic [              1:0] cv_ret_valid,
+    // only the kind field of port 1 is checked
+    // verilator lint_off UNUSEDSIGNAL
+    input logic [  2*RET_TAG_W-1:0] cv_ret_tag,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [              1:0] wg_ret_valid,
     input logic [              1:0] wg_ret_expect,
     input logic [              1:0] wg_rd_issue,
@@ -83,6 +88,8 @@ module qn_dist_chk #(
     input logic [              1:0] fc_rd_req,
     input logic                     fc_arr_pre_valid
 );
+
+  `include "qn_dist_conv_rec.vh"
 
   logic first_last;
   logic desc_new;
@@ -371,6 +378,13 @@ module qn_dist_chk #(
       (wg_rd_issue & (cv_rd_gnt | fc_rd_gnt)) == 2'b00)
   else $error("qn_dist: two sequencers enter the grant record on one port");
 
+  // Kernel and preload words are read on port 0 only, so that they return in order.
+  a_conv_port1_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      cv_ret_valid[1] |-> cv_ret_tag[RET_TAG_W+CONV_KIND+:CONV_KIND_W] == CONV_KIND_ROW ||
+      cv_ret_tag[RET_TAG_W+CONV_KIND+:CONV_KIND_W] == CONV_KIND_TRANS)
+  else $error("qn_dist: convolution kernel or preload word returned on port 1");
+
   a_wgrad_returns :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) wg_ret_expect == wg_ret_valid)
   else $error("qn_dist: weight-gradient return tags differ from the grant record");
@@ -388,7 +402,8 @@ module qn_dist_chk #(
 endmodule
 
 bind qn_dist qn_dist_chk #(
-    .N    (N),
-    .AW   (AW),
-    .TAG_W(TAG_W)
+    .N        (N),
+    .AW       (AW),
+    .TAG_W    (TAG_W),
+    .RET_TAG_W(CONV_TAG_W)
 ) u_chk (.*);

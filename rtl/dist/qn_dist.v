@@ -86,6 +86,7 @@ module qn_dist #(
   `include "qn_params.vh"
   `include "qn_isa.vh"
   `include "qn_dist_wgrad_rec.vh"
+  `include "qn_dist_conv_rec.vh"
 
   // verilator lint_off UNUSEDSIGNAL
   // observed by the bound checker only
@@ -158,6 +159,8 @@ module qn_dist #(
   wire [         2*AW-1:0] cv_rd_addr;
   wire [              1:0] cv_rd_gnt;
   wire [              1:0] cv_ret_valid;
+  wire [ 2*CONV_TAG_W-1:0] cv_rd_tag;
+  wire [ 2*CONV_TAG_W-1:0] cv_ret_tag;
   wire                     cv_arr_valid;
   wire                     cv_arr_mode;
   wire                     cv_arr_last;
@@ -260,14 +263,16 @@ module qn_dist #(
   wire                     fc_in_flight;
 
   qn_dist_read #(
-      .AW      (AW),
-      .WG_TAG_W(WG_TAG_W),
-      .FC_TAG_W(FC_TAG_W)
+      .AW        (AW),
+      .WG_TAG_W  (WG_TAG_W),
+      .FC_TAG_W  (FC_TAG_W),
+      .CONV_TAG_W(CONV_TAG_W)
   ) u_read (
       .clk               (clk),
       .rst_n             (rst_n),
       .conv_rd_req       (cv_rd_req),
       .conv_rd_addr      (cv_rd_addr),
+      .conv_rd_tag       (cv_rd_tag),
       .wgrad_rd_req      (wg_rd_req),
       .wgrad_rd_addr     (wg_rd_addr),
       .fc_rd_req         (fc_rd_req),
@@ -283,6 +288,7 @@ module qn_dist #(
       .wgrad_rd_gnt      (wg_rd_gnt),
       .fc_rd_gnt         (fc_rd_gnt),
       .conv_ret_valid    (cv_ret_valid),
+      .conv_ret_tag      (cv_ret_tag),
       .wgrad_ret_valid   (wg_ret_valid),
       .fc_ret_valid      (fc_ret_valid),
       .fc_ret_tag        (fc_ret_tag),
@@ -294,11 +300,12 @@ module qn_dist #(
 
   // convolution path
   qn_dist_conv_path #(
-      .N     (N),
-      .AW    (AW),
-      .WORD_W(WORD_W),
-      .CMD_W (CMD_W),
-      .TAG_W (TAG_W)
+      .N        (N),
+      .AW       (AW),
+      .WORD_W   (WORD_W),
+      .CMD_W    (CMD_W),
+      .TAG_W    (TAG_W),
+      .RET_TAG_W(CONV_TAG_W)
   ) u_conv_path (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -309,6 +316,8 @@ module qn_dist #(
       .dist_spad_rd_addr        (cv_rd_addr),
       .spad_dist_rd_gnt         (cv_rd_gnt),
       .spad_dist_rd_valid       (cv_ret_valid),
+      .dist_rd_tag              (cv_rd_tag),
+      .dist_rd_ret_tag          (cv_ret_tag),
       .spad_dist_rd_data        (spad_dist_rd_data),
       .dist_arr_valid           (cv_arr_valid),
       .dist_arr_mode            (cv_arr_mode),

@@ -8,7 +8,8 @@ module qn_dist_conv_path #(
     parameter integer AW = 13,
     parameter integer WORD_W = 256,
     parameter integer CMD_W = 128,
-    parameter integer TAG_W = 3
+    parameter integer TAG_W = 3,
+    parameter integer RET_TAG_W = 13
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,11 +19,13 @@ module qn_dist_conv_path #(
     input wire [TAG_W-1:0] start_tag,
 
     // scratchpad read ports DIST_A0 and DIST_A1
-    output wire [         1:0] dist_spad_rd_req,
-    output wire [    2*AW-1:0] dist_spad_rd_addr,
-    input  wire [         1:0] spad_dist_rd_gnt,
-    input  wire [         1:0] spad_dist_rd_valid,
-    input  wire [2*WORD_W-1:0] spad_dist_rd_data,
+    output wire [            1:0] dist_spad_rd_req,
+    output wire [       2*AW-1:0] dist_spad_rd_addr,
+    input  wire [            1:0] spad_dist_rd_gnt,
+    input  wire [            1:0] spad_dist_rd_valid,
+    input  wire [   2*WORD_W-1:0] spad_dist_rd_data,
+    output wire [2*RET_TAG_W-1:0] dist_rd_tag,
+    input  wire [2*RET_TAG_W-1:0] dist_rd_ret_tag,
 
     // array
     output wire                 dist_arr_valid,
@@ -83,7 +86,6 @@ module qn_dist_conv_path #(
   localparam integer KQ_DEPTH = 8;
   localparam integer KQ_CNT_W = $clog2(KQ_DEPTH + 1);
   localparam [KQ_CNT_W-1:0] KQ_FULL = KQ_DEPTH[KQ_CNT_W-1:0];
-  localparam integer STAGES = 3;
   localparam integer TILE_W = $clog2((1 << QN_F_FC_OUT_W) / N + 1);
 
   // verilator lint_off UNUSEDSIGNAL
@@ -268,10 +270,10 @@ module qn_dist_conv_path #(
   wire [     N+16-1:0] stg_win_valid;
 
   qn_dist_rows #(
-      .N     (N),
-      .AW    (AW),
-      .WORD_W(WORD_W),
-      .STAGES(STAGES)
+      .N        (N),
+      .AW       (AW),
+      .WORD_W   (WORD_W),
+      .RET_TAG_W(RET_TAG_W)
   ) u_rows (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -305,6 +307,8 @@ module qn_dist_conv_path #(
       .spad_dist_rd_gnt  (spad_dist_rd_gnt),
       .spad_dist_rd_valid(spad_dist_rd_valid),
       .spad_dist_rd_data (spad_dist_rd_data),
+      .rd_tag            (dist_rd_tag),
+      .rd_ret_tag        (dist_rd_ret_tag),
       .stg_release       (stg_release),
       .stg_phase         (stg_phase),
       .stg_complete      (stg_complete),

@@ -2,24 +2,26 @@
 // Only one sequencer requests a port at a time, so the requests are merged by OR. At each grant we
 // record the owner of the port and carry the record through the read latency of the scratchpad,
 // and the returning valid goes to the sequencer the record names. The record also carries the read
-// tags of the weight-gradient and fully connected sequencers, which get them back beside the
-// returned words. The weight-gradient sequencer records its empty-word markers here as well.
+// tags of all three sequencers, which get them back beside the returned words. The weight-gradient
+// sequencer records its empty-word markers here as well.
 module qn_dist_read #(
     parameter integer AW = 13,
     parameter integer WG_TAG_W = 11,
-    parameter integer FC_TAG_W = 7
+    parameter integer FC_TAG_W = 7,
+    parameter integer CONV_TAG_W = 13
 ) (
     input wire clk,
     input wire rst_n,
 
     // sequencer requests
-    input wire [           1:0] conv_rd_req,
-    input wire [      2*AW-1:0] conv_rd_addr,
-    input wire [           1:0] wgrad_rd_req,
-    input wire [      2*AW-1:0] wgrad_rd_addr,
-    input wire [           1:0] fc_rd_req,
-    input wire [      2*AW-1:0] fc_rd_addr,
-    input wire [2*FC_TAG_W-1:0] fc_rd_tag,
+    input wire [             1:0] conv_rd_req,
+    input wire [        2*AW-1:0] conv_rd_addr,
+    input wire [2*CONV_TAG_W-1:0] conv_rd_tag,
+    input wire [             1:0] wgrad_rd_req,
+    input wire [        2*AW-1:0] wgrad_rd_addr,
+    input wire [             1:0] fc_rd_req,
+    input wire [        2*AW-1:0] fc_rd_addr,
+    input wire [  2*FC_TAG_W-1:0] fc_rd_tag,
 
     // weight-gradient items leaving the port registers, reads at their grant and markers
     input wire [           1:0] wgrad_issue,
@@ -36,6 +38,7 @@ module qn_dist_read #(
     output wire [1:0] wgrad_rd_gnt,
     output wire [1:0] fc_rd_gnt,
     output wire [1:0] conv_ret_valid,
+    output wire [2*CONV_TAG_W-1:0] conv_ret_tag,
     output wire [1:0] wgrad_ret_valid,
     output wire [1:0] fc_ret_valid,
     output wire [2*FC_TAG_W-1:0] fc_ret_tag,
@@ -100,18 +103,19 @@ module qn_dist_read #(
 
   // Tags are taken every cycle without looking at the grant, to keep the grant off their path. Each
   // sequencer has its own field and reads it only on a return the owner record gives it.
-  localparam integer TAG_RECORD_W = 2 * WG_TAG_W + 2 * FC_TAG_W;
+  localparam integer TAG_RECORD_W = 2 * CONV_TAG_W + 2 * WG_TAG_W + 2 * FC_TAG_W;
 
   reg [TAG_RECORD_W-1:0] tag_record[0:QN_SPAD_RD_LAT-1];
 
   always @(posedge clk) begin
-    tag_record[0] <= {wgrad_rd_tag, fc_rd_tag};
+    tag_record[0] <= {conv_rd_tag, wgrad_rd_tag, fc_rd_tag};
     for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1)
     tag_record[stage] <= tag_record[stage-1];
   end
 
   assign fc_ret_tag = tag_record[QN_SPAD_RD_LAT-1][0+:2*FC_TAG_W];
   assign wgrad_ret_tag = tag_record[QN_SPAD_RD_LAT-1][2*FC_TAG_W+:2*WG_TAG_W];
+  assign conv_ret_tag = tag_record[QN_SPAD_RD_LAT-1][2*FC_TAG_W+2*WG_TAG_W+:2*CONV_TAG_W];
 
   // return steering
   wire [2*OWNER_W-1:0] return_owner = grant_record[QN_SPAD_RD_LAT-1];

@@ -7,7 +7,7 @@ module qn_dist_rows #(
     parameter integer N = 16,
     parameter integer AW = 13,
     parameter integer WORD_W = 256,
-    parameter integer STAGES = 3
+    parameter integer RET_TAG_W = 13
 ) (
     input wire clk,
     input wire rst_n,
@@ -52,6 +52,10 @@ module qn_dist_rows #(
     input  wire [         1:0] spad_dist_rd_valid,
     input  wire [2*WORD_W-1:0] spad_dist_rd_data,
 
+    // read tags, carried through the read latency by qn_dist_read
+    output reg  [2*RET_TAG_W-1:0] rd_tag,
+    input  wire [2*RET_TAG_W-1:0] rd_ret_tag,
+
     // issue side
     input  wire                 stg_release,
     input  wire [          1:0] stg_phase,
@@ -63,39 +67,26 @@ module qn_dist_rows #(
 );
 
   `include "qn_params.vh"
+  `include "qn_dist_conv_rec.vh"
 
   localparam integer LANES = 16;
   localparam integer WINDOW_LANES = N + LANES;
-  localparam integer BUF_W = (STAGES > 1) ? $clog2(STAGES) : 1;
-  localparam integer ENTRIES = STAGES * QN_PHASES;
-  localparam integer USED_W = $clog2(STAGES + 1);
-
-  // tag fields
-  localparam integer T_KIND = 0;
-  localparam integer T_BUF = 2;
-  localparam integer T_PHASE = T_BUF + BUF_W;
-  localparam integer T_WORD = T_PHASE + 2;
-  localparam integer T_LAST_WORD = T_WORD + 2;
-  localparam integer T_ROW = T_LAST_WORD + 1;
-  localparam integer RET_TAG_W = T_ROW + 4;
-  localparam [1:0] KIND_PRE = 2'd0;
-  localparam [1:0] KIND_ROW = 2'd1;
-  localparam [1:0] KIND_KERNEL = 2'd2;
-  localparam [1:0] KIND_TRANS = 2'd3;
-  localparam [BUF_W-1:0] BUF_LAST = STAGES[BUF_W-1:0] - 1'b1;
-  localparam [USED_W-1:0] STAGES_U = STAGES[USED_W-1:0];
+  localparam integer ENTRIES = CONV_STAGES * QN_PHASES;
+  localparam integer USED_W = $clog2(CONV_STAGES + 1);
+  localparam [CONV_BUF_W-1:0] BUF_LAST = CONV_STAGES[CONV_BUF_W-1:0] - 1'b1;
+  localparam [USED_W-1:0] STAGES_U = CONV_STAGES[USED_W-1:0];
 
   // staging ring
-  reg [BUF_W-1:0] write_buffer;
-  reg [BUF_W-1:0] read_buffer;
+  reg [CONV_BUF_W-1:0] write_buffer;
+  reg [CONV_BUF_W-1:0] read_buffer;
   reg [USED_W-1:0] buffers_used;
-  reg [3:0] buf_need[0:STAGES-1];
-  reg [3:0] buf_got[0:STAGES-1];
-  reg [3:0] buf_shift[0:STAGES-1];
+  reg [3:0] buf_need[0:CONV_STAGES-1];
+  reg [3:0] buf_got[0:CONV_STAGES-1];
+  reg [3:0] buf_shift[0:CONV_STAGES-1];
 
   // group being fetched
   reg cur_valid;
-  reg [BUF_W-1:0] cur_buf;
+  reg [CONV_BUF_W-1:0] cur_buf;
   reg [AW-1:0] cur_row_addr;
   reg [AW-1:0] cur_kern_addr;
   reg [4:0] cur_kern_left;
@@ -103,9 +94,7 @@ module qn_dist_rows #(
   reg [2:0] cur_last_word;
 
   // port registers
-  reg [RET_TAG_W-1:0] port_tag[0:1];
-  reg [RET_TAG_W-1:0] delay_tag[0:1][0:QN_SPAD_RD_LAT-1];
-  reg [RET_TAG_W-1:0] ret_tag[0:1];
+  reg [CONV_TAG_W-1:0] ret_tag[0:1];
   reg [WORD_W-1:0] ret_word[0:1];
   reg [1:0] ret_vld;
 
@@ -161,26 +150,26 @@ module qn_dist_rows #(
     end
   endfunction
 
-  function [RET_TAG_W-1:0] row_tag;
-    input [BUF_W-1:0] buffer;
+  function [CONV_TAG_W-1:0] row_tag;
+    input [CONV_BUF_W-1:0] buffer;
     input [3:0] pick;
     input [2:0] last_word;
     begin
-      row_tag = {RET_TAG_W{1'b0}};
-      row_tag[T_KIND+:2] = KIND_ROW;
-      row_tag[T_BUF+:BUF_W] = buffer;
-      row_tag[T_PHASE+:2] = pick[3:2];
-      row_tag[T_WORD+:2] = pick[1:0];
-      row_tag[T_LAST_WORD] = last_word[pick[1:0]];
+      row_tag = {CONV_TAG_W{1'b0}};
+      row_tag[CONV_KIND+:CONV_KIND_W] = CONV_KIND_ROW;
+      row_tag[CONV_BUF+:CONV_BUF_W] = buffer;
+      row_tag[CONV_PHASE+:2] = pick[3:2];
+      row_tag[CONV_WORD+:2] = pick[1:0];
+      row_tag[CONV_LAST_WORD] = last_word[pick[1:0]];
     end
   endfunction
 
-  function [RET_TAG_W-1:0] trans_tag;
+  function [CONV_TAG_W-1:0] trans_tag;
     input [3:0] row;
     begin
-      trans_tag = {RET_TAG_W{1'b0}};
-      trans_tag[T_KIND+:2] = KIND_TRANS;
-      trans_tag[T_ROW+:4] = row;
+      trans_tag = {CONV_TAG_W{1'b0}};
+      trans_tag[CONV_KIND+:CONV_KIND_W] = CONV_KIND_TRANS;
+      trans_tag[CONV_ROW+:4] = row;
     end
   endfunction
 
@@ -193,19 +182,19 @@ module qn_dist_rows #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid <= 1'b0;
-      write_buffer <= {BUF_W{1'b0}};
-      read_buffer <= {BUF_W{1'b0}};
+      write_buffer <= {CONV_BUF_W{1'b0}};
+      read_buffer <= {CONV_BUF_W{1'b0}};
       buffers_used <= {USED_W{1'b0}};
       dist_spad_rd_req <= 2'b00;
     end else begin
       if (grp_take) begin
         cur_valid <= 1'b1;
-        write_buffer <= (write_buffer == BUF_LAST) ? {BUF_W{1'b0}} : write_buffer + 1'b1;
+        write_buffer <= (write_buffer == BUF_LAST) ? {CONV_BUF_W{1'b0}} : write_buffer + 1'b1;
       end else if (cur_valid && pending_next == 16'd0 && kern_left_next == 5'd0) begin
         cur_valid <= 1'b0;
       end
       if (stg_release)
-        read_buffer <= (read_buffer == BUF_LAST) ? {BUF_W{1'b0}} : read_buffer + 1'b1;
+        read_buffer <= (read_buffer == BUF_LAST) ? {CONV_BUF_W{1'b0}} : read_buffer + 1'b1;
       if (grp_take && !stg_release) buffers_used <= buffers_used + 1'b1;
       else if (!grp_take && stg_release) buffers_used <= buffers_used - 1'b1;
       if (port_free[0]) dist_spad_rd_req[0] <= tr_req[0] || pre_req || port0_kernel || port0_row;
@@ -232,32 +221,31 @@ module qn_dist_rows #(
     if (port_free[0]) begin
       if (tr_req[0]) begin
         dist_spad_rd_addr[0+:AW] <= tr_addr[0+:AW];
-        port_tag[0] <= trans_tag(tr_row[0+:4]);
+        rd_tag[0+:RET_TAG_W] <= trans_tag(tr_row[0+:4]);
       end else if (pre_req) begin
         dist_spad_rd_addr[0+:AW] <= pre_addr;
-        port_tag[0] <= {{(RET_TAG_W - 2) {1'b0}}, KIND_PRE};
+        rd_tag[0+:RET_TAG_W] <= {{(CONV_TAG_W - CONV_KIND_W) {1'b0}}, CONV_KIND_PRE};
       end else if (port0_kernel) begin
         dist_spad_rd_addr[0+:AW] <= cur_kern_addr;
-        port_tag[0] <= {{(RET_TAG_W - 2) {1'b0}}, KIND_KERNEL};
+        rd_tag[0+:RET_TAG_W] <= {{(CONV_TAG_W - CONV_KIND_W) {1'b0}}, CONV_KIND_KERNEL};
       end else begin
         dist_spad_rd_addr[0+:AW] <= row_word_addr(cur_row_addr, cst_row_words, pick_hi);
-        port_tag[0] <= row_tag(cur_buf, pick_hi, cur_last_word);
+        rd_tag[0+:RET_TAG_W] <= row_tag(cur_buf, pick_hi, cur_last_word);
       end
     end
     if (port_free[1]) begin
       if (tr_req[1]) begin
         dist_spad_rd_addr[AW+:AW] <= tr_addr[AW+:AW];
-        port_tag[1] <= trans_tag(tr_row[4+:4]);
+        rd_tag[RET_TAG_W+:RET_TAG_W] <= trans_tag(tr_row[4+:4]);
       end else begin
         dist_spad_rd_addr[AW+:AW] <= row_word_addr(cur_row_addr, cst_row_words, pick_lo);
-        port_tag[1] <= row_tag(cur_buf, pick_lo, cur_last_word);
+        rd_tag[RET_TAG_W+:RET_TAG_W] <= row_tag(cur_buf, pick_lo, cur_last_word);
       end
     end
   end
 
-  // return tags follow the grants by the read latency
+  // returned words and their tags
   integer q;
-  integer d;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ret_vld <= 2'b00;
@@ -268,16 +256,16 @@ module qn_dist_rows #(
 
   always @(posedge clk) begin
     for (q = 0; q < 2; q = q + 1) begin
-      delay_tag[q][0] <= port_tag[q];
-      for (d = 1; d < QN_SPAD_RD_LAT; d = d + 1) delay_tag[q][d] <= delay_tag[q][d-1];
-      ret_tag[q]  <= delay_tag[q][QN_SPAD_RD_LAT-1];
+      ret_tag[q]  <= rd_ret_tag[q*RET_TAG_W+:RET_TAG_W];
       ret_word[q] <= spad_dist_rd_data[q*WORD_W+:WORD_W];
     end
   end
 
   // kernel words and transposer returns
-  wire ret_row0 = ret_vld[0] && ret_tag[0][T_KIND+:2] == KIND_ROW;
-  wire ret_row1 = ret_vld[1] && ret_tag[1][T_KIND+:2] == KIND_ROW;
+  wire [CONV_KIND_W-1:0] ret_kind0 = rd_ret_tag[CONV_KIND+:CONV_KIND_W];
+  wire [CONV_KIND_W-1:0] ret_kind1 = rd_ret_tag[RET_TAG_W+CONV_KIND+:CONV_KIND_W];
+  wire ret_row0 = ret_vld[0] && ret_tag[0][CONV_KIND+:CONV_KIND_W] == CONV_KIND_ROW;
+  wire ret_row1 = ret_vld[1] && ret_tag[1][CONV_KIND+:CONV_KIND_W] == CONV_KIND_ROW;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,36 +273,32 @@ module qn_dist_rows #(
       pre_ret_valid <= 1'b0;
       tr_ret_valid <= 2'b00;
     end else begin
-      kern_push <= spad_dist_rd_valid[0] &&
-          delay_tag[0][QN_SPAD_RD_LAT-1][T_KIND+:2] == KIND_KERNEL;
-      pre_ret_valid <= spad_dist_rd_valid[0] &&
-          delay_tag[0][QN_SPAD_RD_LAT-1][T_KIND+:2] == KIND_PRE;
-      tr_ret_valid[0] <= spad_dist_rd_valid[0] &&
-          delay_tag[0][QN_SPAD_RD_LAT-1][T_KIND+:2] == KIND_TRANS;
-      tr_ret_valid[1] <= spad_dist_rd_valid[1] &&
-          delay_tag[1][QN_SPAD_RD_LAT-1][T_KIND+:2] == KIND_TRANS;
+      kern_push <= spad_dist_rd_valid[0] && ret_kind0 == CONV_KIND_KERNEL;
+      pre_ret_valid <= spad_dist_rd_valid[0] && ret_kind0 == CONV_KIND_PRE;
+      tr_ret_valid[0] <= spad_dist_rd_valid[0] && ret_kind0 == CONV_KIND_TRANS;
+      tr_ret_valid[1] <= spad_dist_rd_valid[1] && ret_kind1 == CONV_KIND_TRANS;
     end
   end
 
   assign kern_data  = ret_word[0];
-  assign tr_ret_row = {ret_tag[1][T_ROW+:4], ret_tag[0][T_ROW+:4]};
+  assign tr_ret_row = {ret_tag[1][CONV_ROW+:4], ret_tag[0][CONV_ROW+:4]};
   assign ret_data   = {ret_word[1], ret_word[0]};
 
   // rotate returned words by the block shift
-  wire [ BUF_W-1:0] ret_buf0 = ret_tag[0][T_BUF+:BUF_W];
-  wire [ BUF_W-1:0] ret_buf1 = ret_tag[1][T_BUF+:BUF_W];
-  wire [       3:0] shift0 = buf_shift[ret_buf0];
-  wire [       3:0] shift1 = buf_shift[ret_buf1];
-  wire [WORD_W-1:0] rotated0;
-  wire [WORD_W-1:0] rotated1;
-  wire [      15:0] mask0 = ret_tag[0][T_LAST_WORD] ? cst_last_mask : 16'hFFFF;
-  wire [      15:0] mask1 = ret_tag[1][T_LAST_WORD] ? cst_last_mask : 16'hFFFF;
-  wire [      15:0] rotated_valid0;
-  wire [      15:0] rotated_valid1;
-  wire [       5:0] position0 = {ret_tag[0][T_WORD+:2], 4'd0} - {2'b00, shift0};
-  wire [       5:0] position1 = {ret_tag[1][T_WORD+:2], 4'd0} - {2'b00, shift1};
-  wire [ BUF_W+1:0] entry0 = {ret_buf0, ret_tag[0][T_PHASE+:2]};
-  wire [ BUF_W+1:0] entry1 = {ret_buf1, ret_tag[1][T_PHASE+:2]};
+  wire [CONV_BUF_W-1:0] ret_buf0 = ret_tag[0][CONV_BUF+:CONV_BUF_W];
+  wire [CONV_BUF_W-1:0] ret_buf1 = ret_tag[1][CONV_BUF+:CONV_BUF_W];
+  wire [           3:0] shift0 = buf_shift[ret_buf0];
+  wire [           3:0] shift1 = buf_shift[ret_buf1];
+  wire [    WORD_W-1:0] rotated0;
+  wire [    WORD_W-1:0] rotated1;
+  wire [          15:0] mask0 = ret_tag[0][CONV_LAST_WORD] ? cst_last_mask : 16'hFFFF;
+  wire [          15:0] mask1 = ret_tag[1][CONV_LAST_WORD] ? cst_last_mask : 16'hFFFF;
+  wire [          15:0] rotated_valid0;
+  wire [          15:0] rotated_valid1;
+  wire [           5:0] position0 = {ret_tag[0][CONV_WORD+:2], 4'd0} - {2'b00, shift0};
+  wire [           5:0] position1 = {ret_tag[1][CONV_WORD+:2], 4'd0} - {2'b00, shift1};
+  wire [CONV_BUF_W+1:0] entry0 = {ret_buf0, ret_tag[0][CONV_PHASE+:2]};
+  wire [CONV_BUF_W+1:0] entry1 = {ret_buf1, ret_tag[1][CONV_PHASE+:2]};
 
   genvar gr;
   generate
@@ -340,8 +324,8 @@ module qn_dist_rows #(
   genvar gl;
   generate
     for (ge = 0; ge < ENTRIES; ge = ge + 1) begin : g_entry
-      localparam [BUF_W+1:0] ENTRY = ge[BUF_W+1:0];
-      localparam [BUF_W-1:0] ENTRY_BUF = ENTRY[BUF_W+1:2];
+      localparam [CONV_BUF_W+1:0] ENTRY = ge[CONV_BUF_W+1:0];
+      localparam [CONV_BUF_W-1:0] ENTRY_BUF = ENTRY[CONV_BUF_W+1:2];
       wire hit0 = ret_row0 && (entry0 == ENTRY);
       wire hit1 = ret_row1 && (entry1 == ENTRY);
       wire clear = grp_take && (write_buffer == ENTRY_BUF);
@@ -376,8 +360,8 @@ module qn_dist_rows #(
   // returned row words per buffer
   genvar gb;
   generate
-    for (gb = 0; gb < STAGES; gb = gb + 1) begin : g_count
-      localparam [BUF_W-1:0] BUF = gb[BUF_W-1:0];
+    for (gb = 0; gb < CONV_STAGES; gb = gb + 1) begin : g_count
+      localparam [CONV_BUF_W-1:0] BUF = gb[CONV_BUF_W-1:0];
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) buf_got[gb] <= 4'd0;
         else if (grp_take && write_buffer == BUF) buf_got[gb] <= 4'd0;

@@ -143,4 +143,3 @@ measured yet (see Known issues).
 | Some new assertions restate the RTL they check | In qn_wb_transpose_chk the bank read and collision checks follow from the lines that drive them, and in qn_wb_b_chk the flag count checks follow from the other two. They cannot fail first. |
 | Only the writeback unit testbench runs FC_BWD commands without the distributor's gap | The top-level distributor keeps its gap, so two mode B column completions in one cycle occur in the unit testbench only (directed pairs at N = 4). |
 | rtl/top/qn_top.v has 706 lines of logic against the split rule of about 600 | Nearly all of them are the instances of the units and the nets between them. Every other RTL file is below 500. |
-| The convolution read path of the distributor keeps its own return tag pipe beside the shared grant record of the fully connected and weight-gradient sequencers | Its tag width depends on a stage count set inside qn_dist_conv_path, so moving it needs that count in the include files first. Behaviour is the same either way. |
