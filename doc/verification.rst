@@ -939,8 +939,8 @@ Layout of the update unit
 The fifth run of ``make pnr UNIT=qn_upd`` took the unit after its FP32 units were shared and its
 buffers halved. After global route it had 42,700 cells and 5,578 µm² (40,329 after synthesis),
 worst setup slack +127.7 ps and hold slack +29.9 ps as the flow reports them, and no antenna
-violation. Its detailed routing ran for about half an hour on six threads and was stopped
-unfinished, because CI must not run beside a layout. The runs below are of earlier states of the
+violation. Its detailed routing left 8,571 violations after the first pass (14 minutes on six
+threads, 12.3 GB peak) and was stopped in the second, because CI must not run beside a layout. The runs below are of earlier states of the
 unit.
 
 .. list-table::
