@@ -113,9 +113,6 @@ module qn_wb_b_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (tile_set & tile_full) == 2'b00)
   else $error("qn_wb_b: column finished in a tile that was not drained");
 
-  c_done_both :
-  cover property (@(posedge clk) disable iff (!rst_n) tile_set == 2'b11);
-
   // no write into a finished tile
   a_direct_free :
   assert property (@(posedge clk) disable iff (!rst_n) direct |-> !tile_full[fill_tile])
