@@ -133,13 +133,7 @@ module qn_wb_b #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // fill side
-  localparam integer SLOTS = 2 * FEATS;
-
-  wire [SLOTS*VEC_W-1:0] tile;
-  // only the group adders below N = 16 read the upper pairs
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SLOTS*VEC_W-1:0] upper;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [VEC_W-1:0] tile[0:2*FEATS-1];
   reg  [      1:0] tile_full;
   reg              fill_tile;
   reg  [      3:0] fill_feat;
@@ -157,6 +151,7 @@ module qn_wb_b #(
   // write has landed.
   // verilator lint_off UNUSEDSIGNAL
   // holds T2 with four groups, so unused for N = 16
+  reg [VEC_W-1:0] upper[0:2*FEATS-1];
   // verilator lint_on UNUSEDSIGNAL
   wire            add1_in = arr_wb_b_valid && (fill_group == 2'd1 || fill_group == 2'd3 ||
       (fill_group == 2'd2 && fill_groups == 2'd2));
@@ -183,14 +178,14 @@ module qn_wb_b #(
             .clk    (clk),
             .en     (1'b1),
             .in_a   (arr_wb_b_data[lane*32+:32]),
-            .in_b   ((fill_group == 2'd1) ? tile[fill_slot*VEC_W+lane*32+:32] :
-                     (fill_group == 2'd3) ? upper[fill_slot*VEC_W+lane*32+:32] : NEG_ZERO),
+            .in_b   ((fill_group == 2'd1) ? tile[fill_slot][lane*32+:32] :
+                     (fill_group == 2'd3) ? upper[fill_slot][lane*32+:32] : NEG_ZERO),
             .out_sum(add1_sum[lane*32+:32])
         );
         qn_fp_add u_add2 (
             .clk    (clk),
             .en     (1'b1),
-            .in_a   (tile[add1_out_tag[ADD_SLOT+:SLOT_W]*VEC_W+lane*32+:32]),
+            .in_a   (tile[add1_out_tag[ADD_SLOT+:SLOT_W]][lane*32+:32]),
             .in_b   (add1_sum[lane*32+:32]),
             .out_sum(add2_sum[lane*32+:32])
         );
@@ -222,29 +217,13 @@ module qn_wb_b #(
     end
   end
 
-  // Tile and upper pair slots. The drain reads 16 slots in one cycle and up to three sources write
-  // in one cycle, so every slot is a register of its own.
-  wire upper_write = arr_wb_b_valid && fill_group == 2'd2 && fill_groups == 2'd3;
-
-  genvar slot;
-  generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      localparam [SLOT_W-1:0] SLOT_ID = slot;
-
-      reg [VEC_W-1:0] tile_vec;
-      reg [VEC_W-1:0] upper_vec;
-
-      always @(posedge clk) begin
-        if (add2_out && add2_out_tag[ADD_SLOT+:SLOT_W] == SLOT_ID) tile_vec <= add2_sum;
-        else if (add1_to_lower && add1_out_tag[ADD_SLOT+:SLOT_W] == SLOT_ID) tile_vec <= add1_sum;
-        else if (direct && fill_slot == SLOT_ID) tile_vec <= arr_wb_b_data;
-        if (upper_write && fill_slot == SLOT_ID) upper_vec <= arr_wb_b_data;
-      end
-
-      assign tile[slot*VEC_W+:VEC_W]  = tile_vec;
-      assign upper[slot*VEC_W+:VEC_W] = upper_vec;
-    end
-  endgenerate
+  always @(posedge clk) begin
+    if (direct) tile[fill_slot] <= arr_wb_b_data;
+    if (arr_wb_b_valid && fill_group == 2'd2 && fill_groups == 2'd3)
+      upper[fill_slot] <= arr_wb_b_data;
+    if (add1_to_lower) tile[add1_out_tag[ADD_SLOT+:SLOT_W]] <= add1_sum;
+    if (add2_out) tile[add2_out_tag[ADD_SLOT+:SLOT_W]] <= add2_sum;
+  end
 
   // Each source sets the flag of the tile it names, because a column that ends in the group adders
   // and a younger column with fewer groups can finish in the same cycle or ahead of it.
@@ -365,12 +344,11 @@ module qn_wb_b #(
       if (d_fp32) begin
         if (feat < 8) begin
           word_vals[feat*32+:32] =
-              tile[{drain_tile, drain_half, feat[2:0]}*VEC_W+drain_col[$clog2(N)-1:0]*32+:32];
+              tile[{drain_tile, drain_half, feat[2:0]}][drain_col[$clog2(N)-1:0]*32+:32];
           word_on[feat] = {1'b0, drain_half, feat[2:0]} < d_feats;
         end
       end else begin
-        word_vals[feat*32+:32] =
-            tile[{drain_tile, feat[3:0]}*VEC_W+drain_col[$clog2(N)-1:0]*32+:32];
+        word_vals[feat*32+:32] = tile[{drain_tile, feat[3:0]}][drain_col[$clog2(N)-1:0]*32+:32];
         word_on[feat] = feat[4:0] < d_feats;
       end
     end
