@@ -143,3 +143,4 @@ measured yet (see Known issues).
 | Some assertions of qn_wb_transpose_chk restate the RTL they check | Its bank read and collision checks follow from the lines that drive them, so they cannot fail first. The checker also asserts that a forwarded word belongs to the group being read, which they do not imply. |
 | Only the writeback unit testbench runs FC_BWD commands without the distributor's gap | The top-level distributor keeps its gap, so two mode B column completions in one cycle occur in the unit testbench only (directed pairs at N = 4). |
 | rtl/top/qn_top.v has 706 lines of logic against the split rule of about 600 | Nearly all of them are the instances of the units and the nets between them. Every other RTL file is below 500. |
+| The mode B tile slots of qn_wb_b (16 kbit at N = 16) are still an array that Yosys infers as a memory, so `make synth UNIT=qn_wb` and `UNIT=qn_top` at N = 16 stop at the 4,096-bit limit | Every slot is read in the same cycle, so they must be registers. Written as per-slot registers with variable part-selects, the unit tests passed, but the elaboration of the m13 miter alone took 13 minutes and the proof passed its 30-minute limit, so the change was taken back. A register form with explicit slot multiplexers is the next step. |
