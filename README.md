@@ -130,7 +130,7 @@ measured yet (see Known issues).
 | --- | --- |
 | CONV_BWD with K ≥ 12 runs at less than half the CONV_FWD rate (23.5% against 53.2% at K = 12, 16-channel 32×32 layer, N = 16, distributor testbench) | From K = 12 on the kernel transposer moves one output channel a unit and needs N scratchpad reads for every kernel word, which the two read ports cannot give in the four cycles the word is used. Without stalls CONV_BWD comes within two points of CONV_FWD up to K = 8, and K = 9 reaches 87% of it. |
 | A last CONV_WGRAD pass of more than N slots that is not a multiple of N runs as two blocks, and each sweeps the map with one term per slot every four cycles (3 input channels at K = 3: 0.187 of the array rate at N = 16, slower than K = 5) | The order of the specification needs such a pass in phases, and the writeback's transposed descriptor has one column count for every phase, so one block cannot describe it. Giving the descriptor a last-phase column count would make it one sweep with the same order (doc/microarchitecture.rst, Rate of ragged passes). The 16-channel 3×3 layer has no such pass at N = 16. |
-| `make synth UNIT=qn_top ARRAY_DIM=16`, `make synth UNIT=qn_wb` and `make synth UNIT=qn_dist` have no results on this release | The flow's memory limit is back at 4,096 bits, and every store above it is in a macro or written as registers. The qn_dist run with the new stores was killed in ABC after 81 minutes (8.3 GB). A qn_top run at N = 4 on the RTL before this release's macro changes synthesized (837,874 cells) in about two hours on the shared machine, and its timing step did not finish. No paths between units have been timed. |
+| `make synth UNIT=qn_top ARRAY_DIM=16`, `make synth UNIT=qn_wb` and `make synth UNIT=qn_dist` have no results on this release | The flow's memory limit is back at 4,096 bits, and every store above it is in a macro or written as registers except the mode B tile slots (below). The qn_dist run with the new stores was killed in ABC after 81 minutes (8.3 GB). A qn_top run at N = 4 on the RTL before this release's macro changes synthesized (837,874 cells) in about two hours on the shared machine, and its timing step did not finish. No paths between units have been timed. |
 | qn_spad misses 533 MHz at unit level (−671 ps, rd_addr through the bank hash, the arbiters and the grant OR to rd_gnt) | The path runs from an input port to an output port against two half-cycle port budgets. Summing the synthesized requester logic around it gives a full-cycle path of 1,534 ps for the convolution read port (+342 ps before wires), but it has not been timed at the top level. |
 | The writeback array path stalls on one combinational enable that reaches every register of its combine adders (about 10,000 flop enables at N = 16) | An estimate from the RTL gives 16 gate levels and a four-level buffer tree, about 0.8 to 0.9 ns of the 1.876 ns period, so no skid buffers were added. qn_wb has no synthesis result to confirm it. |
 | Only qn_regs has been laid out to the end | The update unit after its area cut went through global route at 42,700 cells and 5,578 µm² with setup slack +127.7 ps and hold slack +29.9 ps, and its detailed routing was stopped in its second pass before CI (8,571 violations after the first, 12.3 GB peak). The other units are above 60,000 cells or carry macros and were not started, and qn_vec (273,924 cells at the previous synthesis) will need to be laid out as its sub-units. |
