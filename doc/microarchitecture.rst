@@ -177,6 +177,11 @@ include the module's control logic and output registers.
        which Yosys turns into registers.
      - 3,191 µm²
 
+One array above the limit is left. The mode B tile slots of qn_wb_b (32 × 512 = 16,384 bits at
+N = 16, 4,096 at N = 4) are read 16 slots at a time and must be registers, but they are still
+written as an array, so Yosys infers a memory and the flow stops qn_wb and qn_top at N = 16. A
+register form with variable part-selects made the m13 miter of the writeback too slow to prove.
+
 The sigmoid coefficients are constants and synthesize to logic. qn_vec_sigmoid looks each power up
 in a 32-word table of its own, because Yosys turns a constant table into a ROM cell, and the flow
 counts a ROM of the whole 224-bit row (5,760 bits after constant columns are removed) against the
