@@ -111,8 +111,8 @@ measured yet (see Known issues).
 | Writeback transpose tile store in 16 skewed register-file banks (4 at N = 4) against a C++ transpose: wide, combining and passed groups, a group filling while the previous one is read, random stalls | pass at N = 16 and N = 4, back-to-back groups with no gap (272 vectors in 272 cycles at N = 16) | `make test-unit` (unit-wbt-16, unit-wbt-4) |
 | Random single commands on the distributor testbench (K up to 16, COUT up to 64, IN and OUT up to 1,024, OUTER with and without ACC) under five stall profiles | 1,120 runs at N = 4 and N = 16 pass | `dv/unit/dist/sweep.py` on the binary of `make test-unit` |
 | Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4), the harness setting the reset synchronizers released at time 0 | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
-| Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100% (2,137 of 2,137, 19 excluded with reasons in dv/cov/exclusions.txt), branches 100% (630 of 630), 32 of 32 cover points hit | `make coverage` |
-| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | 8 min 51 s and 31 min 20 s, every step passed (memory was short during the run, see Known issues) | `make ci` |
+| Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100.0% (2,179 of 2,180, 19 excluded with reasons in dv/cov/exclusions.txt), branches 99.8% (645 of 646), 32 of 32 cover points hit | `make coverage` |
+| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 37 s, elab 75 s, test 403 s (8 min 35 s together), coverage 280 s, formal 279 s. The whole run was not repeated after its last fixes (see the verification plan, CI) | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Register file on ASAP7 at 533 MHz, laid out alone | 5,066 cells, 615 µm², every net routed with 0 router DRC violations. Setup slack +406.8 ps (WC) and +697.7 ps (BC), hold slack +64.0 ps (WC) and +34.2 ps (BC) | `make pnr UNIT=qn_regs` |
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
@@ -137,7 +137,7 @@ measured yet (see Known issues).
 | The gate-level checks have run on the synthesized netlist of the update unit only, with zero delay | `make gls UNIT=qn_top ARRAY_DIM=4` exists, with models of every SRAM macro, but on the 837,874-cell N = 4 netlist Icarus was killed at about 12 GB and the flattening for Verilator passed 15 GB on the 23 GB machine. The X-start testbench passes on the RTL, and the macro models pass six top-level tests with the qn_spad netlist. Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | No proved bound on a whole committed COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 does not decide the PASS_TWO deadline of the COMMIT length harness, even for one table entry, so the bound of 345 cycles for one entry stays in the `long` target. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
-| The whole CI run took 31 min 20 s against the thirty-minute aim | The mutants step took 905 s, most of it the eqy proof of m24 (814 s beside the other mutants, 108 s alone). A stopped layout process held about 17 GB of memory during that run. The run was not repeated without it. |
+| No single CI run of this release went through every step | The last full run passed lint, elab, test and coverage and failed at formal, because the COMMIT length proof did not read the two new files of the update unit. After that fix formal passed on a clean clone, and the mutant run was stopped at m13, whose miter had slowed past its limit with a register form of the mode B tile slots. That change was taken back and m13 was proved again alone. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
 | Some assertions of qn_wb_transpose_chk restate the RTL they check | Its bank read and collision checks follow from the lines that drive them, so they cannot fail first. The checker also asserts that a forwarded word belongs to the group being read, which they do not imply. |
