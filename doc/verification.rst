@@ -1572,10 +1572,13 @@ again alone (``dv/mutants/run.sh m11 m24``), see below, and the rest of the tabl
 The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, m24 proved
 equivalent by eqy in 108 s.
 
-The run below is the latest, made with ``bash .ci/run`` on a clean clone, CI=true and an empty
-HOME, on 8 cores. A stopped layout process held about 17 GB of the 23 GB of memory during the run
-until it was killed for memory near its end, so the figures are on the slow side. Every step
-passed.
+The figures below come from the runs of this release on a clean clone with CI=true and an empty
+HOME, on 8 cores with nothing else running. The full ``bash .ci/run`` passed lint, elab, test and
+coverage and failed at formal, because the COMMIT length proof did not read the two new files of
+the update unit. After that fix, formal and mutants ran again on a new clone. The mutant run was
+stopped at m13, whose miter took 13 minutes to elaborate with a register form of the mode B tile
+slots and would have passed its 30-minute limit. That change was taken back, and the m13 proof then
+elaborated in 32 seconds. The full run was not repeated, so the mutants step has no time here.
 
 .. list-table::
    :header-rows: 1
@@ -1585,29 +1588,25 @@ passed.
      - Wall clock
    * - lint
      - ``make lint``
-     - 38 s
+     - 37 s
    * - elab
      - ``make elab``
-     - 99 s
-   * - test (model, unit testbenches, 66 processes at N = 16 and 31 at N = 4)
+     - 75 s
+   * - test (model, 12 unit testbenches, 68 processes at N = 16 and 33 at N = 4)
      - ``make test``
-     - 394 s
-   * - coverage (38 processes at N = 4 on the instrumented model)
+     - 403 s
+   * - coverage (N = 4 on the instrumented model)
      - ``make coverage``
-     - 241 s
-   * - formal (10 tasks)
+     - 280 s
+   * - formal (13 tasks)
      - ``make formal``
-     - 196 s
-   * - mutants (26 killed, m13 and m24 proved, 2 waived; the eqy proof of m24 took 814 s)
+     - 279 s
+   * - mutants
      - ``make mutants``
-     - 905 s
-   * - whole run
-     - ``bash .ci/run``
-     - 31 min 20 s
+     - not measured
 
-lint, elab and test took 8 min 51 s together, within the ten-minute aim. The whole run took 31 min
-20 s against the thirty-minute aim. The mutants step is the longest, and its long pole is the eqy
-proof of m24, which took 108 s alone and 814 s beside the other mutants in this run.
+lint, elab and test took 8 min 35 s together, within the ten-minute aim. The previous release's
+whole run took 31 min 20 s, with 905 s of mutants.
 
 Time of lint, elab and test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
