@@ -55,6 +55,16 @@ VFLAGS += --coverage-line --coverage-user -Mdir $(OBJ)
 RUN_ARGS += +coverage_dir=$(COV_DIR)
 endif
 
+# conv_wgrad_ragged_random runs in the default list at N = 4 and in the long list at N = 16, to
+# keep the N = 16 list short.
+ifeq ($(ARRAY_DIM),4)
+WGRAD_RAGGED_TESTS := conv_wgrad_ragged conv_wgrad_ragged_random
+WGRAD_RAGGED_LONG :=
+else
+WGRAD_RAGGED_TESTS := conv_wgrad_ragged
+WGRAD_RAGGED_LONG := conv_wgrad_ragged_random
+endif
+
 # Longest first, so the short tests fill the cores behind them. NAME/N runs a test as N
 # processes, each taking every Nth case of its list (+shard=K/N).
 DEFAULT_TESTS := conv_layer review_commit_late_fault step_conv conv_random/3 \
@@ -62,7 +72,7 @@ DEFAULT_TESTS := conv_layer review_commit_late_fault step_conv conv_random/3 \
   stream_faults_c stream_faults_d stream_case_fault_in_pending_step stream_faults_a \
   stream_faults_b stream_reset_a stream_memory_b stream_case_load_error_in_step \
   stream_case_store_error_in_step stream_case_partial_overlap stream_case_mixed_responses \
-  corner_reset_commit soft_reset hard_reset conv_wgrad outer \
+  corner_reset_commit soft_reset hard_reset conv_wgrad $(WGRAD_RAGGED_TESTS) outer \
   corner_kernel_map review_soft_reset_queue review_loss_scale review_fetch_room fc_bwd \
   corner_mode_switch malformed fc_fwd conv_fwd_fp32 step_fc regs_perf corner_slverr_weight_wb \
   corner_commit_table axi_errors mode_switch mode_switch_fc corner_loss_scale_limits regs_held \
@@ -71,7 +81,7 @@ DEFAULT_TESTS := conv_layer review_commit_late_fault step_conv conv_random/3 \
   skip_latency_wgrad review_first_fault review_tail_move_in_flight review_base_move_in_flight \
   regs_read_setup regs_read_access checker_sanity
 LONG_TESTS := conv_layer_long sigmoid_sweep util_step train200 perf_conv_bwd_large_k perf_conv_wgrad \
-  perf_fc_step stream_soak stream_soak_step_errors stream_soak_reset
+  perf_fc_step stream_soak stream_soak_step_errors stream_soak_reset $(WGRAD_RAGGED_LONG)
 
 .PHONY: build run tests long selftest modelcheck clean
 
