@@ -623,27 +623,35 @@ reduced in position order like a full pass, and only a last pass of at most N sl
 the four phases (interface specification, Convolution weight gradient). We call the last pass
 ragged when it holds more than N slots and not a multiple of N. For example, 3 input channels at
 K = 3 give one pass of 27 slots at N = 16, and a full pass and one of 11 slots at N = 4, while
-24 channels at K = 3 give 216 = 3·64 + 24 slots at N = 16.
+24 channels at K = 3 give 216 = 3·64 + 24 slots at N = 16. At N = 4 an even K never gives a
+ragged pass, because S is then a multiple of 4.
 
 conv_wgrad_ragged (dv/tb/tests_wgrad_ragged.cpp) runs a directed list chosen for the build's N.
 At N = 16 it holds S = 17, 18, 27, 45, 50, 63, 88, 152 and 216, and at N = 4 last passes of 5, 6,
 9, 10, 11, 13, 14 and 15 slots. Both lists have COUT 16 and COUT off the 16-channel tile (7, 18,
 20, 21 and 36), cases with and without ACC, maps from 8×8 to 32×32, and a 32-row map in four bands
 of 8 output rows chained with ACC, as step_conv does. A split last pass and one of whole blocks are
-kept as controls. conv_wgrad_ragged_random draws twelve shapes (K 1 to 6, CIN 1 to 48, COUT 1 to
-40, maps up to 32×32, random padding, edges, ACC and bands), throws away four in five of the
-shapes whose last pass is not ragged, and draws the AXI latencies and stall rates anew for every
-case.
+kept as controls. The last two cases at each N are streamed: their loads, commands and stores go
+into the ring together, so a command with ACC reads C right behind the command that wrote it, and
+a case of one band runs twice. conv_wgrad_ragged_random draws twelve shapes (K 1 to 6, CIN up to
+48 with S up to 192, COUT 1 to 40, maps up to 32×32, random padding, edges, ACC and bands), throws
+away fifteen in sixteen of the shapes whose last pass is not ragged, streams half of them and
+draws the AXI latencies and stall rates anew for every case.
 
-Each command runs alone on an idle engine and is checked in three ways:
+Every command is checked in three ways:
 
 * The gradient is stored with 16 FP32 words before it and 2·4N words after it and compared with
   the model byte for byte. C and the words around it are loaded with random FP32 values first,
   also without ACC, so a write past the gradient or a read of C without ACC shows.
 * Every dot product is checked by dv/numpy/qn_ref.py, starting from the value the command found
-  at C.
+  at C. The checks of a test run in one Python process at its end.
 * PERF_MAC must equal the number of products whose input lies inside the map. PERF_CYC, PERF_BUSY
   and the rate PERF_MAC / (N² × PERF_CYC) are printed without a limit.
+
+A command that is not streamed runs alone on an idle engine between a counter clear and the
+counter reads, at the memory latency of its case (200 cycles in the directed test). The directed
+test moves its operands at a latency of 20 cycles to save time. The counters of a streamed case
+cover the whole stream with its loads and stores.
 
 The inputs have exponents from 2^−6 to 2^6, so a change of summation order almost always changes
 a sum. In one case at each N the first error channel is all −0 and the last input channel is
@@ -651,24 +659,27 @@ non-negative, so those slots must give −0, and a padding tap added as +0 would
 
 To make sure the checks can fail, we changed the model in three ways and ran the tests against
 the unchanged RTL. With the slots of a ragged pass past its last multiple of N reduced in phases,
-every ragged directed case failed when run alone (12 at N = 4 and 14 at N = 16), the two controls
-passed at either N and the random test failed at its first case at N = 4. The other two changes
-were run at N = 4 only. With those slots started empty under ACC, both tests failed at their first
-ACC case. With every padding tap of a ragged pass added as +0, the directed test failed at its
-signed-zero case and the random test passed. The model was restored afterwards.
+every ragged directed case failed when run alone (14 at N = 4 and 16 at N = 16, the streamed ones
+included), the two controls passed at either N and the random test failed at its first case at
+either N. The other two changes were run at N = 4 only, before the streamed cases were added. With
+those slots started empty under ACC, both tests failed at their first ACC case. With every padding
+tap of a ragged pass added as +0, the directed test failed at its signed-zero case and the random
+test passed. The model was restored afterwards. The streamed cases aim at an ordering fault of the
+RTL, such as a command reading C before the one ahead of it has written it. A change of the model
+cannot imitate that, so we have not shown that they find one.
 
-Both tests pass on the current RTL with seed 1 at N = 16 and N = 4. conv_wgrad_ragged took 54 s
-of wall clock (41 s user) at N = 16 and 56 s (23 s user) at N = 4, and conv_wgrad_ragged_random
-47 s (35 s user) at N = 16 and 47 s (17 s user) at N = 4, with a load average of about 24 on
-8 cores. conv_wgrad_ragged is in the default list at both N. conv_wgrad_ragged_random is in the
+Both tests pass on the current RTL with seed 1 at N = 16 and N = 4. With a load average of about
+22 on 8 cores, conv_wgrad_ragged took 31 s of wall clock (29 s user) at N = 16 and 16 s (15 s
+user) at N = 4, and conv_wgrad_ragged_random 20 s (19 s user) at N = 16 and 13 s (13 s user) at
+N = 4. conv_wgrad_ragged is in the default list at both N. conv_wgrad_ragged_random is in the
 default list at N = 4 and in the long list at N = 16.
 
-The tables give the directed cases at the default 200-cycle memory latency. A banded case gives
-the sums over its bands, and the PERF_CYC of a command moves by a few cycles between runs with the
-stalls of its ring fetch. At N = 16 the single ragged pass of 17 or 18 slots runs at 0.060 to
-0.071, and the 32×32 map in four bands takes 11,088 cycles against 8,875 for the whole map. The
-random shapes ran at 0.014 to 0.334 at N = 16 (10 of 12 ragged) and at 0.029 to 0.756 at N = 4
-(11 of 12 ragged).
+The tables give the directed cases. A banded or streamed case gives the sums over its commands,
+and the PERF_CYC of a command moves by a few cycles between runs with the stalls of its ring
+fetch. At N = 16 the single ragged pass of 17 or 18 slots runs at 0.060 to 0.071, and the 32×32
+map in four bands takes 11,080 cycles against 8,871 for the whole map. The random shapes ran at
+0.000 to 0.235 at N = 16 (12 of 12 ragged, the lowest with 60 products) and at 0.133 to 0.558 at
+N = 4 (10 of 12 ragged).
 
 At N = 16:
 
@@ -685,73 +696,73 @@ At N = 16:
      - CIN 2 COUT 16 H 8 W 8 K 3 PAD 1 EDGE 0xf
      - 18 (18, ragged)
      - 15,488
-     - 1,001
+     - 1,009
      - 0.060
    * - 1
      - CIN 2 COUT 20 H 16 W 16 K 3 PAD 1 EDGE 0xf ACC
      - 18 (18, ragged)
      - 84,640
-     - 5,023
+     - 5,021
      - 0.066
    * - 2
      - CIN 3 COUT 16 H 32 W 32 K 3 PAD 1 EDGE 0xf
      - 27 (27, ragged)
      - 424,128
-     - 8,875
+     - 8,871
      - 0.187
    * - 3
      - CIN 3 COUT 16 H 32 W 32 K 3 PAD 1 EDGE 0xf ACC, 4 bands
      - 27 (27, ragged)
      - 424,128
-     - 11,088
-     - 0.149
+     - 11,080
+     - 0.150
    * - 4
      - CIN 5 COUT 16 H 12 W 12 K 3 PAD 1 EDGE 0x5 ACC
      - 45 (45, ragged)
      - 81,920
-     - 1,717
+     - 1,719
      - 0.186
    * - 5
      - CIN 5 COUT 20 H 16 W 16 K 3 PAD 1 EDGE 0xf, signed zeros
      - 45 (45, ragged)
      - 211,600
-     - 4,793
+     - 4,799
      - 0.172
    * - 6
      - CIN 2 COUT 16 H 16 W 16 K 5 PAD 2 EDGE 0xf ACC
      - 50 (50, ragged)
      - 175,232
-     - 2,847
-     - 0.240
+     - 2,843
+     - 0.241
    * - 7
      - CIN 2 COUT 20 H 12 W 12 K 5 PAD 2 EDGE 0xa, 2 bands
      - 50 (50, ragged)
      - 88,360
-     - 2,948
+     - 2,942
      - 0.117
    * - 8
      - CIN 24 COUT 16 H 8 W 8 K 3 PAD 1 EDGE 0xf
      - 216 (24, ragged)
      - 185,856
-     - 1,915
-     - 0.379
+     - 1,913
+     - 0.380
    * - 9
      - CIN 24 COUT 36 H 8 W 8 K 3 PAD 1 EDGE 0xf ACC
      - 216 (24, ragged)
      - 418,176
-     - 5,343
-     - 0.306
+     - 5,329
+     - 0.307
    * - 10
      - CIN 22 COUT 16 H 10 W 10 K 2 PAD 1 EDGE 0x9
      - 88 (24, ragged)
      - 127,072
-     - 1,805
-     - 0.275
+     - 1,801
+     - 0.276
    * - 11
      - CIN 38 COUT 20 H 8 W 8 K 2 PAD 0 EDGE 0x0 ACC
      - 152 (24, ragged)
      - 148,960
-     - 2,819
+     - 2,821
      - 0.206
    * - 12
      - CIN 17 COUT 20 H 16 W 16 K 1 PAD 0 EDGE 0x0 ACC
@@ -763,8 +774,8 @@ At N = 16:
      - CIN 7 COUT 16 H 8 W 8 K 3 PAD 1 EDGE 0xf
      - 63 (63, ragged)
      - 54,208
-     - 1,023
-     - 0.207
+     - 1,019
+     - 0.208
    * - 14
      - CIN 16 COUT 20 H 8 W 8 K 1 PAD 0 EDGE 0x0 ACC
      - 16 (16, split)
@@ -775,8 +786,20 @@ At N = 16:
      - CIN 2 COUT 16 H 8 W 8 K 4 PAD 1 EDGE 0xf
      - 32 (32, whole blocks)
      - 21,632
-     - 657
+     - 655
      - 0.129
+   * - 16
+     - CIN 5 COUT 20 H 8 W 8 K 3 PAD 1 EDGE 0xf ACC, 2 bands, streamed
+     - 45 (45, ragged)
+     - 48,400
+     - 5,130
+     - 0.037
+   * - 17
+     - CIN 24 COUT 16 H 8 W 8 K 3 PAD 1 EDGE 0xf, streamed
+     - 216 (24, ragged)
+     - 371,712
+     - 7,812
+     - 0.186
 
 At N = 4:
 
@@ -793,86 +816,98 @@ At N = 4:
      - CIN 3 COUT 16 H 16 W 16 K 3 PAD 1 EDGE 0xf, signed zeros
      - 27 (11, ragged)
      - 101,568
-     - 13,430
+     - 13,416
      - 0.473
    * - 1
      - CIN 3 COUT 18 H 12 W 12 K 3 PAD 1 EDGE 0xf ACC, 2 bands
      - 27 (11, ragged)
      - 62,424
-     - 10,398
+     - 10,392
      - 0.375
    * - 2
      - CIN 5 COUT 16 H 12 W 12 K 3 PAD 1 EDGE 0x5 ACC
      - 45 (13, ragged)
      - 81,920
-     - 8,884
-     - 0.576
+     - 8,870
+     - 0.577
    * - 3
      - CIN 7 COUT 21 H 8 W 8 K 3 PAD 1 EDGE 0x6
      - 63 (15, ragged)
      - 58,800
-     - 7,322
+     - 7,316
      - 0.502
    * - 4
      - CIN 5 COUT 16 H 16 W 16 K 1 PAD 0 EDGE 0x0 ACC
      - 5 (5, ragged)
      - 20,480
-     - 8,616
+     - 8,614
      - 0.149
    * - 5
      - CIN 6 COUT 18 H 12 W 12 K 1 PAD 0 EDGE 0x0
      - 6 (6, ragged)
      - 15,552
-     - 6,222
+     - 6,220
      - 0.156
    * - 6
      - CIN 1 COUT 16 H 32 W 32 K 3 PAD 1 EDGE 0xf
      - 9 (9, ragged)
      - 141,376
-     - 34,144
+     - 34,138
      - 0.259
    * - 7
      - CIN 1 COUT 20 H 32 W 32 K 3 PAD 1 EDGE 0xf ACC, 4 bands
      - 9 (9, ragged)
      - 176,720
-     - 44,086
-     - 0.251
+     - 44,108
+     - 0.250
    * - 8
      - CIN 10 COUT 7 H 16 W 16 K 1 PAD 0 EDGE 0x0 ACC
      - 10 (10, ragged)
      - 17,920
-     - 4,568
-     - 0.245
+     - 4,562
+     - 0.246
    * - 9
      - CIN 14 COUT 20 H 8 W 8 K 1 PAD 0 EDGE 0x0
      - 14 (14, ragged)
      - 17,920
-     - 3,038
-     - 0.369
+     - 3,040
+     - 0.368
    * - 10
      - CIN 1 COUT 16 H 16 W 16 K 5 PAD 2 EDGE 0xf ACC
      - 25 (9, ragged)
      - 87,616
-     - 13,512
+     - 13,520
      - 0.405
    * - 11
      - CIN 3 COUT 18 H 8 W 8 K 5 PAD 2 EDGE 0xf
      - 75 (11, ragged)
      - 62,424
-     - 9,390
-     - 0.415
+     - 9,380
+     - 0.416
    * - 12
      - CIN 4 COUT 18 H 8 W 8 K 1 PAD 0 EDGE 0x0 ACC
      - 4 (4, split)
      - 4,608
-     - 994
-     - 0.290
+     - 998
+     - 0.289
    * - 13
      - CIN 6 COUT 16 H 8 W 8 K 2 PAD 1 EDGE 0x9
      - 24 (8, whole blocks)
      - 21,600
-     - 2,666
-     - 0.506
+     - 2,652
+     - 0.509
+   * - 14
+     - CIN 3 COUT 18 H 8 W 8 K 3 PAD 1 EDGE 0xf ACC, 2 bands, streamed
+     - 27 (11, ragged)
+     - 26,136
+     - 6,687
+     - 0.244
+   * - 15
+     - CIN 7 COUT 16 H 8 W 8 K 3 PAD 1 EDGE 0xf, streamed
+     - 63 (15, ragged)
+     - 108,416
+     - 13,859
+     - 0.489
 
 Training run against NumPy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,8 +1,12 @@
 // CONV_WGRAD with a ragged last pass, against the model and the float64 reference
 
+#include <sys/stat.h>
+#include <unistd.h>
+
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <fstream>
 #include <string>
 #include <vector>
 
@@ -17,6 +21,7 @@ constexpr uint64_t kError = 0x0093000000ull;
 constexpr uint64_t kInit = 0x0094000000ull;
 constexpr uint64_t kOutput = 0x0095000000ull;
 constexpr uint64_t kOutputStride = 0x40000;
+constexpr uint64_t kBandStride = 0x40000;
 constexpr uint32_t kDataWords = 6144;
 constexpr uint32_t kDim = QN_ARRAY_DIM;
 constexpr uint32_t kPassSlots = 4 * kDim;
@@ -35,6 +40,7 @@ struct Shape {
   bool acc;
   uint32_t bands;
   bool signed_zero;
+  bool streamed;
   Target target;
 };
 
@@ -82,6 +88,7 @@ std::string describe(const Shape& s) {
   std::string out = text;
   if (s.bands > 1) out += ", " + std::to_string(s.bands) + " bands";
   if (s.signed_zero) out += ", signed zeros";
+  if (s.streamed) out += ", streamed";
   return out;
 }
 
@@ -224,6 +231,62 @@ std::string fixed(double value) {
   return text;
 }
 
+// The NumPy checks of a test run in one Python process at its end, because on a loaded machine
+// the interpreter and its imports take about a second for every check.
+class NumpyBatch {
+ public:
+  explicit NumpyBatch(const std::string& name) {
+    dir_ = "build/tb/numpy_" + name + "_n" + std::to_string(QN_ARRAY_DIM) + "_" +
+           std::to_string(getpid());
+    mkdir("build", 0755);
+    mkdir("build/tb", 0755);
+    mkdir(dir_.c_str(), 0755);
+  }
+
+  std::string save(const std::string& name, const char* dtype, std::vector<uint32_t> shape,
+                   const void* data, size_t bytes) {
+    std::string path = dir_ + "/" + name + ".npy";
+    if (!write_npy(path, dtype, shape, data, bytes)) unwritten_++;
+    return path;
+  }
+
+  void add(const std::string& arguments) { checks_.push_back(arguments); }
+
+  void finish(Harness& tb) {
+    tb.check(unwritten_ == 0, std::to_string(unwritten_) + " NumPy operands not written");
+    tb.check(access(kScript, R_OK) == 0, std::string(kScript) + " is missing");
+    std::ofstream list(dir_ + "/checks.txt");
+    for (const auto& check : checks_) list << check << "\n";
+    list.close();
+    std::ofstream driver(dir_ + "/batch.py");
+    driver << "import sys\n"
+              "sys.path.insert(0, 'dv/numpy')\n"
+              "import qn_ref\n"
+              "failed = 0\n"
+              "for line in open(sys.argv[1]):\n"
+              "    print(line.strip(), flush=True)\n"
+              "    sys.argv = ['qn_ref.py'] + line.split()\n"
+              "    try:\n"
+              "        failed += qn_ref.main() != 0\n"
+              "    except SystemExit as error:\n"
+              "        print(error)\n"
+              "        failed += 1\n"
+              "sys.exit(1 if failed else 0)\n";
+    driver.close();
+    int status = system(("python3 " + dir_ + "/batch.py " + dir_ + "/checks.txt").c_str());
+    tb.note("NumPy: " + std::to_string(checks_.size()) + " checks in " + dir_ +
+            (status == 0 ? ", every one passed" : ", some failed"));
+    tb.check(!checks_.empty(), "no NumPy check ran");
+    tb.check(status == 0, "NumPy reference disagrees, see " + dir_ + "/checks.txt");
+  }
+
+ private:
+  static constexpr const char* kScript = "dv/numpy/qn_ref.py";
+  std::string dir_;
+  std::vector<std::string> checks_;
+  int unwritten_ = 0;
+};
+
 void settle(Harness& tb, const std::vector<QnCmd>& cmds, const std::string& what) {
   tb.push(cmds);
   tb.wait_idle_or_fail(4000000, what);
@@ -232,7 +295,8 @@ void settle(Harness& tb, const std::vector<QnCmd>& cmds, const std::string& what
 
 class Runner {
  public:
-  Runner(Harness& tb, const std::string& name) : tb_(tb), numpy_(name) {
+  Runner(Harness& tb, const std::string& name, bool quick_transfers)
+      : tb_(tb), numpy_(name), quick_transfers_(quick_transfers) {
     tb_.watchdog = 400000000;
     tb_.setup_ring(kRing, 6);
     tb_.enable();
@@ -240,13 +304,15 @@ class Runner {
 
   void run(size_t index, const Shape& s);
   void finish();
+  void report(const std::string& what, uint64_t expected_macs);
 
  private:
   Harness& tb_;
-  step::NumpyCheck numpy_;
+  NumpyBatch numpy_;
   std::vector<Region> regions_;
   uint32_t stores_ = 0;
   uint32_t commands_ = 0;
+  bool quick_transfers_;
 };
 
 void Runner::run(size_t index, const Shape& s) {
@@ -278,7 +344,11 @@ void Runner::run(size_t index, const Shape& s) {
   uint32_t spad_b = g.a_words;
   uint32_t spad_c = spad_b + g.b_words + kGuardBefore;
 
-  // The store of one band goes out with the loads of the next, to save an idle wait.
+  // A streamed case with one band runs it twice, the second time with ACC.
+  std::vector<const Band*> order;
+  for (const auto& band : g.bands) order.push_back(&band);
+  if (s.streamed && order.size() == 1) order.push_back(&g.bands[0]);
+
   struct Done {
     std::vector<uint16_t> x, e;
     const Band* band;
@@ -290,52 +360,68 @@ void Runner::run(size_t index, const Shape& s) {
   std::vector<QnCmd> pending =
       transfer(QN_OP_LOAD, QN_FMT_FP32, spad_c - kGuardBefore, kInit, c_span);
   uint64_t start = kInit;
-  for (size_t b = 0; b < g.bands.size(); b++) {
-    const Band& band = g.bands[b];
-    std::string what = label + (g.bands.size() > 1 ? " band " + std::to_string(b) : "");
+  uint64_t stream_macs = 0;
 
-    // band operands
+  // A command measured alone runs at the latency of the case, and with quick transfers its loads
+  // and stores run at 20 cycles to shorten the test.
+  auto& config = tb_.mem->config;
+  const int read_latency = config.read_latency;
+  const int write_latency = config.write_latency;
+  auto set_latency = [&](bool quick) {
+    config.read_latency = quick && quick_transfers_ ? 20 : read_latency;
+    config.write_latency = quick && quick_transfers_ ? 20 : write_latency;
+  };
+  if (s.streamed) tb_.apb->write(QN_REG_PERF_CTRL, QN_PERF_CLEAR);
+  for (size_t step = 0; step < order.size(); step++) {
+    const Band& band = *order[step];
+    std::string what = label + (order.size() > 1 ? " command " + std::to_string(step) : "");
+
+    // operands of the band, in memory of their own so that a stream can hold every band
     std::vector<uint16_t> x = slice_rows(input, s.cin, s.h, s.w, band.first_row, band.h);
     std::vector<uint16_t> e = slice_rows(error, s.cout, g.oh, g.ow, band.first_out, band.oh);
-    write_map(tb_, kInput, x, s.cin, band.h, s.w);
-    write_map(tb_, kError, e, s.cout, band.oh, g.ow);
+    uint64_t input_mem = kInput + kBandStride * step;
+    uint64_t error_mem = kError + kBandStride * step;
+    write_map(tb_, input_mem, x, s.cin, band.h, s.w);
+    write_map(tb_, error_mem, e, s.cout, band.oh, g.ow);
     for (const auto& cmd :
-         transfer(QN_OP_LOAD, QN_FMT_BF16, spad_a, kInput, map_words(s.cin, band.h, s.w)))
+         transfer(QN_OP_LOAD, QN_FMT_BF16, spad_a, input_mem, map_words(s.cin, band.h, s.w)))
       pending.push_back(cmd);
     for (const auto& cmd :
-         transfer(QN_OP_LOAD, QN_FMT_BF16, spad_b, kError, map_words(s.cout, band.oh, g.ow)))
+         transfer(QN_OP_LOAD, QN_FMT_BF16, spad_b, error_mem, map_words(s.cout, band.oh, g.ow)))
       pending.push_back(cmd);
-    settle(tb_, pending, what + ", the loads");
 
-    // the command alone between a counter clear and the counter reads
-    bool acc = s.acc || b > 0;
-    tb_.apb->write(QN_REG_PERF_CTRL, QN_PERF_CLEAR);
-    settle(tb_,
-           {qn_conv_wgrad(band.edge, s.pad, spad_a, spad_b, spad_c, acc, s.cin, s.cout, band.h,
-                          s.w, s.k)},
-           what);
-    uint64_t cycles = counter(tb_, QN_REG_PERF_CYC_LO);
-    uint64_t busy = counter(tb_, QN_REG_PERF_BUSY_LO);
-    uint64_t macs = counter(tb_, QN_REG_PERF_MAC_LO);
-    uint64_t expected = band_macs(s, g, band);
-    char text[200];
-    snprintf(text, sizeof text,
-             "PERF_MAC %" PRIu64 ", PERF_CYC %" PRIu64 ", PERF_BUSY %" PRIu64
-             ", rate %s (%s over PERF_BUSY)",
-             macs, cycles, busy, fixed(cycles ? macs / (kArraySlots * cycles) : 0.0).c_str(),
-             fixed(busy ? macs / (kArraySlots * busy) : 0.0).c_str());
-    tb_.note(what + ", " + pass_kind(slots(s)) + ": " + text);
-    tb_.check(macs == expected, what + ": PERF_MAC " + std::to_string(macs) + ", expected " +
-                                    std::to_string(expected) + " products inside the map");
-    commands_++;
-
+    bool acc = s.acc || step > 0;
+    QnCmd wgrad = qn_conv_wgrad(band.edge, s.pad, spad_a, spad_b, spad_c, acc, s.cin, s.cout,
+                                band.h, s.w, s.k);
     uint64_t out = kOutput + kOutputStride * stores_++;
-    pending = transfer(QN_OP_STORE, 0, spad_c - kGuardBefore, out, c_span);
+    std::vector<QnCmd> store = transfer(QN_OP_STORE, 0, spad_c - kGuardBefore, out, c_span);
+    if (s.streamed) {
+      pending.push_back(wgrad);
+      pending.insert(pending.end(), store.begin(), store.end());
+      stream_macs += band_macs(s, g, band);
+    } else {
+      // The command runs alone between a counter clear and the counter reads. Its store goes
+      // out with the loads of the next band, to save an idle wait.
+      set_latency(true);
+      settle(tb_, pending, what + ", the loads");
+      set_latency(false);
+      tb_.apb->write(QN_REG_PERF_CTRL, QN_PERF_CLEAR);
+      settle(tb_, {wgrad}, what);
+      report(what + ", " + pass_kind(slots(s)), band_macs(s, g, band));
+      pending = store;
+    }
+    commands_++;
     case_regions.push_back({out, uint64_t(c_span) * 32});
     done.push_back({x, e, &band, acc, start, out});
     start = out;
   }
-  settle(tb_, pending, label + ", the store of C");
+  if (!s.streamed) set_latency(true);
+  settle(tb_, pending, label + (s.streamed ? ", the stream" : ", the store of C"));
+  set_latency(false);
+  if (s.streamed)
+    report(label + ", " + pass_kind(slots(s)) + ", stream of " + std::to_string(order.size()) +
+               " commands with their loads and stores",
+           stream_macs);
 
   // every dot product of every command, from the C it started with
   for (const auto& result : done) {
@@ -349,14 +435,13 @@ void Runner::run(size_t index, const Shape& s) {
       options += " --init " + numpy_.save("init" + tag, "<u4", {s.cout, s.cin, s.k, s.k},
                                           initial.data(), initial.size() * 4);
     }
-    numpy_.run("conv_wgrad",
-               numpy_.save("x" + tag, "<u2", {s.cin, band.h, s.w}, result.x.data(),
-                           result.x.size() * 2),
-               numpy_.save("e" + tag, "<u2", {s.cout, band.oh, g.ow}, result.e.data(),
-                           result.e.size() * 2),
-               numpy_.save("g" + tag, "<u4", {s.cout, s.cin, s.k, s.k}, grad.data(),
-                           grad.size() * 4),
-               options);
+    std::string x_path = numpy_.save("x" + tag, "<u2", {s.cin, band.h, s.w}, result.x.data(),
+                                     result.x.size() * 2);
+    std::string e_path = numpy_.save("e" + tag, "<u2", {s.cout, band.oh, g.ow},
+                                     result.e.data(), result.e.size() * 2);
+    std::string g_path = numpy_.save("g" + tag, "<u4", {s.cout, s.cin, s.k, s.k}, grad.data(),
+                                     grad.size() * 4);
+    numpy_.add("check conv_wgrad " + x_path + " " + e_path + " " + g_path + " " + options);
   }
 
   tb_.regions = case_regions;
@@ -367,6 +452,23 @@ void Runner::run(size_t index, const Shape& s) {
     throw TestFailure(label + ": " + failure.what());
   }
   regions_.insert(regions_.end(), case_regions.begin(), case_regions.end());
+}
+
+// PERF_MAC must count exactly the products inside the map. The rate has no limit.
+void Runner::report(const std::string& what, uint64_t expected_macs) {
+  uint64_t cycles = counter(tb_, QN_REG_PERF_CYC_LO);
+  uint64_t busy = counter(tb_, QN_REG_PERF_BUSY_LO);
+  uint64_t macs = counter(tb_, QN_REG_PERF_MAC_LO);
+  char text[200];
+  snprintf(text, sizeof text,
+           "PERF_MAC %" PRIu64 ", PERF_CYC %" PRIu64 ", PERF_BUSY %" PRIu64
+           ", rate %s (%s over PERF_BUSY)",
+           macs, cycles, busy, fixed(cycles ? macs / (kArraySlots * cycles) : 0.0).c_str(),
+           fixed(busy ? macs / (kArraySlots * busy) : 0.0).c_str());
+  tb_.note(what + ": " + text);
+  tb_.check(macs == expected_macs, what + ": PERF_MAC " + std::to_string(macs) + ", expected " +
+                                       std::to_string(expected_macs) +
+                                       " products inside the map");
 }
 
 void Runner::finish() {
@@ -385,13 +487,16 @@ int forced_case() {
 }
 
 Shape shape(uint32_t cin, uint32_t cout, uint32_t h, uint32_t w, uint32_t k, uint32_t pad,
-            uint32_t edge, bool acc, Target target, uint32_t bands = 1, bool signed_zero = false) {
-  return Shape{cin, cout, h, w, k, pad, edge, acc, bands, signed_zero, target};
+            uint32_t edge, bool acc, Target target, uint32_t bands = 1, bool signed_zero = false,
+            bool streamed = false) {
+  return Shape{cin, cout, h, w, k, pad, edge, acc, bands, signed_zero, streamed, target};
 }
 
 // Slot counts of the directed cases, N = 16 (passes of 64) and N = 4 (passes of 16):
 //   17, 18, 27, 45, 50, 63, 88, 152, 216 and, for control, 16 and 32 at N = 16
 //   5, 6, 9, 10, 14, 25, 27, 45, 63, 75 and, for control, 4 and 24 at N = 4
+// The last two cases of each N are streamed. Every command follows the one before it without an
+// idle wait, so an ACC command reads C right behind the command that wrote it.
 std::vector<Shape> directed_cases() {
   std::vector<Shape> all = {
       shape(2, 16, 8, 8, 3, 1, 0xF, false, kWide),
@@ -423,6 +528,10 @@ std::vector<Shape> directed_cases() {
       shape(2, 16, 8, 8, 4, 1, 0xF, false, kWide),
       shape(4, 18, 8, 8, 1, 0, 0x0, true, kNarrow),
       shape(6, 16, 8, 8, 2, 1, 0x9, false, kNarrow),
+      shape(5, 20, 8, 8, 3, 1, 0xF, true, kWide, 2, false, true),
+      shape(24, 16, 8, 8, 3, 1, 0xF, false, kWide, 1, false, true),
+      shape(3, 18, 8, 8, 3, 1, 0xF, true, kNarrow, 2, false, true),
+      shape(7, 16, 8, 8, 3, 1, 0xF, false, kNarrow, 1, false, true),
   };
   Target skipped = kDim == 16 ? kNarrow : kWide;
   std::vector<Shape> cases;
@@ -434,14 +543,14 @@ std::vector<Shape> directed_cases() {
 // Products per random case, about 15,000 cycles at N = 4
 constexpr uint64_t kMacBudget = 160000;
 
-// Four in five shapes drawn with a full last pass or one of at most N slots are thrown away.
+// Fifteen in sixteen shapes drawn with a full last pass, whole blocks or a split pass are thrown
+// away. At N = 4 an even K never gives a ragged pass, because S is then a multiple of 4.
 Shape random_shape(Harness& tb) {
   static const uint32_t common_cout[] = {16, 20, 32};
   for (;;) {
     Shape s{};
     s.k = 1 + tb.rng() % 6;
-    s.cin = 1 + tb.rng() % 48;
-    if (!ragged(slots(s)) && tb.rng() % 5) continue;
+    s.cin = 1 + tb.rng() % std::min(48u, std::max(2u, 192 / (s.k * s.k)));
     s.cout = tb.rng() % 2 ? common_cout[tb.rng() % 3] : 1 + tb.rng() % 40;
     s.h = 1 + tb.rng() % 32;
     s.w = 1 + tb.rng() % 32;
@@ -450,9 +559,11 @@ Shape random_shape(Harness& tb) {
     s.acc = tb.rng() % 2;
     s.bands = tb.rng() % 4 ? 1 : 2 + tb.rng() % 2;
     s.signed_zero = tb.rng() % 8 == 0;
+    s.streamed = tb.rng() % 2;
     s.target = kBoth;
     Geometry g;
-    if (plan(s, g) && case_macs(s, g) <= kMacBudget) return s;
+    if (!plan(s, g) || case_macs(s, g) > kMacBudget) continue;
+    if (ragged(slots(s)) || tb.rng() % 16 == 0) return s;
   }
 }
 
@@ -476,7 +587,7 @@ void random_axi(Harness& tb) {
 // controls. Every command is compared bit for bit with the model, and every dot product with the
 // NumPy bound. PERF_MAC must count exactly the products inside the map, and the rate is printed.
 QN_TEST(conv_wgrad_ragged) {
-  Runner runner(tb, "conv_wgrad_ragged");
+  Runner runner(tb, "conv_wgrad_ragged", true);
   std::vector<Shape> cases = directed_cases();
   int only = forced_case();
   for (size_t i = 0; i < cases.size(); i++)
@@ -484,9 +595,10 @@ QN_TEST(conv_wgrad_ragged) {
   runner.finish();
 }
 
-// Random shapes, most with a ragged last pass, under random AXI latencies and stalls
+// Random shapes, most with a ragged last pass, under random AXI latencies and stalls. Half of
+// them are streamed.
 QN_TEST(conv_wgrad_ragged_random) {
-  Runner runner(tb, "conv_wgrad_ragged_random");
+  Runner runner(tb, "conv_wgrad_ragged_random", false);
   std::vector<Shape> cases;
   for (int i = 0; i < 12; i++) cases.push_back(random_shape(tb));
   int only = forced_case();

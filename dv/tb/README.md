@@ -79,7 +79,10 @@ example `make run TEST=conv_wgrad ARGS="+wgrad=16,16,8,8,3,1,f,1"`.
 conv_wgrad_ragged and conv_wgrad_ragged_random take `+case=N` to run one case of their list with
 the same shape and data, for example `make run TEST=conv_wgrad_ragged ARRAY_DIM=4 ARGS="+case=3"`.
 Each command runs alone between a PERF_CTRL clear and the counter reads, and the log gives its
-PERF_MAC, PERF_CYC, PERF_BUSY and rate with the kind of its last pass.
+PERF_MAC, PERF_CYC, PERF_BUSY and rate with the kind of its last pass. A streamed case pushes its
+loads, commands and stores together and reports the counters of the whole stream. The NumPy
+checks run in one Python process at the end of the test, and their list is kept in
+build/tb/numpy_<test>_n<N>_<pid>/checks.txt.
 
 ## Tests
 
@@ -110,8 +113,8 @@ PERF_MAC, PERF_CYC, PERF_BUSY and rate with the kind of its last pass.
 | outer | OUTER with and without ACC, 1 to 16 images, IN and OUT not multiples of 16, every result also checked by dv/numpy/qn_ref.py |
 | conv_bwd_large_k | CONV_BWD with K 5 to 16, including kernels as large as their map, also checked by dv/numpy/qn_ref.py |
 | conv_wgrad | CONV_WGRAD on ten directed and six random shapes, with and without ACC, each checked by the model and by dv/numpy/qn_ref.py |
-| conv_wgrad_ragged | CONV_WGRAD whose last pass holds more than N slots and not a multiple of N (16 shapes at N = 16, 14 at N = 4, with split and whole-block controls), ACC, COUT off the tile size, row bands, FP32 guard words around C, PERF_MAC against the products inside the map, the model and dv/numpy/qn_ref.py |
-| conv_wgrad_ragged_random | Twelve random CONV_WGRAD shapes, most with a ragged last pass, under random AXI latencies and stalls, with the same checks (at N = 16 in the long list) |
+| conv_wgrad_ragged | CONV_WGRAD whose last pass holds more than N slots and not a multiple of N (18 shapes at N = 16, 16 at N = 4, with split and whole-block controls), ACC, COUT off the tile size, row bands, two streamed cases, FP32 guard words around C, PERF_MAC against the products inside the map, the model and dv/numpy/qn_ref.py |
+| conv_wgrad_ragged_random | Twelve random CONV_WGRAD shapes, most with a ragged last pass and half of them streamed, under random AXI latencies and stalls, with the same checks (at N = 16 in the long list) |
 | malformed | One command per validation rule, discarding inside a step, the pending-fault flag |
 | axi_errors | SLVERR and DECERR on loads, stores and ring fetches, HALT_CLEAR, work afterwards |
 | hard_reset | rst_n in mid-traffic, doorbell as the first access after reset, one step afterwards |
