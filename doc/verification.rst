@@ -671,8 +671,8 @@ cannot imitate that, so we have not shown that they find one.
 Both tests pass on the current RTL with seed 1 at N = 16 and N = 4. With a load average of about
 22 on 8 cores, conv_wgrad_ragged took 31 s of wall clock (29 s user) at N = 16 and 16 s (15 s
 user) at N = 4, and conv_wgrad_ragged_random 20 s (19 s user) at N = 16 and 13 s (13 s user) at
-N = 4. Run two at a time by ``make -C dv/tb tests``, the N = 16 pair took 70 s (37 s user) and
-55 s (24 s user). Seeds 2 to 5 of both tests at N = 4 and seeds 2 and 3 of the random test at
+N = 4. When ``make -C dv/tb tests`` ran the two side by side at N = 16, the directed test took
+70 s (37 s user) and the random one 55 s (24 s user). Seeds 2 to 5 of both tests at N = 4 and seeds 2 and 3 of the random test at
 N = 16 pass as well. conv_wgrad_ragged is in the default list at both N. conv_wgrad_ragged_random
 is in the default list at N = 4 and in the long list at N = 16.
 
