@@ -320,9 +320,11 @@ module qn_wb_seq #(
 
   // group output stage
   wire phase_in = ({1'b0, current_phase} < current_phases);
+  wire phase_last = ({1'b0, current_phase} + 1'b1 == current_phases);
   wire row_in = ({{(LANE_COUNT_W - ROW_W) {1'b0}}, current_row} < current_rows);
   wire col_in = ({{(LANE_COUNT_W - ROW_W) {1'b0}}, current_row} < current_cols);
-  wire line_in = current_transpose ? col_in : row_in;
+  wire col_whole = !current_combine && !phase_last;
+  wire line_in = current_transpose ? col_in || col_whole : row_in;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) seq_valid_s0 <= 1'b0;
@@ -331,7 +333,8 @@ module qn_wb_seq #(
 
   // Phases past the count are left out of a combine as if empty. A transposed group writes one
   // word per column, so there the row counter selects the column and the rows limit the lanes.
-  // Discarded groups skip the tile store.
+  // Its column count holds only for the last phase, the phases before it write all N columns,
+  // so a ragged weight-gradient pass fits one group. Discarded groups skip the tile store.
   always @(posedge clk) begin
     if (vector_take) begin
       seq_combine_s0 <= current_combine;

@@ -416,16 +416,18 @@ class Bench {
   }
 
   // Words of one group as (line, phase) keys in write order, highest first. A line is a row, or
-  // a column when transposed, and its lane values fill lane_tile × N onwards.
+  // a column when transposed, and its lane values fill lane_tile × N onwards. Without combine the
+  // column count of a transposed group limits only its last phase.
   using WordLanes = std::map<int, std::vector<uint32_t>, std::greater<int>>;
 
   static void group_words(const Desc& d, const Results& res, WordLanes& words) {
-    int lines = d.transpose ? d.cols : d.rows;
     int limit = d.transpose ? d.rows : d.cols;
     for (int line = kN - 1; line >= 0; line--) {
-      if (line >= lines) continue;
       for (int p = kPhases - 1; p >= 0; p--) {
         if (d.combine ? p != 0 : p >= d.phases) continue;
+        bool whole = d.transpose && !d.combine && p != d.phases - 1;
+        int lines = whole ? kN : d.transpose ? d.cols : d.rows;
+        if (line >= lines) continue;
         Value lanes[kN];
         for (int l = 0; l < kN; l++) lanes[l] = d.transpose ? res.v[l][p][line] : res.v[line][p][l];
         uint32_t bits[kN];
