@@ -412,6 +412,8 @@ module qn_dist_wgrad_issue #(
 
   // descriptor of the swap group, phases past the slots of a last pass are not written
   wire [WG_DIM_W-1:0] phases_used = (record_slots + N[6:0] - 7'd1) >> LOGN;
+  // The writeback applies cols to the last phase alone and writes every column of the phases
+  // before it, so a ragged last pass fits one block.
   // verilator lint_off UNUSEDSIGNAL
   // at most N columns are left in the last phase
   wire [WG_DIM_W-1:0] cols_last = record_slots - ((phases_used - 7'd1) << LOGN);

@@ -216,19 +216,9 @@ module qn_dist_wgrad_walk #(
   wire [WG_TAP_W-1:0] kernel_last = field_kernel[WG_TAP_W-1:0] - TAP_ONE;
   wire signed [WG_IY_W-1:0] iy_top = -$signed({{(WG_IY_W - WG_PAD_W) {1'b0}}, pad_top});
   wire [WG_DIM_W-1:0] group_first = group_slot - kernel_dim + DIM_ONE;
-  // A last pass of more than N slots that are not a multiple of N goes as two blocks, the whole
-  // phases and then the rest, because a transposed descriptor writes the same columns in every
-  // phase. Both keep the sequential order of a full pass.
-  reg tail_part;
-  wire slots_fit = (slots_left <= SLOT_COUNT_WIDE);
-  wire [LOGN-1:0] slots_left_low = slots_left[LOGN-1:0];
-  wire ragged = slots_fit && (slots_left > N_COUNT_WIDE) && (slots_left_low != {LOGN{1'b0}}) &&
-      !tail_part;
-  wire [WG_DIM_W-1:0] pass_length = !slots_fit ? SLOT_COUNT :
-      ragged ? slots_left[WG_DIM_W-1:0] - {{(WG_DIM_W - LOGN) {1'b0}}, slots_left_low} :
-      slots_left[WG_DIM_W-1:0];
+  wire last_pass = (slots_left <= SLOT_COUNT_WIDE);
+  wire [WG_DIM_W-1:0] pass_length = last_pass ? slots_left[WG_DIM_W-1:0] : SLOT_COUNT;
   wire walk_end = (group_slot >= pass_length);
-  wire last_pass = slots_fit && !ragged;
   wire row_tile_last = (rows_left <= N_ROWS);
 
   // block records
@@ -249,7 +239,7 @@ module qn_dist_wgrad_walk #(
   assign record[WG_TAIL] = group_tail;
   assign record[WG_TAIL_OFFSET+:WG_TAP_W] = group_tail_offset;
   assign record[WG_SLOTS+:WG_DIM_W] = pass_length;
-  assign record[WG_SPLIT] = (slots_left <= N_COUNT_WIDE) && !tail_part;
+  assign record[WG_SPLIT] = (slots_left <= N_COUNT_WIDE);
   assign record[WG_ROWS+:WG_ROWS_W] = zero_block ? {WG_ROWS_W{1'b0}} :
       row_tile_last ? rows_left[WG_ROWS_W-1:0] : N_ROWS[WG_ROWS_W-1:0];
   assign record[WG_DISCARD] = discard_block;
@@ -318,7 +308,6 @@ module qn_dist_wgrad_walk #(
       rows_left <= (field_cout > TILE_CHANNELS) ? TILE_CHANNELS : field_cout;
       row_tile <= {WG_TILE_W{1'b0}};
       slots_left <= tile_slots;
-      tail_part <= 1'b0;
       grad_tile_base <= field_grad;
       grad_pass_base <= field_grad;
       error_tile_base <= field_error;
@@ -373,13 +362,11 @@ module qn_dist_wgrad_walk #(
         error_row_base <= error_tile_base;
         slots_left <= slots_left - {{(WG_TILE_SLOTS_W - WG_DIM_W) {1'b0}}, pass_length};
         grad_pass_base <= grad_pass_base + {{(AW - WG_DIM_W - 1) {1'b0}}, pass_length, 1'b0};
-        tail_part <= ragged;
         pass_kx_first <= next_kx_first;
         pass_ky_first <= group_ky;
         pass_input_row <= group_input_row;
         pass_iy_first <= group_iy;
       end else begin
-        tail_part <= 1'b0;
         cout_tile <= cout_tile + 1'b1;
         cout_rows_left <= cout_rows_left - TILE_CHANNELS;
         rows_left <= (cout_rows_left > TWO_TILES) ? TILE_CHANNELS : cout_rows_left - TILE_CHANNELS;

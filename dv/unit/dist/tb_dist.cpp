@@ -451,9 +451,7 @@ struct Bench {
   // an outer product block covers N features of up to four column tiles of 16
   static int blocks_of(const Conv& c) {
     if (c.wgrad) {
-      // a last pass of more than N slots that are not a multiple of N takes two blocks
-      int last = c.slots - (c.slots - 1) / (4 * N) * (4 * N);
-      int passes = (c.slots + 4 * N - 1) / (4 * N) + (last > N && last % N ? 1 : 0), n = 0;
+      int passes = (c.slots + 4 * N - 1) / (4 * N), n = 0;
       for (int t = 0; t < (c.cout + 15) / 16; t++) {
         int rows = std::min(16, c.cout - 16 * t);
         n += passes * ((rows + N - 1) / N + (N == 4 && rows <= 8 ? 1 : 0));
@@ -542,8 +540,9 @@ struct Bench {
 
   // Transposed write: the word of column c and phase p holds row r of that column in FP32 lane
   // lane_tile * N + r, rows 8 to 15 going to the next word when words is 2. Rows past rows are +0,
-  // and columns past cols and phases past phases are not written. With combine the four phases of a row and column are added as ((a0 + a1) + (a2 + a3)) and
-  // column c goes to base + c * row_stride.
+  // and phases past phases are not written. Columns past cols are not written in the last phase,
+  // the phases before it take all N columns. With combine the four phases of a row and column are
+  // added as ((a0 + a1) + (a2 + a3)) and column c goes to base + c * row_stride.
   void write_block_transposed(const Desc& d) {
     if (d.discard) return;
     int span = d.words == 2 ? 16 : 8;
@@ -595,7 +594,8 @@ struct Bench {
       return;
     }
     for (int p = 0; p < d.phases; p++) {
-      for (int c = 0; c < d.cols; c++) {
+      int cols = p == d.phases - 1 ? d.cols : N;
+      for (int c = 0; c < cols; c++) {
         for (int r = 0; r < N; r++) val[r] = block_vec[p][r][c].full ? block_vec[p][r][c].v : 0;
         put_pair((d.base + c * d.row_stride + p * d.phase_stride) & (WORDS - 1), c, val);
       }
@@ -1138,6 +1138,26 @@ static bool run_one(Bench& tb, const Conv& c, double* util = nullptr) {
   return run_batch(tb, v, c.name().c_str(), util);
 }
 
+// Busy cycles of CONV_WGRAD at one sweep per pass and row tile for K up to 5, a position a quad and
+// one fill quad per output row, with 16 cycles a block and 200 a command for the swap quads, the
+// first reads and the last drain. Without stalls only.
+static uint64_t wgrad_sweep_bound(Conv c) {
+  c.derive();
+  uint64_t passes = (c.slots + 4 * N - 1) / (4 * N), row_tiles = 0;
+  for (int t = 0; t < (c.cout + 15) / 16; t++) row_tiles += (std::min(16, c.cout - 16 * t) + N - 1) / N;
+  return passes * row_tiles * (4ull * c.oh * (c.ow + 1) + 16) + 200;
+}
+
+static void check_wgrad_sweep(Bench& tb, const Conv& c) {
+  uint64_t bound = wgrad_sweep_bound(c);
+  if (tb.busy_cycles > bound) {
+    char m[160];
+    snprintf(m, sizeof m, "%s took %llu busy cycles, more than one sweep a pass (%llu)", c.name().c_str(),
+             (unsigned long long)tb.busy_cycles, (unsigned long long)bound);
+    tb.fail(m);
+  }
+}
+
 static Conv outer(int img, int nin, int nout) {
   Conv c;
   c.outer = true;
@@ -1152,6 +1172,26 @@ static Conv wgrad(int cin, int cout, int h, int w, int k, int pad, int edge, boo
   c.wgrad = true;
   c.acc = acc;
   return c;
+}
+
+// Ragged last passes (more than N slots, not a multiple of N) must come out bit-exact in one sweep.
+// The last two cases add ACC and random stalls, so they are checked for the results only.
+static void run_ragged_wgrad(Bench& tb) {
+  tb.p_grant = 1.0;
+  tb.p_wb = 1.0;
+  tb.p_desc = 1.0;
+  tb.credit_delay_max = 8;
+  for (auto c : {wgrad(3, 16, 16, 16, 3, 1, 0xF, false), wgrad(7, 16, 12, 12, 3, 1, 0xF, false),
+                 wgrad(2, 16, 12, 20, 5, 2, 0xF, false), wgrad(15, 16, 8, 8, 1, 0, 0x0, false),
+                 wgrad(24, 16, 10, 10, 3, 1, 0xF, false), wgrad(3, 32, 9, 14, 3, 1, 0x7, false)}) {
+    run_one(tb, c);
+    check_wgrad_sweep(tb, c);
+  }
+  tb.p_grant = 0.7;
+  tb.p_wb = 0.7;
+  tb.p_desc = 0.5;
+  run_one(tb, wgrad(3, 16, 16, 16, 3, 1, 0xF, true));
+  run_one(tb, wgrad(5, 7, 9, 11, 3, 1, 0xB, true));
 }
 
 static Conv fc(int kind, int img, int nin, int nout, bool fp32, bool acc) {
@@ -1316,6 +1356,7 @@ int main(int argc, char** argv) {
     }
   }
   if (only_wgrad) {
+    run_ragged_wgrad(tb);
     printf("utilization 16->16 3x3 32x32 CONV_WGRAD: %.1f%% without stalls, %.1f%% with ACC and random stalls\n",
            100.0 * util_wgrad, 100.0 * util_wgrad_acc);
     printf("%s errors=%d cycles=%llu\n", tb.errors ? "FAIL" : "PASS", tb.errors, (unsigned long long)tb.cycle);
@@ -1496,26 +1537,35 @@ int main(int argc, char** argv) {
 
   // CONV_WGRAD rate of 16 output channels on 32x32 maps by input channels and kernel size, without
   // stalls. Printed only, because the customer gives no target for these shapes.
-  const int wgrad_channels[3] = {3, 8, 24};
+  const int wgrad_channels[5] = {1, 2, 3, 8, 24};
   const int wgrad_kernels[2] = {3, 5};
-  double rate_wgrad[3][2] = {{0, 0}, {0, 0}, {0, 0}};
+  double rate_wgrad[5][2] = {{0, 0}, {0, 0}, {0, 0}, {0, 0}, {0, 0}};
   if (N == 16) {
     tb.p_grant = 1.0;
     tb.p_wb = 1.0;
     tb.p_desc = 1.0;
     tb.credit_delay_max = 8;
-    for (int i = 0; i < 3; i++)
+    for (int i = 0; i < 5; i++)
       for (int j = 0; j < 2; j++) {
         int k = wgrad_kernels[j];
-        run_one(tb, wgrad(wgrad_channels[i], 16, 32, 32, k, (k - 1) / 2, 0xF, false), &rate_wgrad[i][j]);
+        if (k == 5 && wgrad_channels[i] < 3) continue;
+        Conv c = wgrad(wgrad_channels[i], 16, 32, 32, k, (k - 1) / 2, 0xF, false);
+        run_one(tb, c, &rate_wgrad[i][j]);
+        check_wgrad_sweep(tb, c);
       }
   }
+  run_ragged_wgrad(tb);
 
   printf("utilization 16->16 3x3 32x32 CONV_WGRAD: %.1f%% without stalls, %.1f%% with ACC and random stalls\n",
          100.0 * util_wgrad, 100.0 * util_wgrad_acc);
-  for (int i = 0; i < 3 && N == 16; i++)
-    printf("utilization CONV_WGRAD %d->16 32x32 without stalls: %.1f%% at 3x3, %.1f%% at 5x5\n", wgrad_channels[i],
-           100.0 * rate_wgrad[i][0], 100.0 * rate_wgrad[i][1]);
+  for (int i = 0; i < 5 && N == 16; i++) {
+    if (wgrad_channels[i] < 3)
+      printf("utilization CONV_WGRAD %d->16 32x32 without stalls: %.1f%% at 3x3\n", wgrad_channels[i],
+             100.0 * rate_wgrad[i][0]);
+    else
+      printf("utilization CONV_WGRAD %d->16 32x32 without stalls: %.1f%% at 3x3, %.1f%% at 5x5\n", wgrad_channels[i],
+             100.0 * rate_wgrad[i][0], 100.0 * rate_wgrad[i][1]);
+  }
   printf("utilization 16->16 3x3 32x32 CONV_FWD: %.1f%% without stalls, %.1f%% with random stalls\n",
          100.0 * util_full, 100.0 * util_stall);
   printf("utilization 3x3 32x32 CONV_BWD with random stalls: %.1f%% (CIN 16, COUT 16), %.1f%% (CIN 16, COUT 32)\n",
