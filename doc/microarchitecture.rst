@@ -436,7 +436,8 @@ cycles, while the serve of the unit before takes 784 cycles.
      - 5, 3, 5
      - Rows and phases at or past these counts are not written. Columns at or past cols are written
        as +0. With transpose the roles of rows and columns swap: columns at or past cols are not
-       written and rows at or past rows are written as +0.
+       written and rows at or past rows are written as +0. A transposed group without combine
+       applies cols to its last phase only, and the phases before it write all N columns.
    * - lane_tile, complete
      - 2, 1
      - The block's place in its output words, in units of N lanes, and whether the block is the
@@ -567,8 +568,8 @@ reads a word that an earlier block writes, so a preload never overtakes a write 
    * - rows
      - Output channels of the row tile that exist, at most N
    * - phases, cols
-     - Phases holding slots and the columns in each. A split block has combine set, phases 4 and
-       cols equal to its slots.
+     - Phases holding slots and the columns of the last of them (cols_last in
+       qn_dist_wgrad_issue). A split block has combine set, phases 4 and cols equal to its slots.
    * - lane_tile, complete
      - 0 and 1 at N = 16. At N = 4 the row tile mod 2, and complete on odd row tiles and on the
        last row tile of the output-channel tile.
@@ -577,10 +578,11 @@ At N = 4 an output-channel tile of at most eight channels never reaches its seco
 of its passes ends with a zero block. It has no rows and no positions, only the quad of last slots,
 and its descriptor (lane_tile 0, complete, rows 0) writes the second words as +0.
 
-A transposed descriptor writes the same columns in every phase, so a last pass of more than N slots
-that are not a multiple of N goes as two blocks, its whole phases and then the rest. Both keep the
-sequential order of a full pass. For example 27 slots at N = 16 take a block of 16 slots in one
-phase and a block of 11. The 16-channel 3×3 layer has no such pass at N = 16 or N = 4.
+A last pass of more than N slots that are not a multiple of N (a ragged pass) goes as one block, in
+the sequential order of a full pass. Its whole phases take N columns each and its last phase takes
+the rest. The descriptor gives the columns of that last phase, and the writeback writes every
+column of the phases before it. For example 27 slots at N = 16 fill phase 0 and columns 0 to 10 of
+phase 1, with phases 2 and cols 11. The 16-channel 3×3 layer has no ragged pass at N = 16 or N = 4.
 
 Rate of ragged passes
 ^^^^^^^^^^^^^^^^^^^^^
@@ -591,15 +593,18 @@ many of its phases hold slots. On a 32×32 map with one fill quad per output row
 32 · 33 · 4 = 4,224 cycles per block. A split block goes one position per cycle and costs about
 1,800 cycles on the same map at K = 3.
 
-This is why CONV_WGRAD with 3 input channels at K = 3 is slow at N = 16. Its 27 slots are one
-ragged last pass, which becomes a block of 16 and a block of 11, two sweeps with one phase of four
-in use. The two sweeps take 8,448 of the 8,491 busy cycles. At K = 5 the 75 slots are a full pass
-of 64 and a split pass of 11, so 2.7 times the MACs take fewer cycles. With 2 input channels the
-18 slots cost the same 8,491 cycles as 27, because the block of 2 slots also sweeps the map at the
-quad rate. The 8-channel layer at K = 3 (72 slots) ends with a split pass of 8 and runs well. The
-24-channel layer has a ragged last pass of 24 slots at K = 3 and at K = 5, after three and nine
-full passes. The table gives the distributor testbench figures at N = 16 without stalls, for 16
-output channels on 32×32 maps with padding (K − 1)/2 on every edge.
+Every pass is one block per row tile, so it costs at most one sweep. A ragged pass pays the full
+sweep for fewer than 4N slots, and its rate is close to its share of the 4N slots. With 3 input
+channels at K = 3 the 27 slots run at 0.388, while at K = 5 the 75 slots are a full pass of 64 and a
+split pass of 11 and run at 0.735. With 2 input channels the 18 slots take the same sweep as 27.
+The 24-channel layer ends with a ragged pass of 24 slots at K = 3 and at K = 5, after three and nine
+full passes. Before the writeback applied cols to the last phase alone, a ragged pass went as
+two blocks (its whole phases, then the rest) and took two sweeps, which held 3 input channels at
+K = 3 to 0.195.
+
+The table gives the distributor testbench figures at N = 16 without stalls (``make unit-dist-16``),
+for 16 output channels on 32×32 maps with padding (K − 1)/2 on every edge. The rate is active MACs
+over N² times the busy cycles.
 
 .. list-table::
    :header-rows: 1
@@ -614,20 +619,20 @@ output channels on 32×32 maps with padding (K − 1)/2 on every edge.
      - 3
      - 9
      - 9 split
-     - 1,819
-     - 0.304
+     - 1,822
+     - 0.303
    * - 2
      - 3
      - 18
-     - 16, 2
-     - 8,491
-     - 0.130
+     - 18
+     - 4,265
+     - 0.259
    * - 3
      - 3
      - 27
-     - 16, 11
-     - 8,491
-     - 0.195
+     - 27
+     - 4,266
+     - 0.388
    * - 8
      - 3
      - 72
@@ -637,39 +642,34 @@ output channels on 32×32 maps with padding (K − 1)/2 on every edge.
    * - 24
      - 3
      - 216
-     - 64, 64, 64, 16, 8
-     - 21,199
-     - 0.625
+     - 64, 64, 64, 24
+     - 16,972
+     - 0.781
    * - 3
      - 5
      - 75
      - 64, 11 split
-     - 6,051
+     - 6,054
      - 0.735
    * - 8
      - 5
      - 200
      - 64, 64, 64, 8 split
-     - 14,517
+     - 14,515
      - 0.817
    * - 24
      - 5
      - 600
-     - 9 × 64, 16, 8
-     - 46,594
-     - 0.763
+     - 9 × 64, 24
+     - 42,361
+     - 0.840
 
-The rate is active MACs over N² times the busy cycles. The top-level perf_conv_wgrad test sees the
-same pattern (8,878 cycles at K = 3 against 6,392 at K = 5 for 3 input channels), with the memory
-latency on top. The unit testbench prints these rates for 3, 8 and 24 input channels at K = 3
-and 5 without a threshold.
-
-We can halve the time of a ragged pass by issuing it as one block with the whole phases and the
-rest side by side, which is one sweep. The slot issue already knows the columns of the last phase
-(cols_last in qn_dist_wgrad_issue), but the transposed descriptor of the writeback has a single
-column count for every phase. Such a block needs either a column count for the last phase in the
-descriptor or two descriptors for one swap group, both changes in qn_wb. The accumulation order
-stays that of a full pass, so the result is unchanged bit for bit.
+The unit testbench prints these rates. It holds these shapes, and six smaller ones with a ragged
+pass at N = 16 or N = 4, to one sweep a pass. Without stalls and for K up to 5 the busy cycles must
+not exceed P · T · (4 · OH · (OW + 1) + 16) + 200, with P passes, T row tiles summed over the
+output-channel tiles and an OH × OW output map. The top-level perf_conv_wgrad test sees the same
+busy cycles to within a few, with the memory latency on top in PERF_CYC. For 3 input channels at
+N = 16 it takes 4,655 cycles at K = 3 against 6,389 at K = 5.
 
 Fully connected sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~

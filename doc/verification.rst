@@ -472,8 +472,12 @@ N = 4. With seed 2, on the RTL with the registered APB read, every rate at N = 1
 
 perf_conv_wgrad runs CONV_WGRAD with 16 output channels on 32×32 maps with the same padding. The
 customer gave no target, so the test only asks for a rate above zero besides the bit-exact
-gradient. At N = 16 the 3-channel 3×3 case takes longer than the 3-channel 5×5 case, which has
-2.7 times its MACs, and is worth a look by the designers.
+gradient. Every pass costs at most one sweep of the map, including a ragged last pass (more than N
+slots, not a multiple of N), as described in the microarchitecture document, section Rate of ragged
+passes. At N = 16 the 3-channel 3×3 case is one ragged pass that fills 27 of the 64 slots, so it
+still runs at about half the rate of the 5×5 case. At N = 4 both 3-channel cases end with a ragged
+pass. The figures come from ``make -C dv/tb run TEST=perf_conv_wgrad`` with ARRAY_DIM=16 and
+ARRAY_DIM=4, seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -488,47 +492,47 @@ gradient. At N = 16 the 3-channel 3×3 case takes longer than the 3-channel 5×5
    * - 3
      - 3
      - 424,128
-     - 8,878
-     - 0.187
-     - 51,055
-     - 0.519
+     - 4,655
+     - 0.356
+     - 34,144
+     - 0.776
    * - 3
      - 5
      - 1,138,368
-     - 6,392
+     - 6,389
      - 0.696
-     - 101,875
-     - 0.698
+     - 84,950
+     - 0.838
    * - 8
      - 3
      - 1,131,008
-     - 6,410
-     - 0.689
-     - 84,871
+     - 6,401
+     - 0.690
+     - 84,882
      - 0.833
    * - 8
      - 5
      - 3,035,648
-     - 14,852
+     - 14,861
      - 0.798
-     - 220,367
+     - 220,374
      - 0.861
    * - 24
      - 3
      - 3,393,024
-     - 21,576
-     - 0.614
-     - 237,079
+     - 17,359
+     - 0.764
+     - 237,088
      - 0.894
    * - 24
      - 5
      - 9,106,944
-     - 46,972
-     - 0.757
-     - 643,581
+     - 42,757
+     - 0.832
+     - 643,584
      - 0.884
 
-The test took 229 s at N = 16 and 545 s at N = 4.
+The test took 49 s at N = 16 and 290 s at N = 4, the model build not included.
 
 perf_fc_step runs the array and vector commands of two fully connected steps without COMMIT: a
 256-64-16 network on 16 images and the shapes of step_fc (32-32-16 on 8 images). The first layer of
@@ -683,7 +687,9 @@ Unit testbenches
        rates. A case fails its watchdog after 400,000 cycles (6,400,000 at N = 4) without a new
        MAC, so slow legal shapes such as CONV_BWD with K = 16 run to the end. At N = 16 the
        16-channel 32×32 layer runs forward and backward with K = 3, 5 and 7 without stalls, and
-       CONV_BWD must reach 95% of the CONV_FWD rate at K = 3 and 80% at K = 5 and 7.
+       CONV_BWD must reach 95% of the CONV_FWD rate at K = 3 and 80% at K = 5 and 7. CONV_WGRAD
+       must take at most one sweep of the map a pass, with the bound of the microarchitecture
+       document (section Rate of ragged passes).
    * - Scratchpad, vector path
      - dv/unit/spad, dv/unit/vec
      - Arbitration and latency, every vector operation
