@@ -1536,7 +1536,8 @@ int main(int argc, char** argv) {
   }
 
   // CONV_WGRAD rate of 16 output channels on 32x32 maps by input channels and kernel size, without
-  // stalls. Printed only, because the customer gives no target for these shapes.
+  // stalls. The customer gives no target for these shapes, so we print the rates and hold each
+  // shape to one sweep a pass.
   const int wgrad_channels[5] = {1, 2, 3, 8, 24};
   const int wgrad_kernels[2] = {3, 5};
   double rate_wgrad[5][2] = {{0, 0}, {0, 0}, {0, 0}, {0, 0}, {0, 0}};
