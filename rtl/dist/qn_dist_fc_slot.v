@@ -100,7 +100,6 @@ module qn_dist_fc_slot #(
 
   localparam integer LOGN = $clog2(N);
   localparam integer CNT_W = $clog2(N + 1);
-  localparam integer IDX_W = $clog2(2 * N);
   localparam integer MAC_W = $clog2(N * N + 1);
   localparam integer POSITION_W = FC_FEATURES_W;
   localparam integer CHAIN_LEN = QN_PHASES * N;
@@ -269,24 +268,26 @@ module qn_dist_fc_slot #(
   end
 
   // slot contents
-  wire [IDX_W-1:0] bank_base = {head_bank, {LOGN{1'b0}}};
   wire [3:0] lane_index = (head_kind == FC_KIND_STAT) ? head_stat_lane + position[3:0] :
       position[3:0];
   wire feature_on = (position < head_features) &&
       (head_kind == FC_KIND_FWD || head_kind == FC_KIND_BWD);
-  reg [N*16-1:0] next_row_data;
-  reg [N*16-1:0] next_col_data;
-  reg [IDX_W-1:0] buffer_index;
+  wire [N*16-1:0] next_row_data;
+  wire [N*16-1:0] next_col_data;
 
-  integer lane;
-
-  always @(*) begin
-    for (lane = 0; lane < N; lane = lane + 1) begin
-      buffer_index = bank_base | lane[IDX_W-1:0];
-      next_row_data[lane*16+:16] = row_buf[buffer_index*WORD_W+lane_index*16+:16];
-      next_col_data[lane*16+:16] = col_buf[buffer_index*WORD_W+lane_index*16+:16];
+  // Slot lane i only ever reads word i of one of the two banks. We pick the word by bank and then
+  // the lane, because a select over the whole buffer grew into a shifter of 8,192 bits per lane.
+  genvar lane;
+  generate
+    for (lane = 0; lane < N; lane = lane + 1) begin : g_slot_lane
+      wire [WORD_W-1:0] row_source = head_bank ? row_buf[(N+lane)*WORD_W+:WORD_W] :
+          row_buf[lane*WORD_W+:WORD_W];
+      wire [WORD_W-1:0] col_source = head_bank ? col_buf[(N+lane)*WORD_W+:WORD_W] :
+          col_buf[lane*WORD_W+:WORD_W];
+      assign next_row_data[lane*16+:16] = row_source[lane_index*16+:16];
+      assign next_col_data[lane*16+:16] = col_source[lane_index*16+:16];
     end
-  end
+  endgenerate
 
   wire slot_on = quad_go || bwd_go;
   wire lanes_on = slot_on && feature_on && (head_kind != FC_KIND_DISCARD);
@@ -352,18 +353,18 @@ module qn_dist_fc_slot #(
   wire [2:0] preload_lane = (N >= 16) ? preload_row_wide[2:0] :
       ({pre_upper, 2'b00} | {1'b0, preload_row_wide[1:0]});
   wire preload_half = (N >= 16) && preload_row_wide[3];
-  reg [IDX_W-1:0] preload_slot;
-  reg [N*32-1:0] preload_data;
-  reg [N-1:0] preload_full;
+  wire [N*32-1:0] preload_data;
+  wire [N-1:0] preload_full;
 
-  always @(*) begin
-    for (lane = 0; lane < N; lane = lane + 1) begin
-      preload_slot = {lane[LOGN-1:0], preload_half};
-      preload_data[lane*32+:32] =
-          preload_real ? pre_buf[preload_slot*WORD_W+preload_lane*32+:32] : 32'd0;
-      preload_full[lane] = preload_real && (lane < pre_cols);
+  // lane i reads word 2i or 2i + 1
+  generate
+    for (lane = 0; lane < N; lane = lane + 1) begin : g_preload_lane
+      wire [WORD_W-1:0] pre_source = preload_half ? pre_buf[(2*lane+1)*WORD_W+:WORD_W] :
+          pre_buf[2*lane*WORD_W+:WORD_W];
+      assign preload_data[lane*32+:32] = preload_real ? pre_source[preload_lane*32+:32] : 32'd0;
+      assign preload_full[lane] = preload_real && (lane < pre_cols);
     end
-  end
+  endgenerate
 
   // The feed stays armed until the last vector of the last unit at C has gone out.
   qn_dist_preload #(

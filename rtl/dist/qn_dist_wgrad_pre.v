@@ -185,13 +185,23 @@ module qn_dist_wgrad_pre #(
   wire [N*32-1:0] lanes;
   wire [N-1:0] lanes_full;
 
+  // column c of phase p reads word pN + c
   genvar column;
+  genvar source;
   generate
     for (column = 0; column < N; column = column + 1) begin : g_lane
-      wire [  LOGN+1:0] entry = record_split ? column : {phase, {LOGN{1'b0}}} + column;
-      wire [WORD_W-1:0] word = buffer[entry*WORD_W+:WORD_W];
+      wire [PHASE_W-1:0] entry_phase = record_split ? {PHASE_W{1'b0}} : phase;
+      wire [QN_PHASES*WORD_W-1:0] phase_words;
+      wire [QN_PHASES-1:0] phase_valid;
+
+      for (source = 0; source < QN_PHASES; source = source + 1) begin : g_source
+        assign phase_words[source*WORD_W+:WORD_W] = buffer[(source*N+column)*WORD_W+:WORD_W];
+        assign phase_valid[source] = buffer_valid[source*N+column];
+      end
+
+      wire [WORD_W-1:0] word = phase_words[entry_phase*WORD_W+:WORD_W];
       assign lanes[column*32+:32] = word[{row_word, 5'd0}+:32];
-      assign lanes_full[column]   = buffer_valid[entry] && row_active;
+      assign lanes_full[column]   = phase_valid[entry_phase] && row_active;
     end
   endgenerate
 
