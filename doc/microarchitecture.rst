@@ -116,8 +116,8 @@ also lists the macros of each unit, and the flow and ``make synth-timing`` both 
      - fakeram7_256x256, two per bank
    * - Kernel transposer RAM
      - qn_dist_ktrans
-     - 256 × 16N
-     - fakeram7_256x256 at N = 16, two fakeram7_256x32 at N = 4
+     - 2 × 256 × 16N
+     - fakeram7_256x256 per bank at N = 16, two fakeram7_256x32 per bank at N = 4
    * - Landing FIFO
      - qn_dma_rd
      - 16 × 278
@@ -133,9 +133,24 @@ vector unit). Their timing from pop to data is unchanged.
 
 The stores of the next table are read or written many words at a time, and a RAM would need a port
 for each of those words. Each word or lane is a register of its own inside a generate loop, so
-Yosys never infers a memory for it. The areas come from a Yosys run of each module on its own
-(``synth -flatten``, ``dfflibmap`` and ``abc`` with the ASAP7 RVT slow-corner libraries), and they
-include the module's control logic and output registers.
+Yosys never infers a memory for it. A reader selects only among the words it can reach. A slot lane
+of qn_dist_fc_slot, for example, reads word i of one of its two banks, so it picks one of two words
+and then one of 16 lanes. When the same read is written as a part-select of the whole buffer at a
+computed word number, Yosys builds a shifter across all 8,192 bits for every lane. The 48 such
+shifters in qn_dist_fc_slot kept qn_dist from finishing synthesis. With the narrow selects,
+``make synth UNIT=qn_dist ARRAY_DIM=16`` gives 586,864 cells and 88,851 µm² (two
+fakeram7_256x256 included) with a setup slack of +305 ps after buffering. Yosys took 35 minutes
+(21 minutes of CPU time) and at most 2.0 GB on the shared machine.
+
+Note that the flow keeps no submodule of qn_dist as a module of its own. Every one of them has
+parameters, and the keep size test of the hierarchical flow skips such modules, so ABC maps the
+whole unit in one run.
+
+The areas of the distributor stores come from the flow's own synthesis steps run on each module
+alone at N = 16 (``abc`` with the flow's speed script at 1,876 ps and the ASAP7 RVT slow-corner
+libraries). The command queue figure comes from an earlier run with ``synth -flatten``,
+``dfflibmap`` and a plain ``abc``. Every area includes the module's control logic and output
+registers.
 
 .. list-table:: Storage in flops
    :header-rows: 1
@@ -149,27 +164,29 @@ include the module's control logic and output registers.
      - qn_dist_wgrad_stream (u_feed_stream)
      - 65 × 2 × 256 = 33,280 (8,704)
      - Every stream shifts its current word each step, and all next words move in one step.
-     - 19,192 µm²
+     - 21,752 µm²
    * - Error stream words, current and next
      - qn_dist_wgrad_stream (u_error_stream)
      - 16 × 2 × 256 = 8,192 (2,048)
      - As the feed streams.
-     - 4,596 µm²
+     - 5,357 µm²
    * - Preload transposer buffer
      - qn_dist_wgrad_pre
      - 64 × 256 = 16,384 (4,096)
-     - A preload vector takes one 32-bit lane from each of N words.
-     - 10,456 µm²
+     - A preload vector takes one 32-bit lane from each of N words. Column c reads one of the four
+       words c, N + c, 2N + c and 3N + c.
+     - 12,566 µm²
    * - FC row, column and preload buffers
      - qn_dist_fc_slot
      - 3 × 32 × 256 = 24,576 (6,144)
-     - A slot takes one lane from each of N words of a buffer.
-     - 16,405 µm²
+     - A slot takes one lane from each of N words of a buffer. Slot lane i reads word i or N + i,
+       and preload lane i reads word 2i or 2i + 1.
+     - 19,122 µm²
    * - Row staging entries
      - qn_dist_rows
      - 12 × 512 = 6,144 (3,840)
      - Both returned words of a cycle are written lane by lane, into different entries.
-     - 5,204 µm²
+     - 6,946 µm²
    * - Command queue
      - qn_cmd_queue
      - 32 × 146 = 4,672 (4,672)
