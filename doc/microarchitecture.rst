@@ -140,7 +140,8 @@ computed word number, Yosys builds a shifter across all 8,192 bits for every lan
 shifters in qn_dist_fc_slot kept qn_dist from finishing synthesis. With the narrow selects,
 ``make synth UNIT=qn_dist ARRAY_DIM=16`` gives 586,864 cells and 88,851 µm² (two
 fakeram7_256x256 included) with a setup slack of +305 ps after buffering. Yosys took 35 minutes
-(21 minutes of CPU time) and at most 2.0 GB on the shared machine.
+(21 minutes of CPU time) and at most 2.0 GB on the shared machine. At N = 4 the same run gives
+201,971 cells and 29,822 µm² (four fakeram7_256x32) with +301 ps, in 8 minutes and 0.7 GB.
 
 Note that the flow keeps no submodule of qn_dist as a module of its own. Every one of them has
 parameters, and the keep size test of the hierarchical flow skips such modules, so ABC maps the
