@@ -176,11 +176,17 @@ include the module's control logic and output registers.
      - Two commands can be pushed in one cycle. The words are written by a loop over the entries,
        which Yosys turns into registers.
      - 3,191 µm²
+   * - Mode B tile slots
+     - qn_wb_b
+     - 32 × 512 = 16,384 (8,192 with the upper slots)
+     - The drain reads one lane from up to 16 slots in a cycle. For N < 16 a second set of slots
+       holds T2 of a four-group column until T3 arrives.
+     - 16,399 µm²
 
-One array above the limit is left. The mode B tile slots of qn_wb_b (32 × 512 = 16,384 bits at
-N = 16, 4,096 at N = 4) are read 16 slots at a time and must be registers, but they are still
-written as an array, so Yosys infers a memory and the flow stops qn_wb and qn_top at N = 16. A
-register form with variable part-selects made the m13 miter of the writeback too slow to prove.
+Each tile slot of qn_wb_b compares its own index with the slot of each writer, and the reads are
+AND-OR multiplexers over the slots. We tried one flat vector with variable part-selects first. It
+simulated correctly, but Yosys expanded the selects into shift logic that made the m13 miter take
+13 minutes to elaborate, so the decoding is written out per slot.
 
 The sigmoid coefficients are constants and synthesize to logic. qn_vec_sigmoid looks each power up
 in a 32-word table of its own, because Yosys turns a constant table into a ROM cell, and the flow

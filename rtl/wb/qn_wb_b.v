@@ -59,6 +59,8 @@ module qn_wb_b #(
   localparam integer GROUPS_W = 2;
   localparam integer NF_W = 5;
   localparam integer SLOT_W = 5;
+  localparam integer SLOTS = 2 * FEATS;
+  localparam integer COL_W = $clog2(N);
 
   // column header fields
   localparam integer HDR_TAG = 0;
@@ -85,8 +87,20 @@ module qn_wb_b #(
   localparam [31:0] NEG_ZERO = 32'h8000_0000;
 
   // column headers, one per tile buffer
-  reg  [HDR_W-1:0] hdr           [0:1];
+  reg  [HDR_W-1:0] hdr_0;
+  reg  [HDR_W-1:0] hdr_1;
   reg              hdr_wr;
+  wire [HDR_W-1:0] hdr_in = {
+    dist_wb_b_base,
+    dist_wb_b_stride,
+    dist_wb_b_feats,
+    dist_wb_b_cols,
+    dist_wb_b_groups,
+    dist_wb_b_fp32,
+    dist_wb_b_acc,
+    dist_wb_b_last,
+    dist_wb_b_tag
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) hdr_wr <= 1'b0;
@@ -95,17 +109,8 @@ module qn_wb_b #(
 
   always @(posedge clk) begin
     if (dist_wb_b_valid && dist_wb_b_head) begin
-      hdr[hdr_wr] <= {
-        dist_wb_b_base,
-        dist_wb_b_stride,
-        dist_wb_b_feats,
-        dist_wb_b_cols,
-        dist_wb_b_groups,
-        dist_wb_b_fp32,
-        dist_wb_b_acc,
-        dist_wb_b_last,
-        dist_wb_b_tag
-      };
+      if (hdr_wr) hdr_1 <= hdr_in;
+      else hdr_0 <= hdr_in;
     end
   end
 
@@ -132,14 +137,19 @@ module qn_wb_b #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Tile slots. Slot {tile, feature} holds the vector of one feature. The drain reads up to 16
+  // slots in a cycle, so each slot is a register of its own and we decode every read from the slot
+  // index. Keep variable part-selects off tile_slots, because their shift logic made the m13 miter
+  // (dv/mutants/sby/m13.sby) too slow to build.
+  wire [SLOTS*VEC_W-1:0] tile_slots;
+
   // fill side
-  reg  [VEC_W-1:0] tile[0:2*FEATS-1];
   reg  [      1:0] tile_full;
   reg              fill_tile;
   reg  [      3:0] fill_feat;
   reg  [      1:0] fill_group;
 
-  wire [HDR_W-1:0] fill_hdr = hdr[fill_tile];
+  wire [HDR_W-1:0] fill_hdr = fill_tile ? hdr_1 : hdr_0;
   wire [COUNT_W-1:0] fill_feats = fill_hdr[HDR_FEATS+:COUNT_W];
   wire [GROUPS_W-1:0] fill_groups = (N >= 16) ? 2'd0 : fill_hdr[HDR_GROUPS+:GROUPS_W];
   wire             fill_end_feat = ({1'b0, fill_feat} == fill_feats - 5'd1);
@@ -149,10 +159,6 @@ module qn_wb_b #(
   // Group adds. The first adder takes T1 + T0 and T3 + T2 (or T2 alone when there are three
   // groups), the second adds the upper pair into the lower one. A tile is full once its last
   // write has landed.
-  // verilator lint_off UNUSEDSIGNAL
-  // holds T2 with four groups, so unused for N = 16
-  reg [VEC_W-1:0] upper[0:2*FEATS-1];
-  // verilator lint_on UNUSEDSIGNAL
   wire            add1_in = arr_wb_b_valid && (fill_group == 2'd1 || fill_group == 2'd3 ||
       (fill_group == 2'd2 && fill_groups == 2'd2));
   wire            direct = arr_wb_b_valid && !add1_in && !(fill_group == 2'd2);
@@ -169,23 +175,61 @@ module qn_wb_b #(
   wire             add1_to_lower = add1_out && add1_out_tag[ADD_LOWER];
   wire             add1_tile = add1_out_tag[ADD_SLOT+SLOT_W-1];
   wire             add2_tile = add2_out_tag[ADD_SLOT+SLOT_W-1];
+  wire [SLOT_W-1:0] add1_slot = add1_out_tag[ADD_SLOT+:SLOT_W];
+  wire [SLOT_W-1:0] add2_slot = add2_out_tag[ADD_SLOT+:SLOT_W];
 
   genvar lane;
+  genvar slot;
   generate
     if (N < 16) begin : g_groups
+      // upper slots, T2 of a four-group column
+      wire [SLOTS*VEC_W-1:0] upper_slots;
+      wire upper_wr = arr_wb_b_valid && fill_group == 2'd2 && fill_groups == 2'd3;
+
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_upper
+        localparam [SLOT_W-1:0] INDEX = slot;
+        reg [VEC_W-1:0] upper;
+
+        always @(posedge clk) begin
+          if (upper_wr && fill_slot == INDEX) upper <= arr_wb_b_data;
+        end
+
+        assign upper_slots[slot*VEC_W+:VEC_W] = upper;
+      end
+
+      // adder operands
+      reg [VEC_W-1:0] fill_lower;
+      reg [VEC_W-1:0] fill_upper;
+      reg [VEC_W-1:0] add1_lower;
+      integer index;
+
+      always @(*) begin
+        fill_lower = {VEC_W{1'b0}};
+        fill_upper = {VEC_W{1'b0}};
+        add1_lower = {VEC_W{1'b0}};
+        for (index = 0; index < SLOTS; index = index + 1) begin
+          fill_lower = fill_lower |
+              ({VEC_W{fill_slot == index[SLOT_W-1:0]}} & tile_slots[index*VEC_W+:VEC_W]);
+          fill_upper = fill_upper |
+              ({VEC_W{fill_slot == index[SLOT_W-1:0]}} & upper_slots[index*VEC_W+:VEC_W]);
+          add1_lower = add1_lower |
+              ({VEC_W{add1_slot == index[SLOT_W-1:0]}} & tile_slots[index*VEC_W+:VEC_W]);
+        end
+      end
+
       for (lane = 0; lane < N; lane = lane + 1) begin : g_lane
         qn_fp_add u_add1 (
             .clk    (clk),
             .en     (1'b1),
             .in_a   (arr_wb_b_data[lane*32+:32]),
-            .in_b   ((fill_group == 2'd1) ? tile[fill_slot][lane*32+:32] :
-                     (fill_group == 2'd3) ? upper[fill_slot][lane*32+:32] : NEG_ZERO),
+            .in_b   ((fill_group == 2'd1) ? fill_lower[lane*32+:32] :
+                     (fill_group == 2'd3) ? fill_upper[lane*32+:32] : NEG_ZERO),
             .out_sum(add1_sum[lane*32+:32])
         );
         qn_fp_add u_add2 (
             .clk    (clk),
             .en     (1'b1),
-            .in_a   (tile[add1_out_tag[ADD_SLOT+:SLOT_W]][lane*32+:32]),
+            .in_a   (add1_lower[lane*32+:32]),
             .in_b   (add1_sum[lane*32+:32]),
             .out_sum(add2_sum[lane*32+:32])
         );
@@ -217,13 +261,21 @@ module qn_wb_b #(
     end
   end
 
-  always @(posedge clk) begin
-    if (direct) tile[fill_slot] <= arr_wb_b_data;
-    if (arr_wb_b_valid && fill_group == 2'd2 && fill_groups == 2'd3)
-      upper[fill_slot] <= arr_wb_b_data;
-    if (add1_to_lower) tile[add1_out_tag[ADD_SLOT+:SLOT_W]] <= add1_sum;
-    if (add2_out) tile[add2_out_tag[ADD_SLOT+:SLOT_W]] <= add2_sum;
-  end
+  // slot writes, a group sum ahead of a direct vector
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      localparam [SLOT_W-1:0] INDEX = slot;
+      reg [VEC_W-1:0] tile;
+
+      always @(posedge clk) begin
+        if (add2_out && add2_slot == INDEX) tile <= add2_sum;
+        else if (add1_to_lower && add1_slot == INDEX) tile <= add1_sum;
+        else if (direct && fill_slot == INDEX) tile <= arr_wb_b_data;
+      end
+
+      assign tile_slots[slot*VEC_W+:VEC_W] = tile;
+    end
+  endgenerate
 
   // Each source sets the flag of the tile it names, because a column that ends in the group adders
   // and a younger column with fewer groups can finish in the same cycle or ahead of it.
@@ -260,7 +312,7 @@ module qn_wb_b #(
   reg  [DRAIN_LAT-1:0] drain_pipe;
   wire [OUT_CNT_W-1:0] out_count;
 
-  wire [HDR_W-1:0] drain_hdr = hdr[drain_tile];
+  wire [HDR_W-1:0] drain_hdr = drain_tile ? hdr_1 : hdr_0;
   wire [     AW-1:0] d_base = drain_hdr[HDR_BASE+:AW];
   wire [STRIDE_W-1:0] d_stride = drain_hdr[HDR_STRIDE+:STRIDE_W];
   wire [ COUNT_W-1:0] d_feats = drain_hdr[HDR_FEATS+:COUNT_W];
@@ -332,6 +384,26 @@ module qn_wb_b #(
 
   wire [AW-1:0] drain_addr = d_base + drain_row + {{(AW - 1) {1'b0}}, drain_half};
 
+  // drain column of every slot
+  reg [SLOTS*32-1:0] slot_lanes;
+  integer slot_index;
+  integer col;
+
+  always @(*) begin
+    slot_lanes = {SLOTS * 32{1'b0}};
+    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+      for (col = 0; col < N; col = col + 1) begin
+        slot_lanes[slot_index*32+:32] = slot_lanes[slot_index*32+:32] |
+            ({32{drain_col[COL_W-1:0] == col[COL_W-1:0]}} &
+             tile_slots[(slot_index*N+col)*32+:32]);
+      end
+    end
+  end
+
+  // lanes of the drain tile, feature f in slot f
+  wire [FEATS*32-1:0] tile_lanes = drain_tile ? slot_lanes[SLOTS*32-1:FEATS*32] :
+      slot_lanes[FEATS*32-1:0];
+
   // word stage: the values of one image and up to 16 features
   reg  [  16*32-1:0] word_vals;
   reg  [       15:0] word_on;
@@ -343,12 +415,12 @@ module qn_wb_b #(
     for (feat = 0; feat < FEATS; feat = feat + 1) begin
       if (d_fp32) begin
         if (feat < 8) begin
-          word_vals[feat*32+:32] =
-              tile[{drain_tile, drain_half, feat[2:0]}][drain_col[$clog2(N)-1:0]*32+:32];
+          word_vals[feat*32+:32] = drain_half ? tile_lanes[(feat+8)*32+:32] :
+              tile_lanes[feat*32+:32];
           word_on[feat] = {1'b0, drain_half, feat[2:0]} < d_feats;
         end
       end else begin
-        word_vals[feat*32+:32] = tile[{drain_tile, feat[3:0]}][drain_col[$clog2(N)-1:0]*32+:32];
+        word_vals[feat*32+:32] = tile_lanes[feat*32+:32];
         word_on[feat] = feat[4:0] < d_feats;
       end
     end
