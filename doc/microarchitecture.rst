@@ -56,6 +56,11 @@ These live in rtl/common. Arithmetic modules are plain pipelines with an enable 
      - FIFO in 64-bit slices of qn_ram_rf. The head is read on the pop, so out_data shows the popped
        word one cycle later and holds it until the next pop. It replaces a show-ahead FIFO and the
        register that its head was loaded into.
+   * - qn_fifo_ptr #(DEPTH)
+     - clk, rst_n, push_valid, push_ready, push_fire, pop_ready, pop_valid, pop_fire, wr_ptr,
+       rd_ptr, count
+     - Write and read pointers and the word count that qn_fifo and qn_fifo_rf share. The pointers
+       wrap at DEPTH - 1, and push_fire and pop_fire are the accepted push and pop.
    * - qn_rr_arb #(N)
      - clk, rst_n, req[N], advance, grant[N]
      - grant is one-hot and combinational from req. The highest priority moves to the requester after

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/qn_fifo_ptr.v
 rtl/common/qn_fifo.v
 rtl/common/qn_ram_sp.v
 rtl/dist/qn_dist_conv.v

@@ -1,3 +1,4 @@
+rtl/common/qn_fifo_ptr.v
 rtl/common/qn_fifo.v
 rtl/common/qn_fifo_rf.v
 rtl/common/qn_ram_sp.v

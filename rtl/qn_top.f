@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+rtl/upd
 +incdir+rtl/vec
+rtl/common/qn_fifo_ptr.v
 rtl/common/qn_fifo.v
 rtl/common/qn_fifo_rf.v
 rtl/common/qn_rr_arb.v

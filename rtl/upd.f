@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/upd
+rtl/common/qn_fifo_ptr.v
 rtl/common/qn_fifo.v
 rtl/common/qn_fp_unpack.v
 rtl/common/qn_fp_add.v

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+rtl/vec
+rtl/common/qn_fifo_ptr.v
 rtl/common/qn_fifo.v
 rtl/common/qn_fifo_rf.v
 rtl/common/qn_ram_rf.v

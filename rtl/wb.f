@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/common/qn_fifo_ptr.v
 rtl/common/qn_fifo.v
 rtl/common/qn_rr_arb.v
 rtl/common/qn_ram_rf.v

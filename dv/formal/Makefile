@@ -10,11 +10,12 @@ UPD_LONG     := full reach_write
 UPD_BOUND_TASKS := one two reach
 CMD_SB_TASKS := prove reach
 DMA_RD_TASKS := prove release full reach
-UPD_RTL      := $(wildcard ../../rtl/upd/*.v ../../rtl/upd/*.vh) ../../rtl/common/qn_fifo.v
+UPD_RTL      := $(wildcard ../../rtl/upd/*.v ../../rtl/upd/*.vh) ../../rtl/common/qn_fifo.v \
+                ../../rtl/common/qn_fifo_ptr.v
 CMD_SB_RTL   := ../../rtl/cmd/qn_cmd_sb.v ../../rtl/cmd/qn_cmd_dispatch.v
 DMA_RD_RTL   := ../../rtl/dma/qn_dma_rd.v ../../rtl/dma/qn_dma_retire.v ../../rtl/dma/qn_dma_agen.v \
-                ../../rtl/common/qn_fifo.v ../../rtl/common/qn_ram_sp.v ../../rtl/common/qn_fifo_rf.v \
-                ../../rtl/common/qn_ram_rf.v
+                ../../rtl/common/qn_fifo.v ../../rtl/common/qn_fifo_ptr.v ../../rtl/common/qn_ram_sp.v \
+                ../../rtl/common/qn_fifo_rf.v ../../rtl/common/qn_ram_rf.v
 
 # every decided task, run in parallel with a wall-clock limit each
 CI_TASKS := $(addprefix qn_upd_,$(UPD_TASKS)) $(addprefix qn_upd_bound_,$(UPD_BOUND_TASKS)) \

@@ -33,12 +33,12 @@ full: abc bmc3
 reach: abc bmc3
 
 [script]
-prove: read_slang -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-gate: read_slang -D QN_FORMAL_GATE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-progress: read_slang -D QN_FORMAL_GATE -D QN_FORMAL_PROGRESS -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-full: read_slang -D QN_FORMAL_FULL -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-reach_write: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_WRITE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-reach_skip: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_SKIP -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+prove: read_slang -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+gate: read_slang -D QN_FORMAL_GATE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+progress: read_slang -D QN_FORMAL_GATE -D QN_FORMAL_PROGRESS -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+full: read_slang -D QN_FORMAL_FULL -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+reach_write: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_WRITE -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+reach_skip: read_slang -D QN_FORMAL_REACH -D QN_FORMAL_REACH_SKIP -I rtl/include -I rtl/upd --top qn_upd_formal qn_upd_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 prep -top qn_upd_formal
 flatten
 techmap t:$shiftx
@@ -54,6 +54,7 @@ qn_upd_formal.sv
 ../../rtl/upd/qn_upd_fpu.v
 ../../rtl/upd/qn_upd_pass.v
 ../../rtl/upd/qn_upd_norm.v
+../../rtl/common/qn_fifo_ptr.v
 ../../rtl/common/qn_fifo.v
 stub/qn_fp_add.v
 stub/qn_fp_mul.v

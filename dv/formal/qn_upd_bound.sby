@@ -18,10 +18,10 @@ timeout 3600
 abc bmc3
 
 [script]
-one: read_slang -I rtl/include -I rtl/upd --top qn_upd_bound_formal qn_upd_bound_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-two: read_slang -D QN_FORMAL_TWO_ENTRIES -I rtl/include -I rtl/upd --top qn_upd_bound_formal qn_upd_bound_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-reach: read_slang -D QN_FORMAL_BOUND_REACH -I rtl/include -I rtl/upd --top qn_upd_bound_formal qn_upd_bound_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
-full: read_slang -I rtl/include -I rtl/upd --top qn_upd_bound_formal qn_upd_bound_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+one: read_slang -I rtl/include -I rtl/upd --top qn_upd_bound_formal qn_upd_bound_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+two: read_slang -D QN_FORMAL_TWO_ENTRIES -I rtl/include -I rtl/upd --top qn_upd_bound_formal qn_upd_bound_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+reach: read_slang -D QN_FORMAL_BOUND_REACH -I rtl/include -I rtl/upd --top qn_upd_bound_formal qn_upd_bound_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
+full: read_slang -I rtl/include -I rtl/upd --top qn_upd_bound_formal qn_upd_bound_formal.sv qn_upd.v qn_upd_record.v qn_upd_persistent.v qn_upd_pass_two.v qn_upd_fpu.v qn_upd_pass.v qn_upd_norm.v qn_fifo_ptr.v qn_fifo.v qn_fp_add.v qn_fp_mul.v qn_f32_to_bf16.v
 prep -top qn_upd_bound_formal
 flatten
 techmap t:$shiftx
@@ -37,6 +37,7 @@ qn_upd_bound_formal.sv
 ../../rtl/upd/qn_upd_fpu.v
 ../../rtl/upd/qn_upd_pass.v
 ../../rtl/upd/qn_upd_norm.v
+../../rtl/common/qn_fifo_ptr.v
 ../../rtl/common/qn_fifo.v
 stub/qn_fp_add.v
 stub/qn_fp_mul.v

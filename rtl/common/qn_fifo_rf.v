@@ -16,44 +16,35 @@ module qn_fifo_rf #(
     output wire                       pop_valid,
     input  wire                       pop_ready,
     output wire [          WIDTH-1:0] out_data,
-    output reg  [$clog2(DEPTH+1)-1:0] count
+    output wire [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam integer SLICE_W = 64;
   localparam integer SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
   localparam integer PAD_W = SLICES * SLICE_W - WIDTH;
-  localparam integer PTR_W = $clog2(DEPTH);
-  localparam integer CNT_W = $clog2(DEPTH + 1);
-  localparam [31:0] DEPTH_M1 = DEPTH - 1;
-  localparam [31:0] DEPTH_U = DEPTH;
-  localparam [PTR_W-1:0] PTR_LAST = DEPTH_M1[PTR_W-1:0];
-  localparam [CNT_W-1:0] CNT_FULL = DEPTH_U[CNT_W-1:0];
-  localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  reg  [PTR_W-1:0] wr_ptr;
-  reg  [PTR_W-1:0] rd_ptr;
+  wire [PTR_W-1:0] wr_ptr;
+  wire [PTR_W-1:0] rd_ptr;
 
   wire             push_fire;
   wire             pop_fire;
 
-  assign push_ready = (count != CNT_FULL);
-  assign pop_valid  = (count != {CNT_W{1'b0}});
-  assign push_fire  = push_valid && push_ready;
-  assign pop_fire   = pop_valid && pop_ready;
-
-  // pointers and count
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_ptr <= {PTR_W{1'b0}};
-      rd_ptr <= {PTR_W{1'b0}};
-      count  <= {CNT_W{1'b0}};
-    end else begin
-      if (push_fire) wr_ptr <= (wr_ptr == PTR_LAST) ? {PTR_W{1'b0}} : wr_ptr + 1'b1;
-      if (pop_fire) rd_ptr <= (rd_ptr == PTR_LAST) ? {PTR_W{1'b0}} : rd_ptr + 1'b1;
-      if (push_fire && !pop_fire) count <= count + CNT_ONE;
-      else if (pop_fire && !push_fire) count <= count - CNT_ONE;
-    end
-  end
+  qn_fifo_ptr #(
+      .DEPTH(DEPTH)
+  ) u_ptr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(push_ready),
+      .push_fire (push_fire),
+      .pop_ready (pop_ready),
+      .pop_valid (pop_valid),
+      .pop_fire  (pop_fire),
+      .wr_ptr    (wr_ptr),
+      .rd_ptr    (rd_ptr),
+      .count     (count)
+  );
 
   // storage slices
   wire [SLICES*SLICE_W-1:0] slice_wdata;

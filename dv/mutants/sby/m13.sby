@@ -17,9 +17,9 @@ prove_n16: abc lcorr; &get -n; &scorr; &put; pdr
 check: abc lcorr; &get -n; &scorr; &put; bmc3
 
 [script]
-prove: read_slang -D FORMAL -I rtl/include --top qn_wb_grad_miter -G N=4 qn_wb_grad_miter.sv qn_wb.v qn_wb_b.v qn_wb_combine.v qn_wb_pack.v qn_wb_screen.v qn_wb_seq.v qn_wb_transpose.v qn_wb_vport.v qn_wb_wport.v qn_fifo.v qn_rr_arb.v qn_ram_rf.v qn_fp_add.v qn_fp_unpack.v qn_f32_to_bf16.v
-prove_n16: read_slang -D FORMAL -I rtl/include --top qn_wb_grad_miter -G N=16 qn_wb_grad_miter.sv qn_wb.v qn_wb_b.v qn_wb_combine.v qn_wb_pack.v qn_wb_screen.v qn_wb_seq.v qn_wb_transpose.v qn_wb_vport.v qn_wb_wport.v qn_fifo.v qn_rr_arb.v qn_ram_rf.v qn_fp_add.v qn_fp_unpack.v qn_f32_to_bf16.v
-check: read_slang -D FORMAL -D QN_MITER_CHECK -I rtl/include --top qn_wb_grad_miter -G N=4 qn_wb_grad_miter.sv qn_wb.v qn_wb_b.v qn_wb_combine.v qn_wb_pack.v qn_wb_screen.v qn_wb_seq.v qn_wb_transpose.v qn_wb_vport.v qn_wb_wport.v qn_fifo.v qn_rr_arb.v qn_ram_rf.v qn_fp_add.v qn_fp_unpack.v qn_f32_to_bf16.v
+prove: read_slang -D FORMAL -I rtl/include --top qn_wb_grad_miter -G N=4 qn_wb_grad_miter.sv qn_wb.v qn_wb_b.v qn_wb_combine.v qn_wb_pack.v qn_wb_screen.v qn_wb_seq.v qn_wb_transpose.v qn_wb_vport.v qn_wb_wport.v qn_fifo_ptr.v qn_fifo.v qn_rr_arb.v qn_ram_rf.v qn_fp_add.v qn_fp_unpack.v qn_f32_to_bf16.v
+prove_n16: read_slang -D FORMAL -I rtl/include --top qn_wb_grad_miter -G N=16 qn_wb_grad_miter.sv qn_wb.v qn_wb_b.v qn_wb_combine.v qn_wb_pack.v qn_wb_screen.v qn_wb_seq.v qn_wb_transpose.v qn_wb_vport.v qn_wb_wport.v qn_fifo_ptr.v qn_fifo.v qn_rr_arb.v qn_ram_rf.v qn_fp_add.v qn_fp_unpack.v qn_f32_to_bf16.v
+check: read_slang -D FORMAL -D QN_MITER_CHECK -I rtl/include --top qn_wb_grad_miter -G N=4 qn_wb_grad_miter.sv qn_wb.v qn_wb_b.v qn_wb_combine.v qn_wb_pack.v qn_wb_screen.v qn_wb_seq.v qn_wb_transpose.v qn_wb_vport.v qn_wb_wport.v qn_fifo_ptr.v qn_fifo.v qn_rr_arb.v qn_ram_rf.v qn_fp_add.v qn_fp_unpack.v qn_f32_to_bf16.v
 prep -top qn_wb_grad_miter
 
 # Both copies must start from one power-up state, so registers without a reset and undefined
@@ -42,6 +42,7 @@ qn_wb_grad_miter.sv
 ../../../rtl/wb/qn_wb_transpose.v
 ../../../rtl/wb/qn_wb_vport.v
 ../../../rtl/wb/qn_wb_wport.v
+../../../rtl/common/qn_fifo_ptr.v
 ../../../rtl/common/qn_fifo.v
 ../../../rtl/common/qn_rr_arb.v
 ../../../rtl/common/qn_ram_rf.v

@@ -9,8 +9,8 @@ OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 TB_DIR    := $(ROOT)/dv/unit/dist
 OBJ       := $(BUILD)/obj_n$(N)
 BIN       := $(BUILD)/tb_dist_n$(N)
-RTL       := $(ROOT)/rtl/common/qn_fifo.v $(ROOT)/rtl/common/qn_ram_sp.v \
-             $(wildcard $(ROOT)/rtl/dist/qn_dist*.v)
+RTL       := $(ROOT)/rtl/common/qn_fifo_ptr.v $(ROOT)/rtl/common/qn_fifo.v \
+             $(ROOT)/rtl/common/qn_ram_sp.v $(wildcard $(ROOT)/rtl/dist/qn_dist*.v)
 SVA       := $(ROOT)/dv/sva/qn_dist_chk.sv $(ROOT)/dv/sva/qn_dist_ktrans_chk.sv \
              $(ROOT)/dv/sva/qn_fifo_chk.sv
 VFLAGS    := --cc --exe --build --assert -Wall -j 2 --top-module qn_dist -GN=$(N) -I$(ROOT)/rtl/include \
