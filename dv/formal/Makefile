@@ -7,7 +7,8 @@ export TMPDIR := /tmp
 
 UPD_TASKS    := prove gate progress reach_skip
 UPD_LONG     := full reach_write
-UPD_BOUND_TASKS := one two reach
+UPD_BOUND_TASKS := one two reach enter_one enter_two norm_one norm_two norm_reach \
+                   pass_two_one pass_two_first pass_two_last pass_two_short
 CMD_SB_TASKS := prove reach
 DMA_RD_TASKS := prove release full reach
 UPD_RTL      := $(wildcard ../../rtl/upd/*.v ../../rtl/upd/*.vh) ../../rtl/common/qn_fifo.v
@@ -44,7 +45,7 @@ ci:
 	  for task in $(CI_TASKS); do \
 	    if [ -f $(BUILD)/$$task.pass ]; then passed=$$((passed + 1)); result=pass; \
 	    else failed=$$((failed + 1)); result=FAIL; fi; \
-	    printf '%-22s %-5s %s\n' $$task $$result "$$(tail -n 1 $(BUILD)/$$task.time 2>/dev/null)"; \
+	    printf '%-30s %-5s %s\n' $$task $$result "$$(tail -n 1 $(BUILD)/$$task.time 2>/dev/null)"; \
 	  done; \
 	  echo "formal: $$passed passed, $$failed failed"; \
 	  [ $$status -eq 0 ] && [ $$failed -eq 0 ]; }

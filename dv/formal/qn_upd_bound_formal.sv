@@ -3,7 +3,6 @@ module qn_upd_bound_formal (
     input wire         clk,
 
     // table choices
-    input wire         two_entries_choice,
     input wire [  1:0] entry_choice0,
     input wire [  1:0] entry_choice1,
     input wire [ 31:0] clip,
@@ -29,13 +28,22 @@ module qn_upd_bound_formal (
   localparam integer ENTRIES = 1;
 `endif
 
-  // Cycles per unit state of a COMMIT. COMMIT, CHECK and NORM come from the progress task. The two
-  // passes are our own estimate for entries of two gradient words, and the proof checks them.
+  // Cycles per unit state of a COMMIT. COMMIT, CHECK and NORM come from the progress task, and pass
+  // 1 is our estimate, which tasks one and two check. The pass 2 tasks prove the pass 2 figures,
+  // one for a single entry and two for the parts of a two-entry pass 2 split at its second entry.
   localparam integer COMMIT_CYCLES = 5;
   localparam integer CHECK_CYCLES = 2 + 11 * ENTRIES;
   localparam integer PASS_ONE_CYCLES = 20 + 44 * ENTRIES;
   localparam integer NORM_CYCLES = 164;
-  localparam integer PASS_TWO_CYCLES = 20 + 76 * ENTRIES;
+`ifdef QN_FORMAL_ONE_ENTRY_CYCLES
+  localparam integer ONE_ENTRY_CYCLES = `QN_FORMAL_ONE_ENTRY_CYCLES;
+`else
+  localparam integer ONE_ENTRY_CYCLES = 81;
+`endif
+  localparam integer FIRST_ENTRY_CYCLES = 74;
+  localparam integer LAST_ENTRY_CYCLES = 80;
+  localparam integer PASS_TWO_CYCLES = (ENTRIES == 1) ? ONE_ENTRY_CYCLES :
+                                       FIRST_ENTRY_CYCLES + LAST_ENTRY_CYCLES - 1;
 
   // last value of commit_cycles in each state, and in the cycle of the record request
   localparam integer LAST_COMMIT = COMMIT_CYCLES;
@@ -51,9 +59,17 @@ module qn_upd_bound_formal (
 
   localparam [12:0] TABLE_ADDR = 13'd0;
 
+`ifdef QN_FORMAL_NO_RESET
+  // The NORM and pass 2 tasks start halfway through a COMMIT, with every register free except the
+  // ones their start state pins down, so no reset is applied.
+  wire rst_n = 1'b1;
+  reg  first_cycle = 1'b1;
+  always @(posedge clk) first_cycle <= 1'b0;
+`else
   // reset for the first cycle
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
+`endif
 
   wire         upd_cmd_ready;
   wire         upd_cmd_done;
@@ -76,7 +92,7 @@ module qn_upd_bound_formal (
     if (!rst_n) begin
       queue_valid  <= 1'b1;
       queue_commit <= 1'b0;
-      two_entries  <= (ENTRIES == 2) && two_entries_choice;
+      two_entries  <= (ENTRIES == 2);
       entry_pick0  <= entry_choice0;
       entry_pick1  <= entry_choice1;
     end else begin
@@ -255,6 +271,66 @@ module qn_upd_bound_formal (
       .upd_idle             ()
   );
 
+  wire [3:0] state = u_dut.state;
+
+  // Unit and harness state at the three cuts of a COMMIT: the start of NORM, the start of pass 2 and
+  // the start of its second entry. Every cut is asserted by the task before it and assumed by the
+  // task after it. Registers left out are loaded before they are used again or carry data only.
+  reg walk_was_finish;
+  always @(posedge clk) walk_was_finish <= (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_FINISH);
+
+  wire read_quiet = !u_dut.u_pass.upd_spad_rd_req && (read_pipe == 0) && (grant_wait == 0) &&
+                    !u_dut.u_pass.read_valid_pipe[0] && !u_dut.u_pass.read_valid_pipe[1] &&
+                    !u_dut.u_pass.read_valid_pipe[2] && !u_dut.u_pass.read_valid_pipe[3];
+  wire landing_quiet = (u_dut.u_pass.landing_count == 0) &&
+                       (u_dut.u_pass.landing_reserved == 0) &&
+                       (u_dut.u_pass.u_landing.wr_ptr == u_dut.u_pass.u_landing.rd_ptr) &&
+                       !u_dut.u_pass.word_loaded && !u_dut.u_pass.grad_waiting &&
+                       !u_dut.u_pass.valid_s0 && (u_dut.u_pass.square_valid == 0) &&
+                       (u_dut.u_pass.drain_count == 0);
+  wire writes_quiet = (u_dut.u_pass.u_pass_two.valid_delay == 0) &&
+                      !u_dut.u_pass.u_pass_two.copy_push &&
+                      (u_dut.u_pass.u_pass_two.queue_count == 0) &&
+                      (u_dut.u_pass.u_pass_two.u_queue.wr_ptr ==
+                       u_dut.u_pass.u_pass_two.u_queue.rd_ptr) &&
+                      !upd_wb_valid && (u_dut.u_pass.u_pass_two.writes_open == 0) &&
+                      (wb_open == 0) && (ready_wait == 0) && (written_wait == 0);
+  wire table_good = !queue_valid && queue_commit && (two_entries == (ENTRIES == 2)) &&
+                    (entry_pick0 == 2'd0) && (!two_entries || entry_pick1 == 2'd0) &&
+                    (u_dut.table_addr == TABLE_ADDR) &&
+                    (u_dut.table_last_entry == {7'd0, two_entries});
+  wire quiet = read_quiet && landing_quiet && writes_quiet && table_good && !u_dut.check_start &&
+               !u_dut.pass_one_start && !u_dut.pass_two_done && !upd_dma_rec_valid && !record_open;
+
+  wire walk_idle = (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_IDLE);
+  wire norm_idle = (u_dut.u_norm.state == u_dut.u_norm.ST_IDLE);
+  wire norm_done = u_dut.u_norm.done;
+
+  // The norm sequence is idle whenever its start or done pulse is high. Part of the NORM cut,
+  // because the induction through NORM needs it.
+  wire norm_first = (state == u_dut.ST_NORM) && u_dut.norm_start;
+  wire norm_ready = walk_idle && quiet && !u_dut.pass_two_start && u_dut.decided &&
+                    !u_dut.any_flag && (!u_dut.norm_start || (norm_idle && !norm_done)) &&
+                    (!norm_done || norm_idle);
+
+  wire pass_two_first = (state == u_dut.ST_PASS_TWO) && u_dut.pass_two_start;
+  wire pass_two_ready = walk_idle && quiet && !u_dut.norm_start && norm_idle;
+  wire entry_first = (state == u_dut.ST_PASS_TWO) && walk_was_finish &&
+                     (u_dut.u_pass.walk_state == u_dut.u_pass.WALK_ENTRY_READ);
+  wire entry_ready = !u_dut.pass_two_start && (u_dut.u_pass.mode == u_dut.u_pass.MODE_TWO) &&
+                     (u_dut.u_pass.entry_index == 8'd1) && two_entries && quiet &&
+                     !u_dut.norm_start && norm_idle;
+
+`ifndef QN_FORMAL_NO_RESET
+  // The COMMIT is taken in cycle 8 after reset. The task depths rely on it to reach one cycle past
+  // the deadline of the state before each cut.
+  reg [3:0] reset_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_cycles <= 4'd1;
+    else if (reset_cycles != 4'd15) reset_cycles <= reset_cycles + 4'd1;
+  end
+
   // cycles from COMMIT acceptance to the record request
   reg               commit_open;
   reg [COUNT_W-1:0] commit_cycles;
@@ -274,8 +350,6 @@ module qn_upd_bound_formal (
       end
     end
   end
-
-  wire [3:0] state = u_dut.state;
 
   // cycles in NORM, bounded by the progress task
   reg [7:0] norm_cycles;
@@ -304,7 +378,11 @@ module qn_upd_bound_formal (
   wire [COUNT_W-1:0] deadline = passed_two ? BOUND : passed_norm ? LAST_NORM + 3 : SKIP_BOUND;
 
   always @(*) begin
+    if (rst_n && accept && queue_commit) assert(reset_cycles == 4'd8);
     if (rst_n && commit_open) begin
+`ifdef QN_FORMAL_ENTER
+      if (state == u_dut.ST_NORM && !passed_norm) assert(norm_first && norm_ready);
+`else
       if (state == u_dut.ST_COMMIT) assert(commit_cycles <= LAST_COMMIT);
       if (state == u_dut.ST_CHECK) assert(commit_cycles <= LAST_CHECK);
       if (state == u_dut.ST_PASS_ONE) assert(commit_cycles <= LAST_PASS_ONE);
@@ -320,7 +398,66 @@ module qn_upd_bound_formal (
 `ifdef QN_FORMAL_BOUND_REACH
       assert(!passed_two);
 `endif
+`endif
     end
   end
+`elsif QN_FORMAL_NORM
+
+  // cut state kept through NORM, and handed to pass 2
+  reg in_norm = 1'b1;
+  always @(posedge clk) if (state != u_dut.ST_NORM) in_norm <= 1'b0;
+
+  always @(*) begin
+    if (first_cycle) assume(norm_first && norm_ready);
+    if (in_norm) begin
+      if (state == u_dut.ST_NORM) assert(norm_ready);
+      else assert(pass_two_first && pass_two_ready);
+`ifdef QN_FORMAL_NORM_REACH
+      assert(!pass_two_first);
+`endif
+    end
+  end
+`else
+
+  // Cycles from the start of the task, which counts as 1. Task pass_two_first ends when the walker
+  // starts the second entry, the others end at the record request.
+`ifdef QN_FORMAL_PASS_TWO_LAST
+  localparam integer PASS_TWO_LIMIT = LAST_ENTRY_CYCLES;
+`else
+  localparam integer PASS_TWO_LIMIT = ONE_ENTRY_CYCLES;
+`endif
+
+  reg       pass_two_open = 1'b1;
+  reg [7:0] pass_two_cycles = 8'd1;
+  reg       entry_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (entry_first) entry_seen <= 1'b1;
+    if (pass_two_open) begin
+      if (upd_dma_rec_valid) begin
+        pass_two_open <= 1'b0;
+      end else if (pass_two_cycles != 8'd255) begin
+        pass_two_cycles <= pass_two_cycles + 8'd1;
+      end
+    end
+  end
+
+  always @(*) begin
+`ifdef QN_FORMAL_PASS_TWO_LAST
+    if (first_cycle) assume(state == u_dut.ST_PASS_TWO && entry_first && entry_ready);
+`else
+    if (first_cycle) assume(pass_two_first && pass_two_ready);
+`endif
+`ifdef QN_FORMAL_PASS_TWO_FIRST
+    if (entry_first) assert(entry_ready);
+    if (!entry_seen) assert(pass_two_cycles <= FIRST_ENTRY_CYCLES);
+`else
+    if (pass_two_open) begin
+      if (state == u_dut.ST_PASS_TWO) assert(pass_two_cycles <= PASS_TWO_LIMIT);
+      assert(pass_two_cycles <= PASS_TWO_LIMIT + 3);
+    end
+`endif
+  end
+`endif
 
 endmodule
