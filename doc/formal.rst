@@ -29,7 +29,10 @@ stop, so a proof cannot pass only because its assertions are never exercised.
 Unbounded results come from abc pdr or from k-induction (smtbmc with yices). A k-induction proof
 holds for every reachable state, and it closes because the harness states enough invariants of the
 design (the strengthening lemmas below) for the property set to be inductive at the given depth.
-Bounded results come from abc bmc3 and hold for the stated number of cycles from reset.
+Bounded results come from abc bmc3 and hold for the stated number of cycles from reset. The COMMIT
+length tasks are the exception. Their runs end one cycle past a deadline that every run must meet,
+and some start from a set of states instead of reset, so together they bound every COMMIT (see
+COMMIT length).
 
 Commit gate (qn_upd)
 --------------------
@@ -173,33 +176,96 @@ the harness, which the top-level testbench does not keep (its record goes throug
 latency of 200 cycles by default), so they have no simulation copy.
 
 The streaming part of pass 1 and pass 2 (the walker states STREAM, SETTLE and FINISH) is not
-bounded by a proof. Their length depends on the number of gradient words, on the writeback and on
-the drain of the element pipelines, and a k-induction over a full word needs a depth we could not
-afford here.
+bounded by a proof for every table. Their length depends on the number of gradient words, on the
+writeback and on the drain of the element pipelines, and a k-induction over a full word needs a
+depth we could not afford here. For tables of one or two entries of 16 elements the COMMIT length
+proof below bounds them.
 
 COMMIT length (qn_upd)
 ----------------------
 
 qn_upd_bound_formal.sv measures a whole COMMIT. The harness issues STEP_BEGIN and then one COMMIT,
-counts the cycles from the acceptance of the COMMIT (the first cycle counts as 1) to the cycle in
-which the health record request (upd_dma_rec_valid) is raised, and asserts a deadline for every
-unit state on the way. The table has one entry of 16 elements (two gradient words, two master words
-and one copy word), or up to two such entries with QN_FORMAL_TWO_ENTRIES. Each entry is either good
-or breaks its count or its step size, and every gradient word either holds an infinity or is clean,
-so the COMMIT can also skip at the table check or after pass 1. The scratchpad grant, the writeback
-ready and the written report are each held low for at most S = 2 consecutive cycles. Faults and
-screening reports stay quiet, because with them a step can only take a shorter skip path.
+and counts the cycles from the acceptance of the COMMIT (the first cycle counts as 1) to the cycle
+in which the health record request (upd_dma_rec_valid) is raised. The table has one entry of 16
+elements (two gradient words, two master words and one copy word), or two such entries with
+QN_FORMAL_TWO_ENTRIES. 16 is the smallest COUNT the table check accepts, so no smaller table runs
+pass 2. Each entry is either good or breaks its count or its step size, and every gradient word
+either holds an infinity or is clean, so the COMMIT can also skip at the table check or after
+pass 1. The scratchpad grant, the writeback ready and the written report are each held low for at
+most S = 2 consecutive cycles. Faults and screening reports stay quiet, because with them a step
+can only take a shorter skip path.
 
-The deadline of a state is the sum of the state bounds up to it. COMMIT, CHECK and NORM use the
-bounds of the progress task, and the two pass bounds are our estimate for entries of two words,
-which the proof checks. For one entry (two entries in parentheses) this gives:
+Under these rules the record request comes by the count below, for every COMMIT the harness can
+issue and not only for a number of cycles from reset. The harness issues its COMMIT right after
+reset and one STEP_BEGIN. A COMMIT later in a run meets other values of the loss scale and the step
+count, which the timing does not depend on, but that is not proved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Skipped at the table check or after pass 1
+     - Committed (pass 2 runs)
+   * - one entry
+     - 86
+     - 330
+   * - two entries
+     - 141
+     - 457
+
+How the proof is split
+~~~~~~~~~~~~~~~~~~~~~~
+
+One bounded run from reset to the record request does not finish. abc bmc3 spent 22 minutes at the
+PASS_TWO deadline of a one-entry table (cycle 351) without an answer. Started in pass 2 with two
+entries, it was still at the deadline after 10 minutes. Asserting the pass 2 start state in the
+run from reset to the end of NORM cost the two-entry task 5 to 7 minutes of CPU instead of about one. We
+therefore cut the COMMIT at three points where the unit is quiet, the first cycle of NORM, the first
+cycle of PASS_TWO and the first cycle in which the walker reads the second entry of pass 2, and
+prove each part on its own:
+
+1. From the acceptance to NORM. Tasks ``one`` and ``two`` run from reset and assert a deadline for
+   every unit state up to the end of NORM, as before. Tasks ``enter_one`` and ``enter_two`` run
+   from reset to one cycle past the pass 1 deadline and assert that the first cycle of NORM is the
+   one with the norm start pulse and that the unit is then in the cut state ``norm_ready``.
+2. Through NORM (``norm_one``, ``norm_two``). Starting in ``norm_ready``, the cut state holds as
+   long as the unit stays in NORM, and the unit leaves NORM into PASS_TWO with the pass 2 start
+   pulse and in the cut state ``pass_two_ready``. This part is proved by k-induction at depth 2,
+   so it needs no deadline. The NORM deadline comes from part 1.
+3. A one-entry pass 2, from its first cycle to the record request (``pass_two_one``).
+4. A two-entry pass 2, first up to the cycle in which the walker starts to read the second entry
+   (``pass_two_first``), which also asserts that the unit is then in the cut state
+   ``entry_ready``, and from there to the record request (``pass_two_last``).
+
+In every cut state the walker has no read outstanding, the landing FIFO, the pass 2 element
+pipeline, the output queue and its register are empty, every word sent to the writeback has been
+reported written, no start or done pulse of another pass is pending, and the table is the one the
+COMMIT checked. At the first two cuts the walker is idle, and at the third it is about to read
+entry 1 in pass 2 mode. In NORM the decision has been taken with no flag set, and the norm sequence
+is idle whenever its done pulse or the start pulse is high. At the pass 2 cuts the norm sequence is
+idle. The two FIFOs must also have equal read and write pointers. Our first run left them out, and
+an empty landing FIFO with a stray read pointer handed out stale words, so pass 2 paired the wrong
+words and hung.
+
+Parts 2 to 4 apply no reset. Every register starts free and the harness assumes only the cut state
+in the first cycle, so they start from every state that the part before can hand over. Each pass 2
+task runs one cycle past its deadline, so a pass proves the deadline from every such start. Parts 1
+and 4 see every COMMIT that reaches their cut, because the deadline before the cut is asserted and
+the run reaches one cycle past it. The COMMIT is taken in cycle 8 after reset, so count k falls in
+cycle 8 + k, and the tasks assert that cycle as well.
+
+The counts of the parts add up as follows. The first cycle of PASS_TWO comes by count 247 (302 with
+two entries). Counting that cycle as 1, a one-entry pass 2 leaves PASS_TWO by 81 and raises the
+record request by 84, so the request comes by 247 + 84 − 1 = 330. With two entries the walker
+starts the second entry by 74, that is by count 302 + 73 = 375, and counting that cycle as 1 the
+unit leaves PASS_TWO by 80 and raises the request by 83, so by 375 + 83 − 1 = 457.
 
 .. list-table::
    :header-rows: 1
 
    * - State
      - Cycles in the state
-     - Last count in the state
+     - Last count in the state, one entry (two)
    * - COMMIT
      - 5
      - 5
@@ -216,62 +282,120 @@ which the proof checks. For one entry (two entries in parentheses) this gives:
      - 164
      - 246 (301)
    * - PASS_TWO
-     - 20 + 76 × entries
-     - 342 (473)
+     - 81 for one entry, 74 + 80 − 1 = 153 for two
+     - 327 (454)
    * - SCALE_UP, RECORD
      - 1 each
-     - record request by 345 (476)
+     - record request by 330 (457)
+
+COMMIT, CHECK and NORM use the bounds of the progress task, and the pass 1 figure is our estimate,
+which tasks ``one`` and ``two`` check. The pass 2 figures are exact. With one cycle less abc bmc3
+finds a run that misses each of them (80, 73 and 79 cycles fail at frames 80, 73 and 79). The
+witness task ``pass_two_short`` keeps the first of these runs in CI and must fail. ``reach`` shows
+that a COMMIT from reset gets into pass 2, so parts 1 and 2 meet their cuts, and ``norm_reach``
+shows that a unit started in ``norm_ready`` gets into pass 2 (at frame 14), so the assumption of
+part 2 leaves runs to check.
 
 The harness assumes the NORM bound instead of proving it again. The progress task proves it by
 induction for every state of the unit. Without the assumption abc bmc3 did not get past the NORM
 deadline in the 3 minutes we gave it, because it has to redo the 23 norm steps for every cycle in
-which NORM can start. Every other deadline is asserted.
-
-abc bmc3 decides every deadline up to the end of NORM within a few minutes, but not the PASS_TWO
-deadline. The ``full`` task spent 22 minutes of CPU at the PASS_TWO deadline (cycle 351) without an
-answer before we stopped it. Earlier runs of the whole bound stayed there for 5 to 12 minutes of wall
-time, with S = 2 and S = 1, with stalls allowed only in pass 2 and with a PASS_TWO budget of 200
-cycles. Extra deadlines inside pass 2 made every cycle of the run slow, and abc pdr had not
-decided after 5 minutes. The CI tasks therefore stop at the end of NORM. They show that a COMMIT
-skipped at the table check or after pass 1 raises its record request by count 86 (141 with two
-entries), and that every other COMMIT leaves NORM by count 246 (301). Flags cannot be set in this
-harness, so NORM is always followed by pass 2 here.
+which NORM can start. Every other deadline is asserted. Flags cannot be set in this harness, so NORM
+is always followed by pass 2 here. We checked that the deadlines of part 1 can fail. With a pass 1
+budget of 20 + 20 × entries cycles, abc bmc3 found a counterexample at cycle 67 in 7 seconds of CPU.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
+     - Part
      - Table
      - Depth
      - Target
    * - ``one``
+     - deadlines from the acceptance to the end of NORM
      - one entry
      - 256
      - ``ci``
    * - ``two``
-     - one or two entries
+     - deadlines from the acceptance to the end of NORM
+     - two entries
      - 311
      - ``ci``
    * - ``reach``
-     - one entry, witness that pass 2 starts (expected to fail)
+     - witness that pass 2 starts (expected to fail)
+     - one entry
      - 256
      - ``ci``
+   * - ``enter_one``
+     - NORM entered in ``norm_ready``
+     - one entry
+     - 92
+     - ``ci``
+   * - ``enter_two``
+     - NORM entered in ``norm_ready``
+     - two entries
+     - 147
+     - ``ci``
+   * - ``norm_one``
+     - ``norm_ready`` kept in NORM, PASS_TWO entered in ``pass_two_ready``
+     - one entry
+     - k-induction, 2
+     - ``ci``
+   * - ``norm_two``
+     - as ``norm_one``
+     - two entries
+     - k-induction, 2
+     - ``ci``
+   * - ``norm_reach``
+     - witness that PASS_TWO follows ``norm_ready`` (expected to fail)
+     - one entry
+     - 40
+     - ``ci``
+   * - ``pass_two_one``
+     - PASS_TWO by 81, record request by 84
+     - one entry
+     - 85
+     - ``ci``
+   * - ``pass_two_first``
+     - second entry started by 74 and quiet
+     - two entries
+     - 75
+     - ``ci``
+   * - ``pass_two_last``
+     - PASS_TWO by 80, record request by 83
+     - two entries
+     - 84
+     - ``ci``
+   * - ``pass_two_short``
+     - witness, ``pass_two_one`` with 80 (expected to fail)
+     - one entry
+     - 85
+     - ``ci``
    * - ``full``
-     - one entry, record request by count 345
-     - 358
+     - whole COMMIT in one run, record request by 330
+     - one entry
+     - 340
      - ``long``, not decided
 
-We checked that the deadlines can fail. With a pass 1 budget of 20 + 20 × entries cycles, abc bmc3
-found a counterexample at cycle 67 in 7 seconds of CPU.
+The simulation copy is dv/sva/qn_upd_commit_chk.sv, bound into qn_upd in every top-level test. Its
+check a_commit_proved is the proved property. It arms for a COMMIT taken with no skip bit and no
+flag set whose table has one or two entries, and it disarms if an entry of the check pass does not
+hold 16 elements, if a fault, a pending-flag write or clear or a screening report arrives, or if a
+port is held off for more than two cycles in a row. While armed, the record request must come by
+count 330 (one entry) or 457 (two entries).
 
-The simulation copy is dv/sva/qn_upd_commit_chk.sv, bound into qn_upd in every top-level test. The
-top bounds none of the port stalls, so it checks a budget instead of a proved bound. The budget is
-512 cycles, 256 per table entry and 48 per gradient word, summed over the entries as the check pass
-reads them. The COMMIT tests at N = 4 take about 150 cycles, 70 per entry and 17 per gradient word
-(for example 3,552 cycles for the 192 words of step_fc and 35,101 cycles for the 2,048 words of
-corner_reset_commit), so the budget leaves at least a factor of two. Building the testbench with
-``EXTRA_VFLAGS=+define+QN_COMMIT_CHK_TIGHT=200`` replaces it by a flat 200 cycles, and
-corner_commit_table then fails at the first COMMIT that runs longer.
+The top bounds none of the port stalls, so every COMMIT is also checked against a budget
+(a_commit_bound). The budget is 512 cycles, 256 per table entry and 48 per gradient word, summed
+over the entries as the check pass reads them. The COMMIT tests at N = 4 take about 150 cycles, 70
+per entry and 17 per gradient word (for example 3,552 cycles for the 192 words of step_fc and 35,101
+cycles for the 2,048 words of corner_reset_commit), so the budget leaves at least a factor of two.
+For the tables of the proof it comes to 864 and 1,216 cycles, above the proved bounds. Building the
+testbench with ``EXTRA_VFLAGS=+define+QN_COMMIT_CHK_TIGHT=200`` replaces the budget by a flat 200
+cycles, and corner_commit_table then fails at the first COMMIT that runs longer.
+``+define+QN_COMMIT_CHK_PROVED_TIGHT=<n>`` does the same for the proved bound. With 100 cycles,
+corner_commit_table, corner_loss_scale_limits and review_stale_nan_gradient fail at N = 4 with a
+COMMIT of 101 cycles, so these tests arm the check, while corner_nan_last_lane, checker_sanity and
+step_fc pass because none of their COMMITs is armed and longer than 100 cycles.
 
 Scoreboard ordering (qn_cmd_sb)
 -------------------------------
@@ -355,11 +479,11 @@ exactly once) is bounded at 16 cycles, which covers about two loads.
 Results
 -------
 
-The results are for the RTL after the split of qn_upd_pass and the whole-word renames of rtl/upd.
-The times come from one run of ``make -C dv/formal ci`` on the shared machine with a load average
-of 12 to 19 on 8 cores, so every task ran at a fraction of a core. We give the wall time and, in
-parentheses, the CPU time that GNU time recorded for the task. The "earlier" figures are from the
-previous revision of this page, measured with the same harnesses on the RTL before the split.
+The results are for the RTL of this release. The times come from one run of
+``make formal JOBS=2`` (two tasks at a time) on the shared machine at a load average of 21 to 25 on
+8 cores, so every task ran at a fraction of a core. We give the wall time and, in parentheses, the
+CPU time that GNU time recorded for the task. The run took 1,062 s of wall time and 617 s of CPU.
+19 of the 22 tasks passed, and three reached the 360-second limit, as described below the table.
 
 .. list-table::
    :header-rows: 1
@@ -376,57 +500,111 @@ previous revision of this page, measured with the same harnesses on the RTL befo
      - k-induction
      - unbounded
      - pass
-     - 43 s (5 s)
+     - 11 s (4 s)
    * - qn_upd prove
      - Clean decision, flags follow, decision inside COMMIT, pending flag, STEP_SKIPPED once,
        outcome, completions and their induction lemmas (37 assertions)
      - k-induction
      - unbounded
      - pass
-     - 43 s (6 s)
+     - 11 s (4 s)
    * - qn_upd progress
      - Gate lemmas and the bounds of the fixed COMMIT steps, the walker entry steps, the norm
        steps and the whole norm sequence (48 assertions)
      - k-induction
      - unbounded
      - pass
-     - 33 s (14 s), see below
-   * - qn_upd_bound one
-     - COMMIT deadlines up to the end of NORM, one entry
-     - abc bmc3
-     - 256
-     - pass
-     - 1 min 23 s (30 s), see below
-   * - qn_upd_bound two
-     - COMMIT deadlines up to the end of NORM, one or two entries
-     - abc bmc3
-     - 311
-     - pass
-     - 2 min 22 s (51 s), see below
-   * - qn_upd_bound reach
-     - Witness: pass 2 of a COMMIT starts
-     - abc bmc3
-     - 256
-     - reached at cycle 97
-     - 54 s (20 s), see below
-   * - qn_upd_bound full (``long``)
-     - Record request by count 345, one entry
-     - abc bmc3
-     - 358
-     - not decided, stopped at cycle 351
-     - 22 min 30 s (22 min 21 s)
+     - 14 s (5 s)
    * - qn_upd reach_skip
      - Witness: a two-entry COMMIT that fails its table check completes
      - abc bmc3
      - 200
      - reached
-     - 1 min 22 s (12 s)
+     - 24 s (7 s)
+   * - qn_upd_bound one
+     - COMMIT deadlines up to the end of NORM, one entry
+     - abc bmc3
+     - 256
+     - pass
+     - 57 s (19 s)
+   * - qn_upd_bound two
+     - COMMIT deadlines up to the end of NORM, two entries
+     - abc bmc3
+     - 311
+     - pass
+     - 1 min 59 s (35 s)
+   * - qn_upd_bound reach
+     - Witness: pass 2 of a COMMIT starts
+     - abc bmc3
+     - 256
+     - reached at frame 97
+     - 53 s (16 s)
+   * - qn_upd_bound enter_one
+     - NORM entered in the cut state, one entry
+     - abc bmc3
+     - 92
+     - pass
+     - 1 min 15 s (23 s)
+   * - qn_upd_bound enter_two
+     - NORM entered in the cut state, two entries
+     - abc bmc3
+     - 147
+     - limit reached at frame 141, see below
+     - 6 min (2 min 20 s)
+   * - qn_upd_bound norm_one
+     - Cut state kept through NORM, PASS_TWO entered in its cut state, one entry
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - 10 s (4 s)
+   * - qn_upd_bound norm_two
+     - The same, two entries
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - 9 s (3 s)
+   * - qn_upd_bound norm_reach
+     - Witness: pass 2 follows the NORM cut state
+     - abc bmc3
+     - 40
+     - reached at frame 14
+     - 13 s (5 s)
+   * - qn_upd_bound pass_two_one
+     - PASS_TWO left by 81 and record request by 84, one entry
+     - abc bmc3
+     - 85
+     - pass
+     - 1 min 30 s (35 s)
+   * - qn_upd_bound pass_two_first
+     - Second entry started by 74 in its cut state
+     - abc bmc3
+     - 75
+     - pass
+     - 3 min 5 s (1 min 19 s)
+   * - qn_upd_bound pass_two_last
+     - PASS_TWO left by 80 and record request by 83 from the second entry
+     - abc bmc3
+     - 84
+     - pass
+     - 1 min 32 s (33 s)
+   * - qn_upd_bound pass_two_short
+     - Witness: pass_two_one with 80 cycles
+     - abc bmc3
+     - 85
+     - reached at frame 80
+     - 1 min 9 s (25 s)
+   * - qn_upd_bound full (``long``)
+     - Record request by count 330 in one run, one entry
+     - abc bmc3
+     - 340
+     - not run on this RTL, earlier (345 cycles) stopped undecided at cycle 351
+     - 22 min 30 s (22 min 21 s) earlier
    * - qn_upd full (``long``)
      - Reference outcome of table, gradient and written words, and a COMMIT bound of 400 cycles
      - abc bmc3
      - 170
-     - not run on this RTL, earlier no counterexample in the first 71 cycles
-     - more than 13 min
+     - stopped at frame 115 without a counterexample
+     - not recorded
    * - qn_upd reach_write (``long``)
      - Witness: a committed step writes more than two words and completes
      - abc bmc3
@@ -437,49 +615,52 @@ previous revision of this page, measured with the same harnesses on the RTL befo
      - Program order, hazards, barriers, release exactly once (10 assertions)
      - abc pdr
      - unbounded
-     - not decided in 360 s, earlier pass
-     - stopped at 6 min (2 min 16 s), earlier 8 min 15 s (3 min 53 s)
+     - limit reached, earlier pass
+     - 6 min (1 min 43 s), earlier 8 min 15 s (3 min 53 s)
    * - qn_cmd_sb reach
      - Witness: a dispatch with two live entries after a barrier has completed
      - abc bmc3
      - 20
      - reached
-     - 1 min 16 s (10 s)
+     - 17 s (7 s)
    * - qn_dma_rd prove
      - AR form, no AR for a busy ID, slot life, ring fetch (72 assertions, two per slot)
      - abc pdr
      - unbounded
-     - pass
-     - 5 min 13 s (1 min 40 s)
+     - limit reached, earlier pass
+     - 6 min, earlier 5 min 13 s (1 min 40 s)
    * - qn_dma_rd release
      - Slot release of a watched slot and its induction lemmas (7 assertions)
      - k-induction
      - unbounded
      - pass
-     - 27 s (3 s)
+     - 5 s (2 s)
    * - qn_dma_rd full
      - The prove task, load accounting and the watched-slot bound
      - abc bmc3
      - 16
      - pass
-     - 3 min 14 s (53 s)
+     - 1 min 51 s (52 s)
    * - qn_dma_rd reach
      - Witness: a two-word LOAD_CVT completes after a ring fetch, with another load open
      - abc bmc3
      - 40
      - reached
-     - 1 min 15 s (15 s)
+     - 22 s (9 s)
 
-The progress task and the three COMMIT length tasks were run again after the norm lemma was added,
-with ``make -j2`` on these four tasks alone at a load average of 25 to 45. The other rows were not
-run again.
+The three tasks that reached the limit got about a third of a core each. enter_two reached frame 141
+of 147 after 2 min 20 s of CPU. Run alone afterwards on the same machine, at a load average of 21,
+it passed in 3 min 14 s of wall time and 2 min 19 s of CPU. qn_cmd_sb prove and qn_dma_rd prove are the two pdr
+tasks that have run into the limit before under load (see Open items). The CPU time of qn_dma_rd
+prove is missing because the limit killed its abc process before GNU time could count it.
 
 The simulation copies in qn_upd_formal_chk and qn_dma_rd_formal_chk passed in 12 top-level tests
 at N = 4 on the same RTL (step_fc, step_conv, corner_commit_table, corner_reset_commit,
 corner_loss_scale_limits, review_commit_late_fault, review_loss_scale, review_first_fault,
 skip_latency, axi_errors, soft_reset and checker_sanity). The other tests were not run with them.
 
-The k-induction tasks run at depth 3 (gate, prove and release) and 8 (progress). We checked that
+The k-induction tasks run at depth 2 (norm_one and norm_two), 3 (gate, prove and release) and 8
+(progress). We checked that
 they can fail: with NORM entering PASS_TWO while a flag is set, the gate task no longer closes, and
 with a read slot kept busy after an error on its last beat, a bounded run of the release properties
 finds the counterexample at cycle 9. Neither change was committed.
@@ -487,12 +668,15 @@ finds the counterexample at cycle 9. Neither change was committed.
 Open items
 ----------
 
-There is no decided bound on the length of a whole COMMIT that runs pass 2. The COMMIT length tasks
-bound the skip paths and the time to the end of NORM for tables of up to two entries of two words,
-and the ``full`` task of that harness does not decide the pass 2 deadline (see COMMIT length). The
-unbounded bounds of the progress task cover every unit state except the streaming part of the two
-passes. The bounded ``full`` task of qn_upd_formal.sv, which also checks a COMMIT bound of 400
-cycles, does not reach the first master write in the time we can give it.
+The COMMIT length is proved only for tables of one or two entries of 16 elements with port stalls of
+at most two cycles. Larger tables and longer stalls are checked in simulation against a budget, not
+against a proof. The pass 2 tasks reach their depth in one or two minutes of CPU because they start
+in pass 2, but a third entry would need another cut and another task. enter_two is the slowest task
+of the COMMIT length proof, because its assertion can fire at every cycle of a two-entry pass 1. The
+unbounded bounds of the
+progress task cover every unit state except the streaming part of the two passes. The bounded
+``full`` task of qn_upd_formal.sv, which also checks a COMMIT bound of 400 cycles, does not reach
+the first master write in the time we can give it.
 
 The reference outcome of the table check and the gradient check (which words are written, their
 count, and H_FLAGS against the expected skip) is checked only by the bounded ``full`` task. The
@@ -500,12 +684,17 @@ gate itself does not depend on it, because the ``gate`` task holds for any table
 
 The load accounting of qn_dma_rd and the progress bound of a watched slot hold for 16 cycles only,
 which covers about two loads. The simulation copy of the load accounting checks only the completion
-order, because matching scratchpad words to loads needs the layout of the formal harness.
+order, because matching scratchpad words to loads needs the layout of the formal harness. An
+unbounded form is not cheap. abc pdr on the 83 assertions of the ``full`` task proved 71 within three
+minutes and then spent the rest of a 15-minute limit on the other 12 without an answer: the
+watched-slot bound, the ten load accounting assertions and the last-beat flag of a ring fetch. A
+k-induction proof would need lemmas that tie every busy slot to its load and to the beats and words
+seen so far, which the harness does not state yet.
 
-``make -C dv/formal ci`` has not been seen to pass here. In the run above 9 of the 10 tasks passed
-and qn_cmd_sb prove (abc pdr) reached the 360-second limit after 2 min 16 s of CPU, so the target
-took 360 s of wall time and 358 s of CPU. In an earlier run at a load average of about 25, qn_dma_rd
-prove ran into the limit as well. Their logs show pdr timing out on single properties and starting
-them again in a later pass. qn_cmd_sb prove needed 3 min 53 s of CPU when it last passed, and every
-other task needs less than 2 minutes, so the target should pass in about 5 minutes on 8 free cores.
+``make -C dv/formal ci`` has not been seen to pass here. It runs 22 tasks now, and in the run of
+the results above 19 passed. qn_cmd_sb prove and qn_dma_rd prove (abc pdr) reached the 360-second
+limit, as they did in earlier runs at a load average of about 25, and so did enter_two. The pdr logs
+show pdr timing out on single properties and starting them again in a later pass. Summed over the
+tasks, the run needed 617 s of CPU. qn_cmd_sb prove needed 3 min 53 s of CPU when it last passed and
+every other task less than 3 minutes, so the target should pass in about 5 minutes on 8 free cores.
 That has not been measured.

@@ -120,7 +120,7 @@ measured yet (see Known issues).
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
-| COMMIT length for a table of up to two entries of two gradient words, each port stalled for at most 2 cycles: a COMMIT skipped at the table check or after pass 1 raises its health record request within 141 cycles (86 for one entry), and every other COMMIT ends NORM within 301 (246) | bounded, depth 311 (abc bmc3) | `make formal` |
+| COMMIT length for a table of one or two entries of 16 elements (two gradient words each), each port stalled for at most 2 cycles: the health record request comes within 330 cycles for one entry and 457 for two, and within 86 and 141 when the COMMIT skips at the table check or after pass 1 | proved for every such COMMIT (abc bmc3 runs cut at the start of pass 2 and of its second entry, each past its deadline) | `make formal` |
 | Scoreboard ordering, DMA read slots (each slot released two cycles after its last beat, so each read is returned exactly once) | proved, unbounded (abc pdr, k-induction) | `make formal` |
 | Mutation table, 30 deliberate one-line faults | 26 killed, 2 proved equivalent (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset), 2 waived | `make mutants` |
 
@@ -136,7 +136,7 @@ measured yet (see Known issues).
 | Only qn_regs has been laid out to the end | The update unit after its area cut went through global route at 42,700 cells and 5,578 µm² with setup slack +127.7 ps and hold slack +29.9 ps, and its detailed routing was stopped in its second pass before CI (8,571 violations after the first, 12.3 GB peak). The other units are above 60,000 cells or carry macros and were not started, and qn_vec (273,924 cells at the previous synthesis) will need to be laid out as its sub-units. |
 | The gate-level checks have run on the synthesized netlist of the update unit only, with zero delay | `make gls UNIT=qn_top ARRAY_DIM=4` exists, with models of every SRAM macro, but on the 837,874-cell N = 4 netlist Icarus was killed at about 12 GB and the flattening for Verilator passed 15 GB on the 23 GB machine. The X-start testbench passes on the RTL, and the macro models pass six top-level tests with the qn_spad netlist. Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
-| No proved bound on a whole committed COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 does not decide the PASS_TWO deadline of the COMMIT length harness, even for one table entry, so the bound of 345 cycles for one entry stays in the `long` target. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
+| The COMMIT length is proved for tables of up to two entries of 16 elements only, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 decides pass 2 only in runs that start in it, so a larger table needs a further cut for every entry. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
 | No single CI run of this release went through every step | The last full run passed lint, elab, test and coverage and failed at formal, because the COMMIT length proof did not read the two new files of the update unit. After that fix formal passed on a clean clone, and the mutant run was stopped at m13, whose miter had slowed past its limit with a register form of the mode B tile slots. That change was taken back and m13 was proved again alone. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
