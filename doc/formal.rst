@@ -395,7 +395,8 @@ cycles, and corner_commit_table then fails at the first COMMIT that runs longer.
 ``+define+QN_COMMIT_CHK_PROVED_TIGHT=<n>`` does the same for the proved bound. With 100 cycles,
 corner_commit_table, corner_loss_scale_limits and review_stale_nan_gradient fail at N = 4 with a
 COMMIT of 101 cycles, so these tests arm the check, while corner_nan_last_lane, checker_sanity and
-step_fc pass because none of their COMMITs is armed and longer than 100 cycles.
+step_fc pass because none of their COMMITs is armed and longer than 100 cycles. With the proved
+bounds, ``make -C dv/tb tests`` passed 68 of 68 at N = 4 and 68 of 68 at N = 16.
 
 Scoreboard ordering (qn_cmd_sb)
 -------------------------------
