@@ -99,7 +99,7 @@ measured yet (see Known issues).
 | Active-MAC utilization over one training step of a 16-to-16 channel 3×3 layer on 32×32 maps at mini-batch 16, 200-cycle memory latency (target 75%) | 79.2% (CONV_FWD and CONV_BWD passes 95.5%, CONV_WGRAD passes 86.1%) | `make -C dv/tb run TEST=util_step` |
 | Active-MAC utilization, eight forward 3×3 convolutions 16→16 on 32×32 maps | 91.9% | `make test` (speed) |
 | CONV_FWD and CONV_BWD alone on a 16-to-16 channel 32×32 layer at N = 16, active MACs over N²·PERF_CYC (target: CONV_BWD at K = 5 and 7 at least 80% of CONV_FWD) | K = 3: 0.909 against 0.924. K = 5: 0.904 against 0.914 (99%). K = 7: 0.881 against 0.890 (99%). Bit-exact against the model | `make -C dv/tb run TEST=perf_conv_bwd_large_k` |
-| CONV_WGRAD alone, 16 output channels, 32×32 maps, N = 16, active MACs over N²·PERF_CYC | 3, 8 and 24 input channels: 0.187, 0.689 and 0.614 at K = 3, 0.696, 0.798 and 0.757 at K = 5 (N = 4 figures in doc/verification.rst) | `make -C dv/tb run TEST=perf_conv_wgrad` |
+| CONV_WGRAD alone, 16 output channels, 32×32 maps, N = 16, active MACs over N²·PERF_CYC | 3, 8 and 24 input channels: 0.356, 0.690 and 0.764 at K = 3, 0.696, 0.798 and 0.832 at K = 5, with a ragged last pass as one block and one sweep (N = 4 figures in doc/verification.rst) | `make -C dv/tb run TEST=perf_conv_wgrad` |
 | Two-layer fully connected steps at N = 16 (256-64-16 on 16 images and 32-32-16 on 8 images) | FC_BWD with FP32 output costs 0.43% of the 256-64-16 step against BF16 output, and FC_FWD blocks under 64 features wait 1.27% of the 32-32-16 step | `make -C dv/tb run TEST=perf_fc_step` |
 | STEP_SKIPPED after the scratchpad write of the flagged gradient word, for CONV_BWD, CONV_WGRAD, MSE_GRAD, a load inside a step and an overflow (target 64) | 4 cycles in every case, at N = 16 and N = 4 | `make test` (skip_latency, skip_latency_wgrad) |
 | Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] (targets 1e-6 and 2e-6) | 2.78e-7 and 2.75e-7 | `make -C dv/tb run TEST=sigmoid_sweep` |
@@ -129,7 +129,7 @@ measured yet (see Known issues).
 | Issue | Reason |
 | --- | --- |
 | CONV_BWD with K ≥ 12 runs at less than half the CONV_FWD rate (23.5% against 53.2% at K = 12, 16-channel 32×32 layer, N = 16, distributor testbench) | From K = 12 on the kernel transposer moves one output channel a unit and needs N scratchpad reads for every kernel word, which the two read ports cannot give in the four cycles the word is used. Without stalls CONV_BWD comes within two points of CONV_FWD up to K = 8, and K = 9 reaches 87% of it. |
-| A last CONV_WGRAD pass of more than N slots that is not a multiple of N runs as two blocks, and each sweeps the map with one term per slot every four cycles (3 input channels at K = 3: 0.187 of the array rate at N = 16, slower than K = 5) | The order of the specification needs such a pass in phases, and the writeback's transposed descriptor has one column count for every phase, so one block cannot describe it. Giving the descriptor a last-phase column count would make it one sweep with the same order (doc/microarchitecture.rst, Rate of ragged passes). The 16-channel 3×3 layer has no such pass at N = 16. |
+| A CONV_WGRAD pass with fewer than 4N slots still costs a whole sweep of the map (3 input channels at K = 3: 0.356 of the array rate at N = 16, 2 channels 0.259 on the distributor testbench) | Every pass is now one block and one sweep. A slot in sequential order owns one phase accumulator of its PE and takes one term per quad, so a short pass leaves phases idle. Packing more terms into such a pass would change the accumulation order of the specification. |
 | `make synth UNIT=qn_top ARRAY_DIM=16`, `make synth UNIT=qn_wb` and `make synth UNIT=qn_dist` have no results on this release | The flow's memory limit is back at 4,096 bits, and every store above it is in a macro or written as registers except the mode B tile slots (below). The qn_dist run with the new stores was killed in ABC after 81 minutes (8.3 GB). A qn_top run at N = 4 on the RTL before this release's macro changes synthesized (837,874 cells) in about two hours on the shared machine, and its timing step did not finish. No paths between units have been timed. |
 | qn_spad misses 533 MHz at unit level (−671 ps, rd_addr through the bank hash, the arbiters and the grant OR to rd_gnt) | The path runs from an input port to an output port against two half-cycle port budgets. Summing the synthesized requester logic around it gives a full-cycle path of 1,534 ps for the convolution read port (+342 ps before wires), but it has not been timed at the top level. |
 | The writeback array path stalls on one combinational enable that reaches every register of its combine adders (about 10,000 flop enables at N = 16) | An estimate from the RTL gives 16 gate levels and a four-level buffer tree, about 0.8 to 0.9 ns of the 1.876 ns period, so no skid buffers were added. qn_wb has no synthesis result to confirm it. |
@@ -137,10 +137,8 @@ measured yet (see Known issues).
 | The gate-level checks have run on the synthesized netlist of the update unit only, with zero delay | `make gls UNIT=qn_top ARRAY_DIM=4` exists, with models of every SRAM macro, but on the 837,874-cell N = 4 netlist Icarus was killed at about 12 GB and the flattening for Verilator passed 15 GB on the 23 GB machine. The X-start testbench passes on the RTL, and the macro models pass six top-level tests with the qn_spad netlist. Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | The COMMIT length is proved for tables of up to two entries of 16 elements only, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 decides pass 2 only in runs that start in it, so a larger table needs a further cut for every entry. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
-| No single CI run of this release went through every step | The last full run passed lint, elab, test and coverage and failed at formal, because the COMMIT length proof did not read the two new files of the update unit. After that fix formal passed on a clean clone, and the mutant run was stopped at m13, whose miter had slowed past its limit with a register form of the mode B tile slots. That change was taken back and m13 was proved again alone. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
 | Some assertions of qn_wb_transpose_chk restate the RTL they check | Its bank read and collision checks follow from the lines that drive them, so they cannot fail first. The checker also asserts that a forwarded word belongs to the group being read, which they do not imply. |
 | Only the writeback unit testbench runs FC_BWD commands without the distributor's gap | The top-level distributor keeps its gap, so two mode B column completions in one cycle occur in the unit testbench only (directed pairs at N = 4). |
 | rtl/top/qn_top.v has 706 lines of logic against the split rule of about 600 | Nearly all of them are the instances of the units and the nets between them. Every other RTL file is below 500. |
-| The mode B tile slots of qn_wb_b (16 kbit at N = 16) are still an array that Yosys infers as a memory, so `make synth UNIT=qn_wb` and `UNIT=qn_top` at N = 16 stop at the 4,096-bit limit | Every slot is read in the same cycle, so they must be registers. Written as per-slot registers with variable part-selects, the unit tests passed, but the elaboration of the m13 miter alone took 13 minutes and the proof passed its 30-minute limit, so the change was taken back. A register form with explicit slot multiplexers is the next step. |
