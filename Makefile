@@ -57,10 +57,33 @@ lint-sva:
 # Yosys reads the whole design: no latch, loop, undriven or multiply driven net.
 # The multithreaded opt_clean of this Yosys crashes at random on the flattened design, so
 # every Yosys pass of this check runs on one thread.
+ELAB_RUNS := elab-slang elab-verilog
+.PHONY: $(ELAB_RUNS)
+
 elab:
+	@$(MAKE) -s -j$(JOBS) --output-sync=target $(ELAB_RUNS) BUILD=$(BUILD)
+	@echo "elab: passed"
+
+elab-slang:
 	@mkdir -p $(BUILD)/elab
 	@YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	@echo "elab: passed"
+
+# Synthesis reads the RTL with the Yosys Verilog front end, not slang. That front end makes one
+# register per process of a variable, so a loop integer shared by two clocked blocks turns into
+# conflicting drivers. We check both shipped sizes on one parse.
+ELAB_VERILOG = read_verilog -I rtl/include -I rtl/upd -I rtl/vec $(shell grep -v '^+' $(TOP_F)); \
+  design -save rtl; \
+  hierarchy -top qn_top -chparam ARRAY_DIM 16; proc; check -assert; \
+  design -load rtl; \
+  hierarchy -top qn_top -chparam ARRAY_DIM 4; proc; check -assert
+
+# The front end warns about every array it turns into registers, even with -q, so its output goes
+# to the log only and a failure prints the error lines.
+elab-verilog:
+	@mkdir -p $(BUILD)/elab
+	@YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab/verilog.log -p '$(ELAB_VERILOG)' \
+	  >/dev/null 2>&1 || { grep -m 5 ERROR $(BUILD)/elab/verilog.log; \
+	  echo "elab: see $(BUILD)/elab/verilog.log"; exit 1; }
 
 # The parts share nothing. The N = 16 model is the longest build, so it starts first, and the
 # unit testbenches and the N = 4 model fill the cores beside it.

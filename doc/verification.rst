@@ -1458,7 +1458,8 @@ everything.
      - Verilator -Wall and slang on N = 16 and N = 4, then Verilator on the bound checkers.
    * - elab
      - Yosys (read_slang) elaborates qn_top and checks for latches, loops, undriven and multiply
-       driven nets (syn/elab.ys).
+       driven nets (syn/elab.ys). Beside it, the Yosys Verilog front end of the synthesis flow
+       reads the RTL, and ``check`` must report no problem at N = 16 and N = 4.
    * - test
      - The model self-check, the unit testbenches and the top-level tests at N = 16 and N = 4.
    * - mutants

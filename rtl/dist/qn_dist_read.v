@@ -78,6 +78,7 @@ module qn_dist_read #(
   reg [2*OWNER_W-1:0] grant_owner;
   integer q;
   integer stage;
+  integer tag_stage;
   integer flight_stage;
   integer flight_port;
 
@@ -109,8 +110,8 @@ module qn_dist_read #(
 
   always @(posedge clk) begin
     tag_record[0] <= {conv_rd_tag, wgrad_rd_tag, fc_rd_tag};
-    for (stage = 1; stage < QN_SPAD_RD_LAT; stage = stage + 1)
-    tag_record[stage] <= tag_record[stage-1];
+    for (tag_stage = 1; tag_stage < QN_SPAD_RD_LAT; tag_stage = tag_stage + 1)
+    tag_record[tag_stage] <= tag_record[tag_stage-1];
   end
 
   assign fc_ret_tag = tag_record[QN_SPAD_RD_LAT-1][0+:2*FC_TAG_W];

@@ -201,7 +201,6 @@ module qn_vec (
   // Sigmoid loop slots
   localparam integer SD_W = 1 + 1 + 1 + 1 + 1 + 1 + LANES + AW + QN_TAG_W;
 
-  integer stage;
   reg [SD_W-1:0] ring_desc[0:LOOP-1];
 
   wire [SD_W-1:0] sig_desc_in = {
@@ -226,9 +225,12 @@ module qn_vec (
     else enter_valid <= {enter_valid[SIG_ENTRY-1:1], issue && op_sig};
   end
 
+  integer enter_stage;
+
   always @(posedge clk) begin
     enter_desc[1] <= sig_desc_in;
-    for (stage = 2; stage <= SIG_ENTRY; stage = stage + 1) enter_desc[stage] <= enter_desc[stage-1];
+    for (enter_stage = 2; enter_stage <= SIG_ENTRY; enter_stage = enter_stage + 1)
+    enter_desc[enter_stage] <= enter_desc[enter_stage-1];
   end
 
   wire loop_enter = enter_valid[SIG_ENTRY];
@@ -258,8 +260,11 @@ module qn_vec (
     end
   end
 
+  integer desc_slot;
+
   always @(posedge clk) begin
-    for (slot = 0; slot < LOOP - 1; slot = slot + 1) ring_desc[slot] <= ring_desc[slot+1];
+    for (desc_slot = 0; desc_slot < LOOP - 1; desc_slot = desc_slot + 1)
+    ring_desc[desc_slot] <= ring_desc[desc_slot+1];
     ring_desc[LOOP-1] <= loop_enter ? enter_desc[SIG_ENTRY] : ring_desc[0];
   end
 
@@ -274,6 +279,8 @@ module qn_vec (
     else pool_valid <= {pool_valid[POOL_AT-1:1], start && op_pool};
   end
 
+  integer pool_stage;
+
   always @(posedge clk) begin
     pool_desc[1] <= {
       op_max,
@@ -286,7 +293,8 @@ module qn_vec (
       vseq_vec_c_addr,
       vseq_vec_tag
     };
-    for (stage = 2; stage <= POOL_AT; stage = stage + 1) pool_desc[stage] <= pool_desc[stage-1];
+    for (pool_stage = 2; pool_stage <= POOL_AT; pool_stage = pool_stage + 1)
+    pool_desc[pool_stage] <= pool_desc[pool_stage-1];
   end
 
   wire pool_pass = pool_valid[POOL_AT];
@@ -484,11 +492,15 @@ module qn_vec (
     else pipe_snap <= {pipe_snap[DONE_AT-1:1], chan_last};
   end
 
+  integer pipe_stage;
+
   always @(posedge clk) begin
     pipe_desc[1] <= pass_desc;
     pipe_imm[1]  <= vseq_vec_imm;
-    for (stage = 2; stage <= DONE_AT; stage = stage + 1) pipe_desc[stage] <= pipe_desc[stage-1];
-    for (stage = 2; stage < MUL1_AT; stage = stage + 1) pipe_imm[stage] <= pipe_imm[stage-1];
+    for (pipe_stage = 2; pipe_stage <= DONE_AT; pipe_stage = pipe_stage + 1)
+    pipe_desc[pipe_stage] <= pipe_desc[pipe_stage-1];
+    for (pipe_stage = 2; pipe_stage < MUL1_AT; pipe_stage = pipe_stage + 1)
+    pipe_imm[pipe_stage] <= pipe_imm[pipe_stage-1];
 
     // multiplier operands, one cycle ahead of use
     case (pipe_desc[MUL1_AT-1][CD_MUL1-:2])

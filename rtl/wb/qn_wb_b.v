@@ -197,6 +197,7 @@ module qn_wb_b #(
   endgenerate
 
   integer stage;
+  integer tag_stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,9 +212,9 @@ module qn_wb_b #(
   always @(posedge clk) begin
     add1_tag[0] <= {fill_group == 2'd1, fill_end, fill_slot};
     add2_tag[0] <= add1_out_tag;
-    for (stage = 1; stage < QN_FADD_LAT; stage = stage + 1) begin
-      add1_tag[stage] <= add1_tag[stage-1];
-      add2_tag[stage] <= add2_tag[stage-1];
+    for (tag_stage = 1; tag_stage < QN_FADD_LAT; tag_stage = tag_stage + 1) begin
+      add1_tag[tag_stage] <= add1_tag[tag_stage-1];
+      add2_tag[tag_stage] <= add2_tag[tag_stage-1];
     end
   end
 

@@ -52,6 +52,7 @@ module qn_wb_combine #(
   output wire [META_W-1:0] out_meta;
 
   integer i;
+  integer j;
 
   // Empty values enter the adders as -0, so an empty operand passes the other one through and
   // two empty operands stay -0. A NaN comes out as the canonical NaN.
@@ -182,10 +183,10 @@ module qn_wb_combine #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < QN_FADD_LAT; i = i + 1) second_track[i] <= {SECOND_TRACK_W{1'b0}};
+      for (j = 0; j < QN_FADD_LAT; j = j + 1) second_track[j] <= {SECOND_TRACK_W{1'b0}};
     end else if (en) begin
       second_track[0] <= {second_valid_s6, second_full_s6, second_meta_s6};
-      for (i = 1; i < QN_FADD_LAT; i = i + 1) second_track[i] <= second_track[i-1];
+      for (j = 1; j < QN_FADD_LAT; j = j + 1) second_track[j] <= second_track[j-1];
     end
   end
 

@@ -85,6 +85,7 @@ module qn_wb_pack #(
 
   integer i;
   integer port;
+  integer sort_port;
 
   // lanes past the lane count and empty lanes become +0
   reg [LANES*VALUE_W-1:0] lane_value;
@@ -277,9 +278,9 @@ module qn_wb_pack #(
   reg [PORTS-1:0] take_hi;
 
   always @(*) begin
-    for (port = 0; port < PORTS; port = port + 1) begin
-      take_lo[port] = write_lo && (addr_lo[0] == port[0]);
-      take_hi[port] = write_hi && (addr_hi[0] == port[0]);
+    for (sort_port = 0; sort_port < PORTS; sort_port = sort_port + 1) begin
+      take_lo[sort_port] = write_lo && (addr_lo[0] == sort_port[0]);
+      take_hi[sort_port] = write_hi && (addr_hi[0] == sort_port[0]);
     end
   end
 

@@ -64,6 +64,7 @@ module qn_wb_transpose #(
 
   integer lane;
   integer line;
+  integer meta_line;
   integer bank;
 
   // bank i takes lane (i - amount) mod N
@@ -146,8 +147,9 @@ module qn_wb_transpose #(
   wire [VECTOR_W-1:0] in_banked = rotate_up(in_value, in_shift);
 
   always @(posedge clk) begin
-    for (line = 0; line < LINES; line = line + 1) begin
-      if (store && in_slot == line[INDEX_W-1:0]) line_meta[line*META_W+:META_W] <= in_meta;
+    for (meta_line = 0; meta_line < LINES; meta_line = meta_line + 1) begin
+      if (store && in_slot == meta_line[INDEX_W-1:0])
+        line_meta[meta_line*META_W+:META_W] <= in_meta;
     end
   end
 
