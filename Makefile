@@ -32,10 +32,11 @@ tools:
 	done
 	@python3 -c "import numpy, ml_dtypes" || { echo "missing python packages numpy, ml_dtypes"; exit 1; }
 
-# Verilator -Wall and slang on each shipped build (N = 16 and N = 4), and Verilator on the bound
-# checkers. The five runs share nothing and run side by side.
-LINT_RUNS := lint-verilator-16 lint-verilator-4 lint-slang-16 lint-slang-4 lint-sva
-.PHONY: lint-sva
+# Verilator -Wall and slang on each shipped build (N = 16 and N = 4), Verilator on the bound
+# checkers and on the macro branches of the storage wrappers. The six runs share nothing and run
+# side by side.
+LINT_RUNS := lint-verilator-16 lint-verilator-4 lint-slang-16 lint-slang-4 lint-sva lint-macros
+.PHONY: lint-sva lint-macros
 
 lint:
 	@$(MAKE) -s -j$(JOBS) --output-sync=target $(LINT_RUNS)
@@ -53,6 +54,24 @@ lint-sva:
 	@echo "lint: verilator bound checkers"
 	@$(VERILATOR) --lint-only -Wall --assert -Wno-UNUSEDSIGNAL -Irtl/include -f $(TOP_F) -f $(SVA_F) \
 	  --top-module qn_top
+
+# Synthesis defines QN_ASAP7_MACROS, which no simulation build does, so the wrappers are linted
+# with it against the macro models of the gate-level simulation. Each setting takes one branch:
+# a storage that fills its macro, one padded to it, and the 128-word register file.
+MACRO_MODELS := dv/gls/fakeram7_256x256.v dv/gls/fakeram7_256x32.v dv/gls/fakeregfile_64x64.v \
+  dv/gls/fakeregfile_128x64.v
+MACRO_WRAPPERS := rtl/common/qn_ram_rf.v rtl/common/qn_ram_sp.v rtl/common/qn_fifo_rf.v
+MACRO_SETTINGS := qn_ram_rf:-GAW=6:-GDW=64 qn_ram_rf:-GAW=4:-GDW=32 qn_ram_rf:-GAW=7:-GDW=64 \
+  qn_ram_sp:-GAW=8:-GDW=256 qn_ram_sp:-GAW=8:-GDW=64 qn_ram_sp:-GAW=8:-GDW=48 \
+  qn_fifo_rf:-GWIDTH=64:-GDEPTH=64 qn_fifo_rf:-GWIDTH=100:-GDEPTH=16 \
+  qn_fifo_rf:-GWIDTH=64:-GDEPTH=128
+
+lint-macros:
+	@echo "lint: verilator storage wrappers with QN_ASAP7_MACROS"
+	@for setting in $(MACRO_SETTINGS); do \
+	  $(VERILATOR) --lint-only --quiet-stats -Wall -Irtl/include -DQN_ASAP7_MACROS \
+	    $(MACRO_MODELS) $(MACRO_WRAPPERS) --top-module $$(echo $$setting | tr ':' ' ') || exit 1; \
+	done
 
 # Yosys reads the whole design: no latch, loop, undriven or multiply driven net.
 # The multithreaded opt_clean of this Yosys crashes at random on the flattened design, so

@@ -1455,7 +1455,9 @@ everything.
    * - tools
      - Every tool and Python package of the later steps must be present. A missing one fails.
    * - lint
-     - Verilator -Wall and slang on N = 16 and N = 4, then Verilator on the bound checkers.
+     - Verilator -Wall and slang on N = 16 and N = 4, then Verilator on the bound checkers and on
+       the macro branches of qn_ram_rf, qn_ram_sp and qn_fifo_rf (QN_ASAP7_MACROS defined, with
+       the macro models of dv/gls).
    * - elab
      - Yosys (read_slang) elaborates qn_top and checks for latches, loops, undriven and multiply
        driven nets (syn/elab.ys). Beside it, the Yosys Verilog front end of the synthesis flow
@@ -1468,8 +1470,8 @@ everything.
 Most of the time goes into Verilator builds and the longest top-level tests, so the steps are
 arranged to run those side by side:
 
-* ``make lint`` runs its five checks (Verilator and slang at N = 16 and at N = 4, and Verilator on
-  the bound checkers) as parallel make jobs.
+* ``make lint`` runs its six checks (Verilator and slang at N = 16 and at N = 4, Verilator on the
+  bound checkers and on the macro branches of the storage wrappers) as parallel make jobs.
 * ``make test`` runs its four parts (model, unit testbenches, top level at N = 16 and top level at
   N = 4) at the same time. The N = 16 model is the longest build and starts first, and the unit
   builds and the N = 4 model fill the cores beside it.

@@ -19,7 +19,7 @@ module qn_ram_rf #(
   localparam integer MACRO_AW = (AW <= 6) ? 6 : 7;
 
 `ifdef QN_ASAP7_MACROS
-  localparam integer USE_MACRO = (AW <= 7) && (DW <= MACRO_DW);
+  localparam integer USE_MACRO = ((AW <= 7) && (DW <= MACRO_DW)) ? 1 : 0;
 `else
   localparam integer USE_MACRO = 0;
 `endif
@@ -32,10 +32,24 @@ module qn_ram_rf #(
       wire [MACRO_DW-1:0] macro_rdata;
 
       // narrow files take the low words and bits, zero-extended
-      assign macro_waddr = waddr;
-      assign macro_raddr = raddr;
-      assign macro_wdata = wdata;
-      assign rdata       = macro_rdata[DW-1:0];
+      localparam integer ADDR_PAD_W = MACRO_AW - AW;
+      localparam integer DATA_PAD_W = MACRO_DW - DW;
+
+      if (ADDR_PAD_W == 0) begin : g_addr
+        assign macro_waddr = waddr;
+        assign macro_raddr = raddr;
+      end else begin : g_addr_pad
+        assign macro_waddr = {{ADDR_PAD_W{1'b0}}, waddr};
+        assign macro_raddr = {{ADDR_PAD_W{1'b0}}, raddr};
+      end
+
+      if (DATA_PAD_W == 0) begin : g_data
+        assign macro_wdata = wdata;
+      end else begin : g_data_pad
+        wire unused_rdata = ^macro_rdata[MACRO_DW-1:DW];
+        assign macro_wdata = {{DATA_PAD_W{1'b0}}, wdata};
+      end
+      assign rdata = macro_rdata[DW-1:0];
 
 `ifdef QN_ASAP7_MACROS
       if (MACRO_AW == 6) begin : g_64

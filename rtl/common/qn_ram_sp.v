@@ -47,6 +47,7 @@ module qn_ram_sp #(
       if (PAD_W == 0) begin : g_full
         assign column_wdata = wdata;
       end else begin : g_pad
+        wire unused_pad = ^column_rdata[COLUMNS*COLUMN_W-1:DW];
         assign column_wdata = {{PAD_W{1'b0}}, wdata};
       end
       assign rdata = column_rdata[DW-1:0];
