@@ -53,12 +53,13 @@ module qn_dist_read #(
   `include "qn_params.vh"
 
   localparam integer OWNER_W = 2;
-  localparam [OWNER_W-1:0] OWNER_NONE = 2'd0;
-  localparam [OWNER_W-1:0] OWNER_CONV = 2'd1;
-  localparam [OWNER_W-1:0] OWNER_WGRAD = 2'd2;
-  localparam [OWNER_W-1:0] OWNER_FC = 2'd3;
+  localparam [OWNER_W-1:0] OWNER_NONE = 0;
+  localparam [OWNER_W-1:0] OWNER_CONV = 1;
+  localparam [OWNER_W-1:0] OWNER_WGRAD = 2;
+  localparam [OWNER_W-1:0] OWNER_FC = 3;
 
-  // request merge
+  // Request merge. Only one sequencer uses a port at a time, but the address mux and the owner
+  // record both rank weight-gradient over fully connected over convolution so they cannot disagree.
   assign dist_spad_rd_req = conv_rd_req | wgrad_rd_req | fc_rd_req;
 
   genvar p;
@@ -84,9 +85,9 @@ module qn_dist_read #(
 
   always @(*) begin
     for (q = 0; q < 2; q = q + 1) begin
-      if (conv_rd_gnt[q]) grant_owner[q*OWNER_W+:OWNER_W] = OWNER_CONV;
-      else if (wgrad_issue[q]) grant_owner[q*OWNER_W+:OWNER_W] = OWNER_WGRAD;
+      if (wgrad_issue[q]) grant_owner[q*OWNER_W+:OWNER_W] = OWNER_WGRAD;
       else if (fc_rd_gnt[q]) grant_owner[q*OWNER_W+:OWNER_W] = OWNER_FC;
+      else if (conv_rd_gnt[q]) grant_owner[q*OWNER_W+:OWNER_W] = OWNER_CONV;
       else grant_owner[q*OWNER_W+:OWNER_W] = OWNER_NONE;
     end
   end
