@@ -2,7 +2,6 @@
 module qn_dist_ktrans_chk (
     input logic       clk,
     input logic       rst_n,
-    input logic       drain_write,
     input logic       serve_read,
     input logic       load_bank,
     input logic       serve_bank,
@@ -17,7 +16,7 @@ module qn_dist_ktrans_chk (
   // The checker samples rst_n synchronously while the transposer resets asynchronously.
   a_banks_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      drain_write && serve_read |-> load_bank != serve_bank)
+      draining && serve_read |-> load_bank != serve_bank)
   else $error("qn_dist_ktrans: drain write and serve read in bank %0d", load_bank);
 
   // a kernel word lands only in a tile buffer that is reserved for its tap

@@ -1,52 +1,100 @@
-// Kernel transposer for backward data.
-// For a tile of input channels we read the forward kernel words (16 output channels each) of one
-// (ky, kx) into a register tile and write its columns into a RAM bank, so that each word holds the
-// row lanes of one (co, ky, kx) with the kernel already rotated by 180 degrees. A serve engine reads
-// the bank in the reduction order (co, ky, kx) into the kernel queue. The kernel moves in units of
-// 16, 8, 4, 2 or 1 output channels, the largest that fits a bank of 256 words, and the two banks
-// alternate, so the next unit is loaded while the current one is served.
+// Kernel transposer for backward data. For each (ky, kx) of an input-channel tile we read the
+// forward kernel words into a register tile and write its columns into a RAM bank, so that a word
+// holds the row lanes of one (co, ky, kx) with the kernel rotated by 180 degrees. A serve engine
+// reads the bank into the kernel queue in reduction order (co, ky, kx), while the other bank is
+// loaded with the next unit of 16, 8, 4, 2 or 1 output channels, the largest that fits 256 words.
 module qn_dist_ktrans #(
     parameter integer N = 16,
     parameter integer AW = 13,
     parameter integer WORD_W = 256,
     parameter integer TILE_W = 7
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire              start,
-    input wire [    AW-1:0] cst_kernel,
-    input wire [       4:0] cst_k,
-    input wire [       8:0] cst_taps,
-    input wire [    AW-1:0] cst_kernel_tile_words,
-    input wire [       6:0] cst_cin,
-    input wire [       6:0] cst_cout,
-    input wire [TILE_W-1:0] cst_channel_tiles,
-    input wire [       8:0] cst_blocks,
-
-    // scratchpad reads through the row fetcher
-    output wire [         1:0] tr_req,
-    output wire [    2*AW-1:0] tr_addr,
-    output wire [         7:0] tr_row,
-    input  wire [         1:0] tr_take,
-    input  wire [         1:0] tr_ret_valid,
-    input  wire [         7:0] tr_ret_row,
-    input  wire [2*WORD_W-1:0] ret_data,
-
-    // kernel queue
-    input  wire            kern_avail,
-    output wire            kern_take,
-    output reg             kern_push,
-    output wire [N*16-1:0] kern_data,
-
-    output wire idle
+    clk,
+    rst_n,
+    start,
+    cst_kernel,
+    cst_k,
+    cst_taps,
+    cst_kernel_tile_words,
+    cst_cin,
+    cst_cout,
+    cst_channel_tiles,
+    cst_blocks,
+    tr_req,
+    tr_addr,
+    tr_row,
+    tr_take,
+    tr_ret_valid,
+    tr_ret_row,
+    ret_data,
+    kern_avail,
+    kern_take,
+    kern_push,
+    kern_data,
+    idle
 );
 
+  /* verilator lint_off UNUSEDPARAM */
+  // Shared constants, most of them unused here
+  `include "qn_params.vh"
+  `include "qn_isa.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // command fields
+  localparam integer K_W = QN_F_CONV_K_W + 1;
+  localparam integer TAPS_W = 2 * K_W - 1;
+  localparam integer CH_W = QN_F_CONV_CIN_W + 1;
+  localparam integer BLOCKS_W = 9;
+
+  // A tile has up to 16 rows, and a unit up to 16 output channels.
   localparam integer LANES = 16;
+  localparam integer LANE_W = $clog2(LANES);
+  localparam integer COUNT_W = LANE_W + 1;
   localparam integer RAM_AW = 8;
   localparam integer NW = $clog2(N);
-  localparam [4:0] N_ROWS = N[4:0];
-  localparam [6:0] N_CHANNELS = N[6:0];
+  localparam [COUNT_W-1:0] N_ROWS = N[COUNT_W-1:0];
+  localparam [CH_W-1:0] N_CHANNELS = N[CH_W-1:0];
+  localparam [CH_W-1:0] UNIT_CHANNELS_MAX = LANES[CH_W-1:0];
+
+  // The whole COUT range fits one bank at K <= 2, and 16 channels fit it up to K = 4.
+  localparam [K_W-1:0] RESIDENT_K = 2;
+  localparam [K_W-1:0] RESIDENT_UNIT_K = 4;
+
+  // most taps a unit of 16, 8, 4 or 2 channels can have in a bank of 256 words
+  localparam [TAPS_W-1:0] UNIT_16_TAPS = 16;
+  localparam [TAPS_W-1:0] UNIT_8_TAPS = 32;
+  localparam [TAPS_W-1:0] UNIT_4_TAPS = 64;
+  localparam [TAPS_W-1:0] UNIT_2_TAPS = 128;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire start;
+  input wire [AW-1:0] cst_kernel;
+  input wire [K_W-1:0] cst_k;
+  input wire [TAPS_W-1:0] cst_taps;
+  input wire [AW-1:0] cst_kernel_tile_words;
+  input wire [CH_W-1:0] cst_cin;
+  input wire [CH_W-1:0] cst_cout;
+  input wire [TILE_W-1:0] cst_channel_tiles;
+  input wire [BLOCKS_W-1:0] cst_blocks;
+
+  // scratchpad reads through the row fetcher
+  output wire [1:0] tr_req;
+  output wire [2*AW-1:0] tr_addr;
+  output wire [2*LANE_W-1:0] tr_row;
+  input wire [1:0] tr_take;
+  input wire [1:0] tr_ret_valid;
+  input wire [2*LANE_W-1:0] tr_ret_row;
+  input wire [2*WORD_W-1:0] ret_data;
+
+  // kernel queue
+  input wire kern_avail;
+  output wire kern_take;
+  output reg kern_push;
+  output wire [N*16-1:0] kern_data;
+
+  output wire idle;
 
   localparam [1:0] LOAD_IDLE = 2'd0;
   localparam [1:0] LOAD_READ = 2'd1;
@@ -62,36 +110,36 @@ module qn_dist_ktrans #(
   reg [RAM_AW:0] taps;
   reg [AW-1:0] channel_tile_step;
   reg [RAM_AW:0] tile_size;
-  reg [4:0] unit_channels;
-  reg [3:0] unit_mask;
+  reg [COUNT_W-1:0] unit_channels;
+  reg [LANE_W-1:0] unit_mask;
 
   // load engine
   reg [1:0] load_state;
   reg [TILE_W-1:0] load_channel_tile;
-  reg [6:0] load_first_channel;
-  reg [8:0] load_block;
-  reg [6:0] load_unit_channel;
+  reg [CH_W-1:0] load_first_channel;
+  reg [BLOCKS_W-1:0] load_block;
+  reg [CH_W-1:0] load_unit_channel;
   reg [AW-1:0] load_channel_base;
   reg [AW-1:0] load_tile_base;
   reg load_bank;
   reg [RAM_AW:0] load_set_offset;
   reg [RAM_AW:0] load_tap;
   reg [AW-1:0] load_tap_addr;
-  reg [4:0] read_row[0:1];
+  reg [COUNT_W-1:0] read_row[0:1];
   reg [AW-1:0] read_addr[0:1];
   reg read_buffer;
   reg [1:0] buffer_busy;
-  reg [4:0] buffer_fill[0:1];
+  reg [COUNT_W-1:0] buffer_fill[0:1];
   reg [RAM_AW:0] buffer_offset[0:1];
-  reg [3:0] buffer_column[0:1];
+  reg [LANE_W-1:0] buffer_column[0:1];
   reg [1:0] buffer_batch_last;
   reg [1:0] return_buffer;
-  reg [4:0] return_count[0:1];
+  reg [COUNT_W-1:0] return_count[0:1];
   reg draining;
   reg drain_buffer;
   reg drain_next;
   reg drain_batch_last;
-  reg [3:0] drain_column;
+  reg [LANE_W-1:0] drain_column;
   reg [RAM_AW:0] drain_offset;
   reg loaded;
   reg loaded_bank;
@@ -99,12 +147,12 @@ module qn_dist_ktrans #(
   // serve engine
   reg [1:0] serve_state;
   reg [TILE_W-1:0] serve_channel_tile;
-  reg [8:0] serve_block;
-  reg [6:0] serve_unit_channel;
+  reg [BLOCKS_W-1:0] serve_block;
+  reg [CH_W-1:0] serve_unit_channel;
   reg serve_bank;
   reg [RAM_AW:0] serve_offset;
-  reg [6:0] serve_channel;
-  reg [6:0] serve_channel_last;
+  reg [CH_W-1:0] serve_channel;
+  reg [CH_W-1:0] serve_channel_last;
   reg [RAM_AW:0] serve_tap;
 
   // RAM bank registers
@@ -118,24 +166,26 @@ module qn_dist_ktrans #(
   reg push_bank;
 
   // load walk
-  wire [6:0] channels_left = cst_cin - load_first_channel;
-  wire [4:0] tile_rows = (channels_left >= N_CHANNELS) ? N_ROWS : channels_left[4:0];
+  wire [CH_W-1:0] unit_channels_wide = {{(CH_W - COUNT_W) {1'b0}}, unit_channels};
+  wire [CH_W-1:0] channels_left = cst_cin - load_first_channel;
+  wire [COUNT_W-1:0] tile_rows = (channels_left >= N_CHANNELS) ? N_ROWS :
+      channels_left[COUNT_W-1:0];
   wire load_last_tap = (load_tap == taps - 1'b1);
-  wire [6:0] load_next_channel = load_unit_channel + {2'b00, unit_channels};
+  wire [CH_W-1:0] load_next_channel = load_unit_channel + unit_channels_wide;
   wire load_last_unit = (load_next_channel >= cst_cout);
-  wire load_tile_end = load_last_unit || (load_next_channel[3:0] == 4'd0);
-  wire load_last_block = (load_block == cst_blocks - 9'd1);
+  wire load_tile_end = load_last_unit || (load_next_channel[LANE_W-1:0] == {LANE_W{1'b0}});
+  wire load_last_block = (load_block == cst_blocks - 1'b1);
   wire load_last_channel_tile = (load_channel_tile == cst_channel_tiles - 1'b1);
   wire drain_last = ((drain_column & unit_mask) == unit_mask);
   wire load_last = load_last_channel_tile && (resident || (load_last_unit && load_last_block));
   wire load_batch_last = load_last_tap && (!resident || load_last_unit);
 
   // serve walk
-  wire [6:0] unit_channels_left = cst_cout - serve_unit_channel;
-  wire [6:0] unit_last_channel = (unit_channels_left >= {2'b00, unit_channels}) ?
-      {3'd0, unit_mask} : unit_channels_left - 7'd1;
-  wire serve_last_unit = (serve_unit_channel + {2'b00, unit_channels} >= cst_cout);
-  wire serve_last_block = (serve_block == cst_blocks - 9'd1);
+  wire [CH_W-1:0] unit_channels_left = cst_cout - serve_unit_channel;
+  wire [CH_W-1:0] unit_last_channel = (unit_channels_left >= unit_channels_wide) ?
+      {{(CH_W - LANE_W) {1'b0}}, unit_mask} : unit_channels_left - 1'b1;
+  wire serve_last_unit = (serve_unit_channel + unit_channels_wide >= cst_cout);
+  wire serve_last_block = (serve_block == cst_blocks - 1'b1);
   wire serve_last_channel_tile = (serve_channel_tile == cst_channel_tiles - 1'b1);
   wire serve_read = (serve_state == SERVE_BUSY) && kern_avail;
   wire serve_last = serve_read && (serve_channel == serve_channel_last) &&
@@ -144,18 +194,14 @@ module qn_dist_ktrans #(
 
   // tap pipeline
   wire reading = (load_state == LOAD_READ);
-  wire [4:0] port_rows[0:1];
-  assign port_rows[0] = (tile_rows + 5'd1) >> 1;
+  wire [COUNT_W-1:0] port_rows[0:1];
+  assign port_rows[0] = (tile_rows + 1'b1) >> 1;
   assign port_rows[1] = tile_rows >> 1;
   wire issue_done = (read_row[0] >= tile_rows) && (read_row[1] >= tile_rows);
   wire issue_next = reading && issue_done && !load_batch_last && !buffer_busy[!read_buffer];
   wire drain_end = draining && drain_last;
   wire drain_start = (reading || load_state == LOAD_FLUSH) && (!draining || drain_end) &&
       (buffer_fill[drain_next] == tile_rows);
-
-  // The load fills one bank only after the serve has picked the set in the other one, so a drain
-  // write and a serve read never meet in the same bank.
-  wire drain_write = draining;
 
   // A load of eight or more channels a unit needs at most half a read a cycle. While the serve is
   // busy it uses one port a cycle, in turn, so that it does not hold back the row fetch.
@@ -170,13 +216,13 @@ module qn_dist_ktrans #(
   assign tr_req[0] = reading && (read_row[0] < tile_rows) && (both_ports || !port_turn);
   assign tr_req[1] = reading && (read_row[1] < tile_rows) && (both_ports || port_turn);
   assign tr_addr = {read_addr[1], read_addr[0]};
-  assign tr_row = {read_row[1][3:0], read_row[0][3:0]};
+  assign tr_row = {read_row[1][LANE_W-1:0], read_row[0][LANE_W-1:0]};
   assign kern_take = serve_read;
   assign kern_data = bank_rdata[push_bank];
   assign idle = (load_state == LOAD_IDLE) && (serve_state == SERVE_IDLE);
 
-  wire [  AW-1:0] taps_ext = {{(AW - RAM_AW - 1) {1'b0}}, cst_taps};
-  wire [  AW-1:0] taps_twice = {{(AW - RAM_AW - 2) {1'b0}}, cst_taps, 1'b0};
+  wire [  AW-1:0] taps_ext = {{(AW - TAPS_W) {1'b0}}, cst_taps};
+  wire [  AW-1:0] taps_twice = {{(AW - TAPS_W - 1) {1'b0}}, cst_taps, 1'b0};
   wire [RAM_AW:0] first_column_offset = load_set_offset + taps - 1'b1 - load_tap;
 
   // reads of one (ky, kx) of the current tile
@@ -184,8 +230,8 @@ module qn_dist_ktrans #(
     input [AW-1:0] base;
     begin
       load_tap_addr <= base;
-      read_row[0]   <= 5'd0;
-      read_row[1]   <= 5'd1;
+      read_row[0]   <= 0;
+      read_row[1]   <= 1;
       read_addr[0]  <= base;
       read_addr[1]  <= base + taps_ext;
     end
@@ -267,20 +313,20 @@ module qn_dist_ktrans #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_buffer   <= 2'b00;
-      return_count[0] <= 5'd0;
-      return_count[1] <= 5'd0;
+      return_count[0] <= {COUNT_W{1'b0}};
+      return_count[1] <= {COUNT_W{1'b0}};
     end else if (batch_start) begin
       return_buffer   <= 2'b00;
-      return_count[0] <= 5'd0;
-      return_count[1] <= 5'd0;
+      return_count[0] <= {COUNT_W{1'b0}};
+      return_count[1] <= {COUNT_W{1'b0}};
     end else begin
       for (port = 0; port < 2; port = port + 1) begin
         if (tr_ret_valid[port]) begin
-          if (return_count[port] == port_rows[port] - 5'd1) begin
-            return_count[port]  <= 5'd0;
+          if (return_count[port] == port_rows[port] - 1'b1) begin
+            return_count[port]  <= {COUNT_W{1'b0}};
             return_buffer[port] <= !return_buffer[port];
           end else begin
-            return_count[port] <= return_count[port] + 5'd1;
+            return_count[port] <= return_count[port] + 1'b1;
           end
         end
       end
@@ -294,11 +340,13 @@ module qn_dist_ktrans #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buffer_fill[0] <= 5'd0;
-      buffer_fill[1] <= 5'd0;
+      buffer_fill[0] <= {COUNT_W{1'b0}};
+      buffer_fill[1] <= {COUNT_W{1'b0}};
     end else begin
-      buffer_fill[0] <= ((drain_start && !drain_next) ? 5'd0 : buffer_fill[0]) + {3'd0, fill_first};
-      buffer_fill[1] <= ((drain_start && drain_next) ? 5'd0 : buffer_fill[1]) + {3'd0, fill_second};
+      buffer_fill[0] <= ((drain_start && !drain_next) ? {COUNT_W{1'b0}} : buffer_fill[0]) +
+          {{(COUNT_W - 2) {1'b0}}, fill_first};
+      buffer_fill[1] <= ((drain_start && drain_next) ? {COUNT_W{1'b0}} : buffer_fill[1]) +
+          {{(COUNT_W - 2) {1'b0}}, fill_second};
     end
   end
 
@@ -309,105 +357,138 @@ module qn_dist_ktrans #(
     else if (drain_start) drain_next <= !drain_next;
   end
 
-  always @(posedge clk) begin
-    if (drain_start) begin
-      drain_buffer <= drain_next;
-      drain_column <= buffer_column[drain_next];
-      drain_offset <= buffer_offset[drain_next];
-      drain_batch_last <= buffer_batch_last[drain_next];
-    end else if (drain_write) begin
-      drain_column <= drain_column + 4'd1;
-      drain_offset <= drain_offset + taps;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_buffer <= 1'b0;
+      drain_column <= {LANE_W{1'b0}};
+      drain_offset <= {(RAM_AW + 1) {1'b0}};
+      drain_batch_last <= 1'b0;
+      loaded_bank <= 1'b0;
+    end else begin
+      if (drain_start) begin
+        drain_buffer <= drain_next;
+        drain_column <= buffer_column[drain_next];
+        drain_offset <= buffer_offset[drain_next];
+        drain_batch_last <= buffer_batch_last[drain_next];
+      end else if (draining) begin
+        drain_column <= drain_column + 1'b1;
+        drain_offset <= drain_offset + taps;
+      end
+      if (drain_end && drain_batch_last) loaded_bank <= load_bank;
     end
-    if (drain_end && drain_batch_last) loaded_bank <= load_bank;
   end
 
   // load engine walk
-  always @(posedge clk) begin
-    if (reading) begin
-      if (tr_take[0]) begin
-        read_row[0]  <= read_row[0] + 5'd2;
-        read_addr[0] <= read_addr[0] + taps_twice;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resident <= 1'b0;
+      taps <= {(RAM_AW + 1) {1'b0}};
+      channel_tile_step <= {AW{1'b0}};
+      tile_size <= {(RAM_AW + 1) {1'b0}};
+      unit_channels <= {COUNT_W{1'b0}};
+      unit_mask <= {LANE_W{1'b0}};
+      load_channel_tile <= {TILE_W{1'b0}};
+      load_first_channel <= {CH_W{1'b0}};
+      load_block <= {BLOCKS_W{1'b0}};
+      load_unit_channel <= {CH_W{1'b0}};
+      load_channel_base <= {AW{1'b0}};
+      load_tile_base <= {AW{1'b0}};
+      load_bank <= 1'b0;
+      load_set_offset <= {(RAM_AW + 1) {1'b0}};
+      load_tap <= {(RAM_AW + 1) {1'b0}};
+      load_tap_addr <= {AW{1'b0}};
+      read_buffer <= 1'b0;
+      read_row[0] <= {COUNT_W{1'b0}};
+      read_row[1] <= {COUNT_W{1'b0}};
+      read_addr[0] <= {AW{1'b0}};
+      read_addr[1] <= {AW{1'b0}};
+    end else begin
+      if (reading) begin
+        if (tr_take[0]) begin
+          read_row[0]  <= read_row[0] + 2;
+          read_addr[0] <= read_addr[0] + taps_twice;
+        end
+        if (tr_take[1]) begin
+          read_row[1]  <= read_row[1] + 2;
+          read_addr[1] <= read_addr[1] + taps_twice;
+        end
       end
-      if (tr_take[1]) begin
-        read_row[1]  <= read_row[1] + 5'd2;
-        read_addr[1] <= read_addr[1] + taps_twice;
-      end
+      case (load_state)
+        LOAD_IDLE: begin
+          if (start) begin
+            resident <= (cst_k <= RESIDENT_K) ||
+              (cst_cout <= UNIT_CHANNELS_MAX && cst_k <= RESIDENT_UNIT_K);
+            taps <= cst_taps;
+            channel_tile_step <= {{(AW - TAPS_W) {1'b0}}, cst_taps} << NW;
+            if (cst_taps <= UNIT_16_TAPS) begin
+              unit_channels <= 16;
+              unit_mask <= 15;
+              tile_size <= cst_taps << 4;
+            end else if (cst_taps <= UNIT_8_TAPS) begin
+              unit_channels <= 8;
+              unit_mask <= 7;
+              tile_size <= cst_taps << 3;
+            end else if (cst_taps <= UNIT_4_TAPS) begin
+              unit_channels <= 4;
+              unit_mask <= 3;
+              tile_size <= cst_taps << 2;
+            end else if (cst_taps <= UNIT_2_TAPS) begin
+              unit_channels <= 2;
+              unit_mask <= 1;
+              tile_size <= cst_taps << 1;
+            end else begin
+              unit_channels <= 1;
+              unit_mask <= 0;
+              tile_size <= cst_taps;
+            end
+            load_channel_tile <= {TILE_W{1'b0}};
+            load_first_channel <= {CH_W{1'b0}};
+            load_block <= {BLOCKS_W{1'b0}};
+            load_unit_channel <= {CH_W{1'b0}};
+            load_channel_base <= cst_kernel;
+            load_tile_base <= cst_kernel;
+            load_bank <= 1'b0;
+            load_set_offset <= {(RAM_AW + 1) {1'b0}};
+            load_tap <= {(RAM_AW + 1) {1'b0}};
+            read_buffer <= 1'b0;
+            start_reads(cst_kernel);
+          end
+        end
+        LOAD_READ: begin
+          if (issue_next) read_next;
+        end
+        LOAD_NEXT: begin
+          if (!loaded) begin
+            load_tap <= {(RAM_AW + 1) {1'b0}};
+            load_set_offset <= {(RAM_AW + 1) {1'b0}};
+            load_bank <= !load_bank;
+            read_buffer <= 1'b0;
+            if (!resident && !load_tile_end) begin
+              load_unit_channel <= load_next_channel;
+              start_reads(load_tile_base);
+            end else if (!resident && !load_last_unit) begin
+              load_unit_channel <= load_next_channel;
+              load_tile_base <= load_tile_base + cst_kernel_tile_words;
+              start_reads(load_tile_base + cst_kernel_tile_words);
+            end else if (!resident && !load_last_block) begin
+              load_unit_channel <= {CH_W{1'b0}};
+              load_block <= load_block + 1'b1;
+              load_tile_base <= load_channel_base;
+              start_reads(load_channel_base);
+            end else begin
+              load_unit_channel <= {CH_W{1'b0}};
+              load_block <= {BLOCKS_W{1'b0}};
+              load_channel_tile <= load_channel_tile + 1'b1;
+              load_first_channel <= load_first_channel + N_CHANNELS;
+              load_channel_base <= load_channel_base + channel_tile_step;
+              load_tile_base <= load_channel_base + channel_tile_step;
+              start_reads(load_channel_base + channel_tile_step);
+            end
+          end
+        end
+        default: ;
+      endcase
     end
-    case (load_state)
-      LOAD_IDLE: begin
-        if (start) begin
-          resident <= (cst_k <= 5'd2) || (cst_cout <= 7'd16 && cst_k <= 5'd4);
-          taps <= cst_taps;
-          channel_tile_step <= {{(AW - 9) {1'b0}}, cst_taps} << NW;
-          if (cst_taps <= 9'd16) begin
-            unit_channels <= 5'd16;
-            unit_mask <= 4'd15;
-            tile_size <= {cst_taps[4:0], 4'd0};
-          end else if (cst_taps <= 9'd32) begin
-            unit_channels <= 5'd8;
-            unit_mask <= 4'd7;
-            tile_size <= {cst_taps[5:0], 3'd0};
-          end else if (cst_taps <= 9'd64) begin
-            unit_channels <= 5'd4;
-            unit_mask <= 4'd3;
-            tile_size <= {cst_taps[6:0], 2'd0};
-          end else if (cst_taps <= 9'd128) begin
-            unit_channels <= 5'd2;
-            unit_mask <= 4'd1;
-            tile_size <= {cst_taps[7:0], 1'b0};
-          end else begin
-            unit_channels <= 5'd1;
-            unit_mask <= 4'd0;
-            tile_size <= cst_taps;
-          end
-          load_channel_tile <= {TILE_W{1'b0}};
-          load_first_channel <= 7'd0;
-          load_block <= 9'd0;
-          load_unit_channel <= 7'd0;
-          load_channel_base <= cst_kernel;
-          load_tile_base <= cst_kernel;
-          load_bank <= 1'b0;
-          load_set_offset <= {(RAM_AW + 1) {1'b0}};
-          load_tap <= {(RAM_AW + 1) {1'b0}};
-          read_buffer <= 1'b0;
-          start_reads(cst_kernel);
-        end
-      end
-      LOAD_READ: begin
-        if (issue_next) read_next;
-      end
-      LOAD_FLUSH: ;
-      LOAD_NEXT: begin
-        if (!loaded) begin
-          load_tap <= {(RAM_AW + 1) {1'b0}};
-          load_set_offset <= {(RAM_AW + 1) {1'b0}};
-          load_bank <= !load_bank;
-          read_buffer <= 1'b0;
-          if (!resident && !load_tile_end) begin
-            load_unit_channel <= load_next_channel;
-            start_reads(load_tile_base);
-          end else if (!resident && !load_last_unit) begin
-            load_unit_channel <= load_next_channel;
-            load_tile_base <= load_tile_base + cst_kernel_tile_words;
-            start_reads(load_tile_base + cst_kernel_tile_words);
-          end else if (!resident && !load_last_block) begin
-            load_unit_channel <= 7'd0;
-            load_block <= load_block + 9'd1;
-            load_tile_base <= load_channel_base;
-            start_reads(load_channel_base);
-          end else begin
-            load_unit_channel <= 7'd0;
-            load_block <= 9'd0;
-            load_channel_tile <= load_channel_tile + 1'b1;
-            load_first_channel <= load_first_channel + N_CHANNELS;
-            load_channel_base <= load_channel_base + channel_tile_step;
-            load_tile_base <= load_channel_base + channel_tile_step;
-            start_reads(load_channel_base + channel_tile_step);
-          end
-        end
-      end
-    endcase
   end
 
   // serve engine
@@ -434,48 +515,59 @@ module qn_dist_ktrans #(
     end
   end
 
-  always @(posedge clk) begin
-    if (serve_state == SERVE_IDLE) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       serve_channel_tile <= {TILE_W{1'b0}};
-      serve_block <= 9'd0;
-      serve_unit_channel <= 7'd0;
-    end
-    if (pick) begin
-      serve_bank <= loaded_bank;
+      serve_block <= {BLOCKS_W{1'b0}};
+      serve_unit_channel <= {CH_W{1'b0}};
+      serve_bank <= 1'b0;
       serve_offset <= {(RAM_AW + 1) {1'b0}};
-      serve_channel <= 7'd0;
+      serve_channel <= {CH_W{1'b0}};
+      serve_channel_last <= {CH_W{1'b0}};
       serve_tap <= {(RAM_AW + 1) {1'b0}};
-      serve_channel_last <= resident ? cst_cout - 7'd1 : unit_last_channel;
-    end
-    if (serve_read) begin
-      serve_offset <= serve_offset + 1'b1;
-      if (serve_tap == taps - 1'b1) begin
-        serve_tap <= {(RAM_AW + 1) {1'b0}};
-        serve_channel <= serve_channel + 7'd1;
-      end else begin
-        serve_tap <= serve_tap + 1'b1;
+    end else begin
+      if (serve_state == SERVE_IDLE) begin
+        serve_channel_tile <= {TILE_W{1'b0}};
+        serve_block <= {BLOCKS_W{1'b0}};
+        serve_unit_channel <= {CH_W{1'b0}};
       end
-    end
-    if (serve_last) begin
-      serve_offset <= {(RAM_AW + 1) {1'b0}};
-      serve_channel <= 7'd0;
-      serve_tap <= {(RAM_AW + 1) {1'b0}};
-      if (resident) begin
-        if (!serve_last_block) begin
-          serve_block <= serve_block + 9'd1;
+      if (pick) begin
+        serve_bank <= loaded_bank;
+        serve_offset <= {(RAM_AW + 1) {1'b0}};
+        serve_channel <= {CH_W{1'b0}};
+        serve_tap <= {(RAM_AW + 1) {1'b0}};
+        serve_channel_last <= resident ? cst_cout - 1'b1 : unit_last_channel;
+      end
+      if (serve_read) begin
+        serve_offset <= serve_offset + 1'b1;
+        if (serve_tap == taps - 1'b1) begin
+          serve_tap <= {(RAM_AW + 1) {1'b0}};
+          serve_channel <= serve_channel + 1'b1;
         end else begin
-          serve_block <= 9'd0;
+          serve_tap <= serve_tap + 1'b1;
+        end
+      end
+      if (serve_last) begin
+        serve_offset <= {(RAM_AW + 1) {1'b0}};
+        serve_channel <= {CH_W{1'b0}};
+        serve_tap <= {(RAM_AW + 1) {1'b0}};
+        if (resident) begin
+          if (!serve_last_block) begin
+            serve_block <= serve_block + 1'b1;
+          end else begin
+            serve_block <= {BLOCKS_W{1'b0}};
+            serve_channel_tile <= serve_channel_tile + 1'b1;
+          end
+        end else if (!serve_last_unit) begin
+          serve_unit_channel <= serve_unit_channel + unit_channels_wide;
+        end else if (!serve_last_block) begin
+          serve_unit_channel <= {CH_W{1'b0}};
+          serve_block <= serve_block + 1'b1;
+        end else begin
+          serve_unit_channel <= {CH_W{1'b0}};
+          serve_block <= {BLOCKS_W{1'b0}};
           serve_channel_tile <= serve_channel_tile + 1'b1;
         end
-      end else if (!serve_last_unit) begin
-        serve_unit_channel <= serve_unit_channel + {2'b00, unit_channels};
-      end else if (!serve_last_block) begin
-        serve_unit_channel <= 7'd0;
-        serve_block <= serve_block + 9'd1;
-      end else begin
-        serve_unit_channel <= 7'd0;
-        serve_block <= 9'd0;
-        serve_channel_tile <= serve_channel_tile + 1'b1;
       end
     end
   end
@@ -484,11 +576,11 @@ module qn_dist_ktrans #(
   genvar gr;
   generate
     for (gr = 0; gr < N; gr = gr + 1) begin : g_tile
-      localparam [3:0] ROW = gr[3:0];
+      localparam [LANE_W-1:0] ROW = gr[LANE_W-1:0];
       reg [WORD_W-1:0] first_buffer;
       reg [WORD_W-1:0] second_buffer;
-      wire return_first = tr_ret_valid[0] && tr_ret_row[3:0] == ROW;
-      wire return_second = tr_ret_valid[1] && tr_ret_row[7:4] == ROW;
+      wire return_first = tr_ret_valid[0] && tr_ret_row[0+:LANE_W] == ROW;
+      wire return_second = tr_ret_valid[1] && tr_ret_row[LANE_W+:LANE_W] == ROW;
       wire [WORD_W-1:0] return_word = return_first ? ret_data[0+:WORD_W] : ret_data[WORD_W+:WORD_W];
       wire return_to_second = return_first ? return_buffer[0] : return_buffer[1];
       wire [WORD_W-1:0] drain_word = drain_buffer ? second_buffer : first_buffer;
@@ -499,12 +591,13 @@ module qn_dist_ktrans #(
       end
 
       always @(posedge clk) begin
-        if (drain_write) ram_wdata[gr*16+:16] <= drain_word[drain_column*LANES+:16];
+        if (draining) ram_wdata[gr*16+:16] <= drain_word[drain_column*LANES+:16];
       end
     end
   endgenerate
 
-  // bank ports
+  // The load fills one bank only after the serve has picked the set in the other one, so a drain
+  // write and a serve read never meet in the same bank.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_ce   <= 2'b00;
@@ -512,20 +605,18 @@ module qn_dist_ktrans #(
       rd_stage  <= 1'b0;
       kern_push <= 1'b0;
     end else begin
-      bank_ce[0] <= (drain_write && !load_bank) || (serve_read && !serve_bank);
-      bank_ce[1] <= (drain_write && load_bank) || (serve_read && serve_bank);
-      bank_we[0] <= drain_write && !load_bank;
-      bank_we[1] <= drain_write && load_bank;
+      bank_ce[0] <= (draining && !load_bank) || (serve_read && !serve_bank);
+      bank_ce[1] <= (draining && load_bank) || (serve_read && serve_bank);
+      bank_we[0] <= draining && !load_bank;
+      bank_we[1] <= draining && load_bank;
       rd_stage   <= serve_read;
       kern_push  <= rd_stage;
     end
   end
 
   always @(posedge clk) begin
-    bank_addr[0] <= (drain_write && !load_bank) ? drain_offset[RAM_AW-1:0] :
-        serve_offset[RAM_AW-1:0];
-    bank_addr[1] <= (drain_write && load_bank) ? drain_offset[RAM_AW-1:0] :
-        serve_offset[RAM_AW-1:0];
+    bank_addr[0] <= (draining && !load_bank) ? drain_offset[RAM_AW-1:0] : serve_offset[RAM_AW-1:0];
+    bank_addr[1] <= (draining && load_bank) ? drain_offset[RAM_AW-1:0] : serve_offset[RAM_AW-1:0];
     rd_bank <= serve_bank;
     push_bank <= rd_bank;
   end
