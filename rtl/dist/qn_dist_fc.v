@@ -12,58 +12,42 @@ module qn_dist_fc #(
     parameter integer TAG_W = 3,
     parameter integer REC_W = 42 + 2 * N + AW
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire             start,
-    input wire [CMD_W-1:0] start_cmd,
-    input wire [TAG_W-1:0] start_tag,
-
-    // command constants for the slot side
-    output reg             cst_fwd,
-    output reg             cst_acc,
-    output reg             cst_fp32,
-    output reg [TAG_W-1:0] cst_tag,
-
-    // records
-    output reg              rec_push,
-    input  wire             rec_ready,
-    output reg  [REC_W-1:0] rec_data,
-    output wire [      1:0] bank_ready,
-
-    // read returns, registered
-    output reg                   ret_row_valid,
-    output reg [$clog2(2*N)-1:0] ret_row_index,
-    output reg                   ret_col_valid,
-    output reg [            1:0] ret_col_dest,
-    output reg [$clog2(2*N)-1:0] ret_col_index,
-    output reg [   2*WORD_W-1:0] ret_data,
-
-    // preload words of FC_FWD, one block at a time
-    output reg                    pre_loaded,
-    output wire                   pre_more,
-    output reg  [$clog2(N+1)-1:0] pre_rows,
-    output reg  [$clog2(N+1)-1:0] pre_cols,
-    output reg                    pre_upper,
-    input  wire                   pre_release,
-
-    // partial-sum word credits of the writeback
-    input wire wb_word_credit,
-
-    // scratchpad ports DIST_A0 and DIST_A1
-    input  wire                may_read,
-    output reg  [         1:0] rd_req,
-    output reg  [    2*AW-1:0] rd_addr,
-    input  wire [         1:0] rd_gnt,
-    input  wire [         1:0] rd_ret_valid,
-    input  wire                rd_in_flight,
-    input  wire [2*WORD_W-1:0] rd_data,
-
-    // buffer indices of the reads, carried by the grant record of qn_dist_read
-    output wire [2*($clog2(2*N)+2)-1:0] rd_tag,
-    input  wire [2*($clog2(2*N)+2)-1:0] rd_ret_tag,
-
-    output wire idle
+    clk,
+    rst_n,
+    start,
+    start_cmd,
+    start_tag,
+    cst_fwd,
+    cst_acc,
+    cst_fp32,
+    cst_tag,
+    rec_push,
+    rec_ready,
+    rec_data,
+    bank_ready,
+    ret_row_valid,
+    ret_row_index,
+    ret_col_valid,
+    ret_col_dest,
+    ret_col_index,
+    ret_data,
+    pre_loaded,
+    pre_more,
+    pre_rows,
+    pre_cols,
+    pre_upper,
+    pre_release,
+    wb_word_credit,
+    may_read,
+    rd_req,
+    rd_addr,
+    rd_gnt,
+    rd_ret_valid,
+    rd_in_flight,
+    rd_data,
+    rd_tag,
+    rd_ret_tag,
+    idle
 );
 
   `include "qn_params.vh"
@@ -73,6 +57,7 @@ module qn_dist_fc #(
   localparam integer LOGN = $clog2(N);
   localparam integer CNT_W = $clog2(N + 1);
   localparam integer IDX_W = $clog2(2 * N);
+  localparam integer RD_TAG_W = FC_DEST_W + IDX_W;
   localparam integer PEND_W = $clog2(2 * N + 1);
   localparam integer IMG_W = QN_F_FC_IMG_W;
   localparam integer IN_W = QN_F_FC_IN_W;
@@ -98,6 +83,59 @@ module qn_dist_fc #(
   localparam integer LANE_TILES_FP32 = (N >= 8) ? 1 : 8 / N;
   localparam [FC_LANE_TILE_W-1:0] TILE_MASK_BF16 = LANE_TILES_BF16[1:0] - 2'd1;
   localparam [FC_LANE_TILE_W-1:0] TILE_MASK_FP32 = LANE_TILES_FP32[1:0] - 2'd1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire start;
+  input wire [CMD_W-1:0] start_cmd;
+  input wire [TAG_W-1:0] start_tag;
+
+  // command constants for the slot side
+  output reg cst_fwd;
+  output reg cst_acc;
+  output reg cst_fp32;
+  output reg [TAG_W-1:0] cst_tag;
+
+  // records
+  output reg rec_push;
+  input wire rec_ready;
+  output reg [REC_W-1:0] rec_data;
+  output wire [1:0] bank_ready;
+
+  // read returns, registered
+  output reg ret_row_valid;
+  output reg [IDX_W-1:0] ret_row_index;
+  output reg ret_col_valid;
+  output reg [FC_DEST_W-1:0] ret_col_dest;
+  output reg [IDX_W-1:0] ret_col_index;
+  output reg [2*WORD_W-1:0] ret_data;
+
+  // preload words of FC_FWD, one block at a time
+  output reg pre_loaded;
+  output wire pre_more;
+  output reg [CNT_W-1:0] pre_rows;
+  output reg [CNT_W-1:0] pre_cols;
+  output reg pre_upper;
+  input wire pre_release;
+
+  // partial-sum word credits of the writeback
+  input wire wb_word_credit;
+
+  // scratchpad ports DIST_A0 and DIST_A1
+  input wire may_read;
+  output reg [1:0] rd_req;
+  output reg [2*AW-1:0] rd_addr;
+  input wire [1:0] rd_gnt;
+  input wire [1:0] rd_ret_valid;
+  input wire rd_in_flight;
+  input wire [2*WORD_W-1:0] rd_data;
+
+  // buffer indices of the reads, carried by the grant record of qn_dist_read
+  output wire [2*RD_TAG_W-1:0] rd_tag;
+  input wire [2*RD_TAG_W-1:0] rd_ret_tag;
+
+  output wire idle;
 
   localparam [1:0] S_IDLE = 2'd0;
   localparam [1:0] S_SETUP = 2'd1;
@@ -570,8 +608,6 @@ module qn_dist_fc #(
       ret_col_valid <= rd_ret_valid[1];
     end
   end
-
-  localparam integer RD_TAG_W = FC_DEST_W + IDX_W;
 
   // verilator lint_off UNUSEDSIGNAL
   wire [FC_DEST_W-1:0] unused_row_dest = rd_ret_tag[IDX_W+:FC_DEST_W];
