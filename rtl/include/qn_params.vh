@@ -88,4 +88,6 @@ localparam integer QN_NONFINITE_W   = 32;
 localparam integer QN_REC_LOG2_W    = 4;
 localparam integer QN_REC_SLOT_W    = 12;
 localparam integer QN_REC_ERR_W     = 2;
+localparam integer QN_REC_FIELD_W   = 32;
+localparam integer QN_REC_OFFSET_W  = 5;
 /* verilator lint_on UNUSEDPARAM */

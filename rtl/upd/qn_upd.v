@@ -82,26 +82,24 @@ module qn_upd (
   localparam integer WB_NONFINITE_W = 6;
   localparam integer DMA_NONFINITE_W = 5;
   localparam integer SCREENED_W = WB_NONFINITE_W + 1;
-  localparam integer FIELD_W = 32;
   localparam integer FORMAT_W = 2;
-  localparam integer RECORD_OFFSET_W = 5;
 
-  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 3'd4;
+  localparam [SETTLE_W-1:0] SETTLE_CYCLES = 4;
   localparam [SETTLE_W-1:0] SETTLE_ONE = 1;
 
-  localparam [STATE_W-1:0] ST_IDLE = 4'd0;
-  localparam [STATE_W-1:0] ST_BEGIN = 4'd1;
-  localparam [STATE_W-1:0] ST_COMMIT = 4'd2;
-  localparam [STATE_W-1:0] ST_CHECK = 4'd3;
-  localparam [STATE_W-1:0] ST_PASS_ONE = 4'd4;
-  localparam [STATE_W-1:0] ST_NORM = 4'd5;
-  localparam [STATE_W-1:0] ST_PASS_TWO = 4'd6;
-  localparam [STATE_W-1:0] ST_SKIP = 4'd7;
-  localparam [STATE_W-1:0] ST_SCALE_DOWN = 4'd8;
-  localparam [STATE_W-1:0] ST_SCALE_UP = 4'd9;
-  localparam [STATE_W-1:0] ST_RECORD = 4'd10;
-  localparam [STATE_W-1:0] ST_RECORD_WAIT = 4'd11;
-  localparam [STATE_W-1:0] ST_PUBLISH = 4'd12;
+  localparam [STATE_W-1:0] ST_IDLE = 0;
+  localparam [STATE_W-1:0] ST_BEGIN = 1;
+  localparam [STATE_W-1:0] ST_COMMIT = 2;
+  localparam [STATE_W-1:0] ST_CHECK = 3;
+  localparam [STATE_W-1:0] ST_PASS_ONE = 4;
+  localparam [STATE_W-1:0] ST_NORM = 5;
+  localparam [STATE_W-1:0] ST_PASS_TWO = 6;
+  localparam [STATE_W-1:0] ST_SKIP = 7;
+  localparam [STATE_W-1:0] ST_SCALE_DOWN = 8;
+  localparam [STATE_W-1:0] ST_SCALE_UP = 9;
+  localparam [STATE_W-1:0] ST_RECORD = 10;
+  localparam [STATE_W-1:0] ST_RECORD_WAIT = 11;
+  localparam [STATE_W-1:0] ST_PUBLISH = 12;
 
   input wire clk;
   input wire rst_n;
@@ -138,7 +136,7 @@ module qn_upd (
   input wire [QN_LS_EXP_W-1:0] regs_upd_exp_max;
   input wire [QN_LS_CLEAN_W-1:0] regs_upd_interval;
   input wire [QN_FP32_W-1:0] regs_upd_clip;
-  input wire [QN_AXI_AW-1:RECORD_OFFSET_W] regs_upd_rec_base;
+  input wire [QN_AXI_AW-1:QN_REC_OFFSET_W] regs_upd_rec_base;
   input wire [QN_REC_LOG2_W-1:0] regs_upd_rec_log2;
   input wire regs_upd_pend_clear;
   input wire [QN_CAUSE_W-1:0] regs_upd_err_cause;
@@ -152,10 +150,10 @@ module qn_upd (
   output wire upd_regs_committing;
   output reg upd_regs_step_skipped;
   output wire upd_regs_step_done;
-  output wire [FIELD_W-1:0] upd_regs_h_step;
-  output wire [FIELD_W-1:0] upd_regs_h_norm;
-  output wire [FIELD_W-1:0] upd_regs_h_nonfinite;
-  output wire [FIELD_W-1:0] upd_regs_h_flags;
+  output wire [QN_REC_FIELD_W-1:0] upd_regs_h_step;
+  output wire [QN_REC_FIELD_W-1:0] upd_regs_h_norm;
+  output wire [QN_REC_FIELD_W-1:0] upd_regs_h_nonfinite;
+  output wire [QN_REC_FIELD_W-1:0] upd_regs_h_flags;
   output wire upd_regs_err_valid;
   output wire [QN_RING_IDX_W-1:0] upd_regs_err_index;
   output wire [QN_CAUSE_W-1:0] upd_regs_err_cause;

@@ -33,7 +33,7 @@ module qn_upd_fpu (
 
   localparam [QN_FP32_W-1:0] FP_NEG_ZERO = 32'h8000_0000;
   localparam [QN_FP32_W-1:0] FP_TWO_POW_MINUS_127 = 32'h0040_0000;
-  localparam [QN_LS_EXP_W-1:0] EXP_MAX = 8'd127;
+  localparam [QN_LS_EXP_W-1:0] EXP_MAX = 127;
   localparam [QN_LS_EXP_W-1:0] EXP_BIAS = FP_BIAS[QN_LS_EXP_W-1:0];
 
   input wire clk;

@@ -45,9 +45,7 @@ module qn_upd_record (
   `include "qn_regmap.vh"
 
   localparam integer SKIP_CAUSES = QN_HF_CAUSE_W;
-  localparam integer FIELD_W = 32;
-  localparam integer RECORD_OFFSET_W = 5;
-  localparam integer RECORD_BASE_W = QN_AXI_AW - RECORD_OFFSET_W;
+  localparam integer RECORD_BASE_W = QN_AXI_AW - QN_REC_OFFSET_W;
   localparam integer RECORD_STEP = 0;
   localparam integer RECORD_NORM = 1;
   localparam integer RECORD_NONFINITE = 2;
@@ -81,13 +79,13 @@ module qn_upd_record (
   input wire [QN_CAUSE_W-1:0] first_cause;
 
   // registers
-  input wire [QN_AXI_AW-1:RECORD_OFFSET_W] regs_upd_rec_base;
+  input wire [QN_AXI_AW-1:QN_REC_OFFSET_W] regs_upd_rec_base;
   input wire [QN_REC_LOG2_W-1:0] regs_upd_rec_log2;
   output reg upd_regs_step_done;
-  output reg [FIELD_W-1:0] upd_regs_h_step;
-  output reg [FIELD_W-1:0] upd_regs_h_norm;
-  output reg [FIELD_W-1:0] upd_regs_h_nonfinite;
-  output reg [FIELD_W-1:0] upd_regs_h_flags;
+  output reg [QN_REC_FIELD_W-1:0] upd_regs_h_step;
+  output reg [QN_REC_FIELD_W-1:0] upd_regs_h_norm;
+  output reg [QN_REC_FIELD_W-1:0] upd_regs_h_nonfinite;
+  output reg [QN_REC_FIELD_W-1:0] upd_regs_h_flags;
   output reg upd_regs_err_valid;
   output reg [QN_RING_IDX_W-1:0] upd_regs_err_index;
   output reg [QN_CAUSE_W-1:0] upd_regs_err_cause;
@@ -104,7 +102,7 @@ module qn_upd_record (
   wire [RECORD_BASE_W-1:0] record_base =
       regs_upd_rec_base + {{(RECORD_BASE_W - QN_REC_SLOT_W) {1'b0}}, record_slot};
   reg [SKIP_CAUSES-1:0] skip_causes;
-  reg [FIELD_W-1:0] health_flags;
+  reg [QN_REC_FIELD_W-1:0] health_flags;
   reg [QN_WORD_W-1:0] record_data;
 
   always @(*) begin
@@ -118,7 +116,7 @@ module qn_upd_record (
   end
 
   always @(*) begin
-    health_flags = {FIELD_W{1'b0}};
+    health_flags = {QN_REC_FIELD_W{1'b0}};
     health_flags[QN_HF_SKIPPED] = any_flag;
     health_flags[QN_HF_CAUSE_LSB+:QN_HF_CAUSE_W] = skip_causes;
     health_flags[QN_HF_EXP_LSB+:QN_LS_EXP_W] = step_exp;
@@ -127,11 +125,11 @@ module qn_upd_record (
 
   always @(*) begin
     record_data = {QN_WORD_W{1'b0}};
-    record_data[RECORD_STEP*FIELD_W+:QN_STEP_W] = step_count;
-    record_data[RECORD_NORM*FIELD_W+:QN_FP32_W] = grad_norm;
-    record_data[RECORD_NONFINITE*FIELD_W+:QN_NONFINITE_W] = nonfinite_count;
-    record_data[RECORD_FLAGS*FIELD_W+:FIELD_W] = health_flags;
-    record_data[RECORD_CAUSE*FIELD_W+:QN_CAUSE_W] = first_cause;
+    record_data[RECORD_STEP*QN_REC_FIELD_W+:QN_STEP_W] = step_count;
+    record_data[RECORD_NORM*QN_REC_FIELD_W+:QN_FP32_W] = grad_norm;
+    record_data[RECORD_NONFINITE*QN_REC_FIELD_W+:QN_NONFINITE_W] = nonfinite_count;
+    record_data[RECORD_FLAGS*QN_REC_FIELD_W+:QN_REC_FIELD_W] = health_flags;
+    record_data[RECORD_CAUSE*QN_REC_FIELD_W+:QN_CAUSE_W] = first_cause;
   end
 
   // record write
@@ -143,7 +141,7 @@ module qn_upd_record (
     end else begin
       if (record_issue) begin
         upd_dma_rec_valid <= 1'b1;
-        upd_dma_rec_addr  <= {record_base, {RECORD_OFFSET_W{1'b0}}};
+        upd_dma_rec_addr  <= {record_base, {QN_REC_OFFSET_W{1'b0}}};
         upd_dma_rec_data  <= record_data;
       end
 
@@ -160,7 +158,7 @@ module qn_upd_record (
       upd_regs_h_step      <= {QN_STEP_W{1'b0}};
       upd_regs_h_norm      <= {QN_FP32_W{1'b0}};
       upd_regs_h_nonfinite <= {QN_NONFINITE_W{1'b0}};
-      upd_regs_h_flags     <= {FIELD_W{1'b0}};
+      upd_regs_h_flags     <= {QN_REC_FIELD_W{1'b0}};
       upd_regs_err_valid   <= 1'b0;
       upd_regs_err_index   <= {QN_RING_IDX_W{1'b0}};
       upd_regs_err_cause   <= {QN_CAUSE_W{1'b0}};
