@@ -1006,7 +1006,8 @@ through read port UPD, writes masters and BF16 copies through the writeback, and
 record through the DMA. It gives qn_regs the loss-scale exponent, clean counter, step counter,
 pending-fault flag, the health record and the pulses upd_regs_step_done and upd_regs_step_skipped.
 It takes from qn_regs the loss-scale write (value and strobe), minimum, maximum, growth interval,
-clip threshold, record base and size, the pending-fault clear and the abort pulse.
+clip threshold, record base and size, the pending-fault clear and the error cause
+(regs_upd_err_cause), which it copies into the health record at the first fault of a step.
 
 The unit is built from the seven modules below. Only qn_upd_persistent is on the hard reset, so the
 loss-scale state, the counters and the pending-fault flag survive a soft reset. qn_upd_pass walks
@@ -1061,9 +1062,10 @@ the norm sequence. The operands are chosen by the busy flag of qn_upd_norm first
 step of the walker, then by the walk mode. Every user sees the operand order and the latency it had
 with units of its own, so the results are the same bit for bit.
 
-The units advance with element_ready, the stall of the pass 2 pipeline. It is high whenever the
-pass 2 queue is empty, which holds in pass 1, in the scale step and during the norm sequence, so
-there the units run every cycle as before.
+The units advance with pipe_advance, the stall of the pass 2 pipeline, which qn_upd_pass_two
+drives as its element_ready output. It is high whenever the pass 2 queue is empty, which holds in
+pass 1, in the scale step and during the norm sequence, so there the units run every cycle as
+before.
 
 Buffers
 ~~~~~~~
