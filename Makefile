@@ -32,10 +32,11 @@ tools:
 	done
 	@python3 -c "import numpy, ml_dtypes" || { echo "missing python packages numpy, ml_dtypes"; exit 1; }
 
-# Verilator -Wall and slang on each shipped build (N = 16 and N = 4), and Verilator on the bound
-# checkers. The five runs share nothing and run side by side.
-LINT_RUNS := lint-verilator-16 lint-verilator-4 lint-slang-16 lint-slang-4 lint-sva
-.PHONY: lint-sva
+# Verilator -Wall and slang on each shipped build (N = 16 and N = 4), Verilator on the bound
+# checkers and on the macro branches of the storage wrappers. The six runs share nothing and run
+# side by side.
+LINT_RUNS := lint-verilator-16 lint-verilator-4 lint-slang-16 lint-slang-4 lint-sva lint-macros
+.PHONY: lint-sva lint-macros
 
 lint:
 	@$(MAKE) -s -j$(JOBS) --output-sync=target $(LINT_RUNS)
@@ -54,13 +55,54 @@ lint-sva:
 	@$(VERILATOR) --lint-only -Wall --assert -Wno-UNUSEDSIGNAL -Irtl/include -f $(TOP_F) -f $(SVA_F) \
 	  --top-module qn_top
 
+# Synthesis defines QN_ASAP7_MACROS, which no simulation build does, so the wrappers are linted
+# with it against the macro models of the gate-level simulation. Each setting takes one branch:
+# a storage that fills its macro, one padded to it, and the 128-word register file.
+MACRO_MODELS := dv/gls/fakeram7_256x256.v dv/gls/fakeram7_256x32.v dv/gls/fakeregfile_64x64.v \
+  dv/gls/fakeregfile_128x64.v
+MACRO_WRAPPERS := rtl/common/qn_ram_rf.v rtl/common/qn_ram_sp.v rtl/common/qn_fifo_rf.v
+MACRO_SETTINGS := qn_ram_rf:-GAW=6:-GDW=64 qn_ram_rf:-GAW=4:-GDW=32 qn_ram_rf:-GAW=7:-GDW=64 \
+  qn_ram_sp:-GAW=8:-GDW=256 qn_ram_sp:-GAW=8:-GDW=64 qn_ram_sp:-GAW=8:-GDW=48 \
+  qn_fifo_rf:-GWIDTH=64:-GDEPTH=64 qn_fifo_rf:-GWIDTH=100:-GDEPTH=16 \
+  qn_fifo_rf:-GWIDTH=64:-GDEPTH=128
+
+lint-macros:
+	@echo "lint: verilator storage wrappers with QN_ASAP7_MACROS"
+	@for setting in $(MACRO_SETTINGS); do \
+	  $(VERILATOR) --lint-only --quiet-stats -Wall -Irtl/include -DQN_ASAP7_MACROS \
+	    $(MACRO_MODELS) $(MACRO_WRAPPERS) --top-module $$(echo $$setting | tr ':' ' ') || exit 1; \
+	done
+
 # Yosys reads the whole design: no latch, loop, undriven or multiply driven net.
 # The multithreaded opt_clean of this Yosys crashes at random on the flattened design, so
 # every Yosys pass of this check runs on one thread.
+ELAB_RUNS := elab-slang elab-verilog
+.PHONY: $(ELAB_RUNS)
+
 elab:
+	@$(MAKE) -s -j$(JOBS) --output-sync=target $(ELAB_RUNS) BUILD=$(BUILD)
+	@echo "elab: passed"
+
+elab-slang:
 	@mkdir -p $(BUILD)/elab
 	@YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	@echo "elab: passed"
+
+# Synthesis reads the RTL with the Yosys Verilog front end, not slang. That front end makes one
+# register per process of a variable, so a loop integer shared by two clocked blocks turns into
+# conflicting drivers. We check both shipped sizes on one parse.
+ELAB_VERILOG = read_verilog -I rtl/include -I rtl/upd -I rtl/vec $(shell grep -v '^+' $(TOP_F)); \
+  design -save rtl; \
+  hierarchy -top qn_top -chparam ARRAY_DIM 16; proc; check -assert; \
+  design -load rtl; \
+  hierarchy -top qn_top -chparam ARRAY_DIM 4; proc; check -assert
+
+# The front end warns about every array it turns into registers, even with -q, so its output goes
+# to the log only and a failure prints the error lines.
+elab-verilog:
+	@mkdir -p $(BUILD)/elab
+	@YOSYS_MAX_THREADS=1 $(YOSYS) -q -l $(BUILD)/elab/verilog.log -p '$(ELAB_VERILOG)' \
+	  >/dev/null 2>&1 || { grep -m 5 ERROR $(BUILD)/elab/verilog.log; \
+	  echo "elab: see $(BUILD)/elab/verilog.log"; exit 1; }
 
 # The parts share nothing. The N = 16 model is the longest build, so it starts first, and the
 # unit testbenches and the N = 4 model fill the cores beside it.
