@@ -140,17 +140,63 @@ formal:
 # OpenROAD flow, one unit at a time (outside CI): make pnr UNIT=qn_upd, make synth UNIT=qn_top
 UNIT       ?= qn_top
 ARRAY_DIM  ?= 16
-UNIT_F     := $(if $(filter qn_top,$(UNIT)),$(TOP_F),rtl/$(patsubst qn_%,%,$(UNIT)).f)
-UNIT_FILES  = $(addprefix $(ROOT)/,$(shell grep -v '^+' $(UNIT_F)))
-UNIT_PARAMS = $(if $(filter qn_top,$(UNIT)),ARRAY_DIM $(ARRAY_DIM),$(if $(filter qn_array qn_dist qn_wb,$(UNIT)),N $(ARRAY_DIM)))
+MAC_W       = $(shell awk 'BEGIN { while (2 ^ w < $(ARRAY_DIM) * $(ARRAY_DIM) + 1) w++; print w + 0 }')
+
+# The reset controller and the vector sequencer sit directly in the top and have no file list of
+# their own, so they take their files from the top list.
+UNIT_SOURCES_qn_rst_ctrl = qn_rst_sync.v qn_rst_ctrl.v
+UNIT_SOURCES_qn_vseq     = qn_fifo.v qn_vseq_port.v qn_vseq.v
+unit_f      = $(if $(filter qn_top,$(1)),$(TOP_F),rtl/$(patsubst qn_%,%,$(1)).f)
+unit_files  = $(addprefix $(ROOT)/,$(if $(UNIT_SOURCES_$(1)),\
+  $(filter $(addprefix %/,$(UNIT_SOURCES_$(1))),$(shell grep -v '^+' $(TOP_F))),\
+  $(shell grep -v '^+' $(call unit_f,$(1)))))
+unit_params = $(if $(filter qn_top,$(1)),ARRAY_DIM $(ARRAY_DIM),$(if $(filter qn_array qn_dist qn_wb,$(1)),\
+  N $(ARRAY_DIM),$(if $(filter qn_regs,$(1)),MAC_W $(MAC_W))))
+UNIT_FILES  = $(call unit_files,$(UNIT))
+UNIT_PARAMS = $(call unit_params,$(UNIT))
 FLOW_ARGS   = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk QN_ROOT=$(ROOT) \
   UNIT=$(UNIT) ARRAY_DIM=$(ARRAY_DIM) UNIT_FILES="$(UNIT_FILES)" UNIT_PARAMS="$(UNIT_PARAMS)" \
   NUM_CORES=$(JOBS) WORK_HOME=$(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)
 
+# The top is built from its units, each synthesized and buffered once by its own run, and from a
+# netlist of the top with the units as black boxes. One OpenSTA run then times the whole design. A
+# flat synthesis of the top needs more than 15 GB.
+TOP_UNITS    = qn_rst_ctrl qn_regs qn_cmd qn_dma qn_spad qn_dist qn_array qn_wb qn_vseq qn_vec qn_upd
+unit_results = $(BUILD)/flow/$(1)_n$(ARRAY_DIM)/results/asap7/$(1)_n$(ARRAY_DIM)/base
+TOP_RESULTS  = $(call unit_results,qn_top)
+TOP_REPORTS  = $(BUILD)/flow/qn_top_n$(ARRAY_DIM)/reports/asap7/qn_top_n$(ARRAY_DIM)/base
+TOP_GLUE     = $(TOP_RESULTS)/1_2_yosys_glue.v
+TOP_NETLISTS = $(foreach unit,$(TOP_UNITS),$(call unit_results,$(unit))/1_3_buffered.v)
+RTL_HEADERS  = $(wildcard $(ROOT)/rtl/include/*.vh $(ROOT)/rtl/upd/*.vh $(ROOT)/rtl/vec/*.vh)
+SYNTH_SETUP  = $(ROOT)/syn/config.mk $(ROOT)/syn/constraint.sdc
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+ifeq ($(UNIT),qn_top)
+	$(MAKE) -j1 $(TOP_NETLISTS)
+else
 	$(MAKE) $(FLOW_ARGS) synth
+endif
 	$(MAKE) synth-timing
+
+# A unit is synthesized again only when its files, the headers or the flow setup change. The flow
+# itself only watches the unit's files, so its old results are removed first.
+define unit_rules
+$(call unit_results,$(1))/1_2_yosys.v: $(call unit_files,$(1)) $(RTL_HEADERS) $(SYNTH_SETUP)
+	$$(MAKE) -s UNIT=$(1) synth-clean
+	$$(MAKE) UNIT=$(1) synth-flow
+
+$(call unit_results,$(1))/1_3_buffered.v: $(call unit_results,$(1))/1_2_yosys.v $(ROOT)/syn/synth_timing.tcl
+	$$(MAKE) UNIT=$(1) synth-timing
+endef
+$(foreach unit,$(TOP_UNITS),$(eval $(call unit_rules,$(unit))))
+
+.PHONY: synth-clean synth-flow
+synth-clean:
+	$(MAKE) $(FLOW_ARGS) clean_synth
+
+synth-flow:
+	$(MAKE) $(FLOW_ARGS) synth
 
 # Setup timing of the synthesized unit at the slow corner once high-fanout nets are buffered
 SYNTH_RUN     = $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)
@@ -161,6 +207,25 @@ SYNTH_TIMING  = $(SYNTH_RUN)/reports/asap7/$(UNIT)_n$(ARRAY_DIM)/base/synth_timi
 # synthesis used.
 flow_value = $(filter-out $(1):,$(shell $(MAKE) -s --no-print-directory $(FLOW_ARGS) print-$(1)))
 
+ifeq ($(UNIT),qn_top)
+synth-timing: $(TOP_GLUE)
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(TOP_REPORTS)
+	TOP_UNITS="$(TOP_UNITS)" TOP_NETLISTS="$(TOP_NETLISTS)" TOP_GLUE=$(TOP_GLUE) \
+	  SDC_FILE=$(ROOT)/syn/constraint.sdc \
+	  MACRO_LIBS="$(filter %.lib,$(call flow_value,ADDITIONAL_LIBS))" \
+	  sta -no_splash -exit -threads $(JOBS) $(ROOT)/syn/top_timing.tcl > $(TOP_REPORTS)/top_timing.rpt.log 2>&1; \
+	  status=$$?; grep -v '^Warning 1212' $(TOP_REPORTS)/top_timing.rpt.log > $(TOP_REPORTS)/top_timing.rpt; \
+	  sed -n '/^\(Ten worst\|Scratchpad grant slack\|Top ports\|Units\|Failed\)/,/^$$/p' \
+	    $(TOP_REPORTS)/top_timing.rpt; \
+	  test $$status -eq 0 || { grep -q '^Failed' $(TOP_REPORTS)/top_timing.rpt || tail -5 $(TOP_REPORTS)/top_timing.rpt; exit 1; }
+
+# The units are black boxes here, so only the top's own logic is mapped.
+$(TOP_GLUE): $(ROOT)/$(TOP_F) $(call unit_files,qn_top) $(RTL_HEADERS) $(ROOT)/syn/top_glue.tcl
+	mkdir -p $(TOP_RESULTS)
+	ROOT=$(ROOT) TOP_F=$(ROOT)/$(TOP_F) ARRAY_DIM=$(ARRAY_DIM) GLUE=$@ \
+	  $(YOSYS) -q -l $(TOP_RESULTS)/1_2_yosys_glue.log -c $(ROOT)/syn/top_glue.tcl
+else
 synth-timing:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(SYNTH_RESULTS)/1_2_yosys.v || { echo "run make synth UNIT=$(UNIT) first"; exit 1; }
@@ -171,6 +236,7 @@ synth-timing:
 	  || { tail -20 $(SYNTH_TIMING).log; exit 1; }
 	grep -v STA-1111 $(SYNTH_TIMING).log > $(SYNTH_TIMING)
 	@sed -n '/^Unbuffered netlist/,$$p' $(SYNTH_TIMING) | grep -E '^(Unbuffered|Buffered|worst|tns)'
+endif
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }

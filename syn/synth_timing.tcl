@@ -37,6 +37,7 @@ report_worst_slack -max -digits 1
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_max_fanout 16 [current_design]
 repair_design -pre_placement
+write_verilog $results/1_3_buffered.v
 
 puts "Buffered netlist"
 report_worst_slack -max -digits 1
