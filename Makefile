@@ -162,7 +162,12 @@ FLOW_ARGS   = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk QN_RO
 # netlist of the top with the units as black boxes. One OpenSTA run then times the whole design. A
 # flat synthesis of the top needs more than 15 GB.
 TOP_UNITS    = qn_rst_ctrl qn_regs qn_cmd qn_dma qn_spad qn_dist qn_array qn_wb qn_vseq qn_vec qn_upd
-unit_results = $(BUILD)/flow/$(1)_n$(ARRAY_DIM)/results/asap7/$(1)_n$(ARRAY_DIM)/base
+
+# Only the units that take a parameter from the top change with the array size. The others are
+# synthesized once, at N = 16, and serve the top at every size.
+SIZED_UNITS  = qn_top qn_regs qn_dist qn_array qn_wb
+unit_dim     = $(if $(filter $(SIZED_UNITS),$(1)),$(ARRAY_DIM),16)
+unit_results = $(BUILD)/flow/$(1)_n$(call unit_dim,$(1))/results/asap7/$(1)_n$(call unit_dim,$(1))/base
 TOP_RESULTS  = $(call unit_results,qn_top)
 TOP_REPORTS  = $(BUILD)/flow/qn_top_n$(ARRAY_DIM)/reports/asap7/qn_top_n$(ARRAY_DIM)/base
 TOP_GLUE     = $(TOP_RESULTS)/1_2_yosys_glue.v
@@ -183,11 +188,11 @@ endif
 # itself only watches the unit's files, so its old results are removed first.
 define unit_rules
 $(call unit_results,$(1))/1_2_yosys.v: $(call unit_files,$(1)) $(RTL_HEADERS) $(SYNTH_SETUP)
-	$$(MAKE) -s UNIT=$(1) synth-clean
-	$$(MAKE) UNIT=$(1) synth-flow
+	$$(MAKE) -s UNIT=$(1) ARRAY_DIM=$(call unit_dim,$(1)) synth-clean
+	$$(MAKE) UNIT=$(1) ARRAY_DIM=$(call unit_dim,$(1)) synth-flow
 
 $(call unit_results,$(1))/1_3_buffered.v: $(call unit_results,$(1))/1_2_yosys.v $(ROOT)/syn/synth_timing.tcl
-	$$(MAKE) UNIT=$(1) synth-timing
+	$$(MAKE) UNIT=$(1) ARRAY_DIM=$(call unit_dim,$(1)) synth-timing
 endef
 $(foreach unit,$(TOP_UNITS),$(eval $(call unit_rules,$(unit))))
 
@@ -216,7 +221,7 @@ synth-timing: $(TOP_GLUE)
 	  MACRO_LIBS="$(filter %.lib,$(call flow_value,ADDITIONAL_LIBS))" \
 	  sta -no_splash -exit -threads $(JOBS) $(ROOT)/syn/top_timing.tcl > $(TOP_REPORTS)/top_timing.rpt.log 2>&1; \
 	  status=$$?; grep -v '^Warning 1212' $(TOP_REPORTS)/top_timing.rpt.log > $(TOP_REPORTS)/top_timing.rpt; \
-	  sed -n '/^\(Ten worst\|Scratchpad grant slack\|Top ports\|Units\|Failed\)/,/^$$/p' \
+	  sed -n '/^\(Ten worst\|Scratchpad grant slack\|Other paths\|Units\|Failed\)/,/^$$/p' \
 	    $(TOP_REPORTS)/top_timing.rpt; \
 	  test $$status -eq 0 || { grep -q '^Failed' $(TOP_REPORTS)/top_timing.rpt || tail -5 $(TOP_REPORTS)/top_timing.rpt; exit 1; }
 

@@ -189,7 +189,7 @@ foreach name $instances {
 }
 
 # Scratchpad grant, from a requester's address through the bank hash and arbiter to its grant
-set spad_inputs [get_pins {u_spad/rd_addr* u_spad/wr_addr* u_spad/rd_req* u_spad/wr_req*}]
+set spad_inputs [get_pins {u_spad/rd_addr* u_spad/wr_addr*}]
 set spad_grants [get_pins {u_spad/rd_gnt* u_spad/wr_gnt*}]
 set paths [find_timing_paths -path_delay max -through $spad_inputs -through $spad_grants \
   -to $all_ends -group_path_count $path_count]
@@ -214,9 +214,39 @@ foreach record $grant {
 }
 puts ""
 
-puts "Top ports"
-puts "from inputs [worst_slack -from [all_inputs]]"
-puts "to outputs [worst_slack -to [all_outputs]]"
+# Writeback stall enable, from the port queue flags and the tile store occupancy to the registers
+# of the combine adders
+set stall_starts {}
+foreach pin [all_registers -clock_pins] {
+  set name [get_full_name $pin]
+  if {[string match u_wb/*g_array_port* $name] || [string match u_wb/*u_transpose* $name]} {
+    lappend stall_starts $pin
+  }
+}
+set stall_ends {}
+foreach pin $ends(u_wb) {
+  if {[string match u_wb/*u_combine* [get_full_name $pin]]} {
+    lappend stall_ends $pin
+  }
+}
+puts "Writeback stall enable"
+set paths {}
+if {[llength $stall_starts] > 0 && [llength $stall_ends] > 0} {
+  set paths [find_timing_paths -path_delay max -from $stall_starts -to $stall_ends]
+}
+set stall_slack none
+if {[llength $paths] == 0} {
+  puts "none"
+  lappend failures "no writeback stall enable path"
+} else {
+  set stall_slack [slack_of [lindex $paths 0]]
+}
+sta::report_path_ends $paths
+
+puts "Other paths"
+puts [format "%-24s %10s" writeback_stall_enable $stall_slack]
+puts [format "%-24s %10s" from_top_inputs [worst_slack -from [all_inputs]]]
+puts [format "%-24s %10s" to_top_outputs [worst_slack -to [all_outputs]]]
 puts ""
 
 # What is left once every path across a unit boundary is cut stays inside one unit.
