@@ -165,10 +165,10 @@ TOP_UNITS    = qn_rst_ctrl qn_regs qn_cmd qn_dma qn_spad qn_dist qn_array qn_wb 
 
 # Only the units that take a parameter from the top change with the array size. The others are
 # synthesized once, at N = 16, and serve the top at every size.
-SIZED_UNITS  = qn_top qn_regs qn_dist qn_array qn_wb
+SIZED_UNITS  = qn_regs qn_dist qn_array qn_wb
 unit_dim     = $(if $(filter $(SIZED_UNITS),$(1)),$(ARRAY_DIM),16)
 unit_results = $(BUILD)/flow/$(1)_n$(call unit_dim,$(1))/results/asap7/$(1)_n$(call unit_dim,$(1))/base
-TOP_RESULTS  = $(call unit_results,qn_top)
+TOP_RESULTS  = $(BUILD)/flow/qn_top_n$(ARRAY_DIM)/results/asap7/qn_top_n$(ARRAY_DIM)/base
 TOP_REPORTS  = $(BUILD)/flow/qn_top_n$(ARRAY_DIM)/reports/asap7/qn_top_n$(ARRAY_DIM)/base
 TOP_GLUE     = $(TOP_RESULTS)/1_2_yosys_glue.v
 TOP_NETLISTS = $(foreach unit,$(TOP_UNITS),$(call unit_results,$(unit))/1_3_buffered.v)
@@ -178,7 +178,7 @@ SYNTH_SETUP  = $(ROOT)/syn/config.mk $(ROOT)/syn/constraint.sdc
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 ifeq ($(UNIT),qn_top)
-	$(MAKE) -j1 $(TOP_NETLISTS)
+	$(MAKE) -j1 -k $(TOP_NETLISTS) || { $(MAKE) synth-timing; exit 1; }
 else
 	$(MAKE) $(FLOW_ARGS) synth
 endif
