@@ -185,13 +185,16 @@ pnr-corners:
 	@echo "router DRC violations: $$(grep -c '^violation type' $(PNR_REPORTS)/5_route_drc.rpt)"
 	@$(MAKE) -s $(FLOW_ARGS) run RUN_SCRIPT=$(ROOT)/syn/pnr_corners.tcl 2>&1 | grep -E 'slack|pnr-corners'
 
-# Gate-level checks of a synthesized unit or top (outside CI): make gls UNIT=qn_upd,
-# make gls UNIT=qn_top ARRAY_DIM=4, NETLIST= for another run
+# Gate-level checks of synthesized netlists (outside CI): make gls UNIT=qn_upd with NETLIST= for
+# another netlist, or make gls UNIT=qn_top ARRAY_DIM=4 with the netlists of the top in NETLIST_DIR
+# and the parts to keep as RTL in RTL_PARTS
 NETLIST ?= $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)/results/asap7/$(UNIT)_n$(ARRAY_DIM)/base/1_2_yosys.v
+NETLIST_DIR ?= $(BUILD)/flow/qn_top_n$(ARRAY_DIM)/results/asap7/qn_top_n$(ARRAY_DIM)/base/units
+RTL_PARTS ?=
 .PHONY: gls
 gls:
 	@$(MAKE) -s -f dv/gls/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/gls/$(UNIT)_n$(ARRAY_DIM) UNIT=$(UNIT) \
-	  NETLIST=$(NETLIST) ARRAY_DIM=$(ARRAY_DIM) JOBS=$(JOBS)
+	  NETLIST=$(NETLIST) NETLIST_DIR=$(NETLIST_DIR) RTL_PARTS="$(RTL_PARTS)" ARRAY_DIM=$(ARRAY_DIM) JOBS=$(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,41 +1,28 @@
-// Behavioural model of the ASAP7 fakeregfile_64x64 macro for gate-level simulation
+// ASAP7 fakeregfile_64x64 macro, modelled by fakeregfile
 module fakeregfile_64x64 (
     input  wire        rclk,
     input  wire        wclk,
     input  wire        ren_in,
     input  wire [ 5:0] raddr_in,
-    output reg  [63:0] rdata_out,
+    output wire [63:0] rdata_out,
     input  wire        wen_in,
     input  wire [ 5:0] waddr_in,
     input  wire [63:0] wdata_in,
     input  wire [63:0] wmask_in
 );
 
-  localparam integer DEPTH = 64;
-  localparam integer BITS = 64;
-
-  reg     [BITS-1:0] mem  [0:DEPTH-1];
-  integer            word;
-
-  // write with bit mask
-  always @(posedge wclk) begin
-    if (wen_in !== 1'b0) begin
-      if (wen_in !== 1'b1 || ^waddr_in === 1'bx) begin
-        for (word = 0; word < DEPTH; word = word + 1) mem[word] <= {BITS{1'bx}};
-      end else begin
-        mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-      end
-    end
-  end
-
-  // The read data holds while ren_in is low. A read of the word written at the same edge gives X,
-  // because qn_ram_rf leaves that case undefined for the macro.
-  always @(posedge rclk) begin
-    if (ren_in !== 1'b0) begin
-      if (ren_in !== 1'b1 || ^raddr_in === 1'bx) rdata_out <= {BITS{1'bx}};
-      else if (wen_in !== 1'b0 && raddr_in == waddr_in) rdata_out <= {BITS{1'bx}};
-      else rdata_out <= mem[raddr_in];
-    end
-  end
+  fakeregfile #(
+      .ADDR_BITS(6)
+  ) u_regfile (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule

@@ -1,6 +1,8 @@
 // X-start reset check of the synthesized top
 `timescale 1ns / 1ps
-module qn_top_xstart_tb;
+module qn_top_xstart_tb #(
+    parameter integer ARRAY_DIM = 4
+);
 
   localparam integer RESET_CYCLES = 5;
   localparam integer CHECK_CYCLES = 100;
@@ -57,7 +59,9 @@ module qn_top_xstart_tb;
   always #(HALF_PERIOD) clk = ~clk;
 
   // The AXI subordinate never answers, so no transfer completes during the check.
-  qn_top u_top (
+  qn_top #(
+      .ARRAY_DIM(ARRAY_DIM)
+  ) u_top (
       .clk        (clk),
       .rst_n      (rst_n),
       .apb_paddr  (apb_paddr),

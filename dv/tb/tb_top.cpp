@@ -29,9 +29,14 @@ Harness::Harness(VerilatedContext* context_in, uint64_t seed_in)
   top->clk = 0;
   top->rst_n = 1;
   top->eval();
+  // A netlist of qn_top has no sync register to set. Its synchronizers start random and come out
+  // of the power-on pulse or the first hard reset cleared, because its flops also reset on a clock
+  // edge while their reset is low.
+#ifndef QN_NETLIST_TOP
   top->rootp->qn_top__DOT__u_rst_ctrl__DOT__u_core_sync__DOT__sync = 3;
   top->rootp->qn_top__DOT__u_rst_ctrl__DOT__u_unit_sync__DOT__sync = 3;
   top->eval();
+#endif
 
   // power-on pulse
   // The hold flop of qn_rst_ctrl gates the unit synchronizer input and starts random. One pulse of
