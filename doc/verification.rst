@@ -981,35 +981,133 @@ axi_bready used to be driven.
 Gate-level simulation
 ---------------------
 
-``make gls`` runs two checks on a synthesized netlist, outside CI. With ``UNIT=qn_upd`` the
-netlist of the update unit is checked on its own and then takes the place of the unit RTL in the
-N = 4 top. With ``UNIT=qn_top ARRAY_DIM=4`` the netlist is the whole top at N = 4. This version of
-the flow writes the netlist as 1_2_yosys.v in the results directory of the layout run (1_synth.odb
-holds the same netlist as a database), and the target reads it from $(BUILD)/flow/qn_upd_n16 or
-$(BUILD)/flow/qn_top_n4, or from ``NETLIST=`` on the make line. A missing netlist, cell model,
-macro model, testbench or tool fails the target, and so does any Yosys, Icarus or Verilator error.
+``make gls`` runs two checks on synthesized netlists, outside CI. The first starts the netlist
+from X in Icarus with the ASAP7 cell models and checks that reset brings every control output to
+a known value. The second runs top-level tests of dv/tb with the netlist in Verilator, compared
+against the model and NumPy as usual. A missing netlist, cell model, macro model, testbench or
+tool fails the target, and so does any Yosys, Icarus or Verilator error. The simulations have zero
+delay and the netlist has no clock tree yet, so they check the logic of synthesis and the reset
+values, not timing.
 
-The first check simulates the netlist in Icarus with the ASAP7 RVT cell models of the platform.
-Their flops are UDP tables, so every flop starts at X. A testbench holds reset with every input
-idle, releases it and checks the outputs at every falling clock edge. It then gives the netlist
-some real work, which shows that the clock reaches the flops and the pass is not the work of the
-asynchronous reset alone. The same simulation is then run without reset and must fail, so we know
-the X of the flops reaches the checked outputs.
+The top is checked as a set of parts, each synthesized on its own and read from
+``NETLIST_DIR``/<part>.v:
 
-The second check runs top-level tests of dv/tb with the netlist in place of the RTL, compared
-against the model and NumPy as usual. Verilator cannot read UDP tables, so
-dv/gls/netlist_to_verilator.tcl has Yosys build every cell from the function in its liberty file,
-flatten the netlist into one module under the RTL name and write it out. Its ports are the RTL
-ports, so no wrapper is needed. ``TEST=`` picks the tests.
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Netlist
+     - Parameter set by the RTL parent, at N = 4
+   * - qn_top
+     - the logic of qn_top itself (qn_rst_ctrl, qn_vseq and the glue), instantiating the units
+     - ARRAY_DIM = 4
+   * - qn_regs
+     - the unit
+     - MAC_W = 5
+   * - qn_array
+     - the unit with N² instances of qn_pe
+     - N = 4
+   * - qn_dist, qn_wb
+     - the unit
+     - N = 4
+   * - qn_cmd, qn_dma, qn_spad, qn_vec, qn_upd
+     - the unit
+     - none
+
+For example, once the netlists of the N = 4 top are in place,
+``make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>`` runs both checks on all ten parts. Without
+``NETLIST_DIR`` the target looks in ``units`` under the results of the qn_top layout run. Parts
+named in ``RTL_PARTS`` stay RTL, which lets us check a partial set while some netlists are missing
+(``RTL_PARTS="qn_top qn_dist qn_wb"``). With ``UNIT=qn_upd`` or another unit the netlist comes from
+``NETLIST=``, by default the 1_2_yosys.v of that unit's layout run, and every other part stays RTL.
+Units without an array parameter synthesize the same logic at every N, so their N = 16 netlist
+fits the N = 4 top. qn_regs is the exception, since MAC_W follows N.
+
+Preparing the netlists
+~~~~~~~~~~~~~~~~~~~~~~
+
+dv/gls/prepare_netlist.tcl reads each part with the cells and macros as black boxes from their
+liberty files and writes it back for both simulators. It rejects clock gates, latches and scan
+flops, whose liberty files give no function. Synthesis keeps submodules under their RTL names,
+and the same name can come from two parts (qn_fp_add in qn_upd and in qn_vec) or from RTL, so every
+submodule gets the part name as a prefix (qn_upd__qn_fp_add). The part itself keeps its name and
+gets back the parameters of the table above, because both simulators reject a parameter that a
+module does not declare. A netlist port whose width differs from the RTL port it replaces fails the
+target, so a qn_regs netlist of another N is caught. Synthesis keeps every PE whole, so the target
+also fails unless the qn_array netlist holds ARRAY_DIM² instances of qn_pe.
+
+Every RTL file of rtl/qn_top.f stays unless a netlist defines its module, and so does every
+checker of dv/sva unless it is bound to such a module. The checkers of the RTL parts of a partial
+run therefore still run. A netlist has none of the signals that the checkers of its own unit read.
+
+X start
+~~~~~~~
+
+The flops of the ASAP7 cell models are UDP tables, so every flop starts at X, and so does every
+register of an RTL part. A testbench holds reset with every input idle, releases it and checks the
+outputs at every falling clock edge. It then gives the netlist some real work, which shows that the
+clock reaches the flops and the pass is not the work of the asynchronous reset alone. The same
+simulation is then run without reset and must fail, so we know the X of the flops reaches the
+checked outputs.
+
+Icarus gives every module instance a scope of its own, and with the cell models as modules it needs
+about 10 KB a cell to compile a netlist (table below). The 837,874 cells of the N = 4 top would
+take it past 8 GB. dv/gls/inline_cells.py therefore writes every cell as the gates and UDP
+instances of its model, placed in the module that holds the cell. These are the primitives and
+tables of the platform models, which still supply the UDP definitions. Only the timing part of each
+model is left out (the specify block and the gates that feed its timing checks), which Icarus skips
+anyway without ``-gspecify``. The notifier register of the flops is never assigned and stays X, so
+one register serves every flop of a module. ``CELLS=platform`` runs the check on the platform models
+as they are. On the qn_upd netlist both runs give the same output log, with and without reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist (cells in the elaborated design)
+     - Icarus compile, platform models
+     - Icarus compile, inlined
+     - Simulation, platform and inlined
+   * - qn_upd (38,851)
+     - 437 MB
+     - 244 MB
+     - 155 MB, 75 MB
+   * - qn_cmd (68,482)
+     - 691 MB
+     - 407 MB
+     - 251 MB, 118 MB
+
+The qn_cmd figures come from a testbench that only ties its inputs and runs the clock. That is
+about 5.7 KB a cell inlined (after the 21 MB that Icarus needs for the models alone), so we expect
+about 4.8 GB to compile the whole N = 4 top and under 2 GB to simulate it.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+Verilator cannot read UDP tables, so dv/gls/cell_functions.tcl has Yosys write every cell as a
+module built from the function in its liberty file. Each unit netlist and every submodule kept in
+it is verilated as a hierarchical block of its own (``hier_block`` in a generated .vlt file and
+``--hierarchical``), so no step holds the whole top flat and a module used several times (the eight
+lanes of qn_vec, the PEs) is verilated once. ``HIER=parts`` makes blocks of the units only. qn_spad
+is not a block, because the skip latency tests read its write ports by name and Verilator keeps the
+signals of a block out of the parent model.
+
+The harness releases the two reset synchronizers of qn_rst_ctrl at time 0 by setting their
+registers, which a netlist of qn_top does not have. Its build defines QN_NETLIST_TOP, and the
+harness then leaves them to start random. The power-on pulse of rst_n or the first hard reset
+clears them, because the flops of the netlist also reset at a clock edge while their reset is low.
+The default tests are regs and conv_layer for the top and step_fc for a unit, and ``TEST=`` picks
+others.
 
 SRAM macros
 ~~~~~~~~~~~
 
-The target finds the macros by name in the netlist (every instance of a ``fake`` cell). Yosys keeps
-each as a black box read from its liberty file, and both simulators take its model from dv/gls,
-which has a file per macro under the macro name. We do not use the platform models. Those of the
-register files have the ports of a single-port RAM instead of the pins of their liberty files, and
-the one of fakeram7_256x256 ORs the write data into the stored word.
+The target finds the macros by name in the netlists (every instance of a ``fake`` cell). Yosys
+keeps each as a black box read from its liberty file, and both simulators take its model from
+dv/gls, which has a file per macro under the macro name. We do not use the platform models. Those
+of the register files have the ports of a single-port RAM instead of the pins of their liberty
+files, and the one of fakeram7_256x256 ORs the write data into the stored word. The two register
+files share one body (fakeregfile.v, with the address width as a parameter) behind wrappers that
+carry the macro names and pins.
 
 Our models have one cycle of read latency, and the read data is X until the first read. After
 that it holds through writes and idle cycles, as in the flop models of qn_ram_sp and qn_ram_rf. A
@@ -1058,11 +1156,11 @@ another 16 cycles. The command must come back done with its tag and leave upd_re
        upd_wb_data, upd_wb_fmt, upd_dma_rec_addr, upd_dma_rec_data
      - known while their qualifier (done, err_valid, rd_req, wb_valid, rec_valid) is high
 
-For the second check the N = 4 top is built from rtl/qn_top.f with rtl/upd replaced by the flat
-qn_upd module. qn_upd_formal_chk and qn_upd_commit_chk are left out because they bind to signals
-inside the unit, and every other bound checker stays. The update unit has no array parameter, so the N = 16 netlist is
-the same logic as at N = 4. The default test is step_fc, a fully connected training step whose
-COMMIT runs the table check, pass 1, the norm and pass 2 over both weight matrices.
+For the second check the N = 4 top is built from rtl/qn_top.f with the netlist in place of
+rtl/upd. qn_upd_chk, qn_upd_formal_chk and qn_upd_commit_chk are left out because they bind to
+qn_upd, and every other bound checker stays. The update unit has no array parameter, so the N = 16
+netlist is the same logic as at N = 4. The default test is step_fc, a fully connected training
+step whose COMMIT runs the table check, pass 1, the norm and pass 2 over both weight matrices.
 
 We ran both on the synthesized netlist of the update unit with shared FP32 units and four-word
 buffers (1,361 flops with asynchronous reset and 4,395 without). Yosys turned it into 90,655
@@ -1102,6 +1200,13 @@ build on two cores of the shared machine. These two were not repeated on the cur
 
 upd_regs_exp_taken and upd_regs_step_done become known at the first clock even without reset,
 because they are cleared in every cycle that does not set them.
+
+With the flow of this release (prepared netlist, cells inlined for Icarus, qn_upd and its five
+kept submodules as hierarchical blocks) we ran ``make gls UNIT=qn_upd ARRAY_DIM=4`` on the N = 4
+netlist of the current RTL (33,636 cells in the netlist text, 38,851 once the shared FP32 units are
+counted per instance). The X start passes, fails without reset with 1,680 unknown output samples,
+and step_fc passes in 15 s. That run made the qn_upd block only (``HIER=parts``), and the top build
+took 886 s with an 818 MB peak.
 
 Whole top
 ~~~~~~~~~
@@ -1148,45 +1253,58 @@ specification.
    * - write 9 to RING_LOG2, then read it
      - 9
 
-For the top-level tests netlist_to_verilator.tcl flattens every module except those that
-dv/tb/qn_tb.vlt names, so qn_spad keeps its own level and the skip latency tests still find its
-write ports. The flat qn_top declares ARRAY_DIM again with the value it was synthesized with,
-because Verilator rejects ``-GARRAY_DIM`` on a module without that parameter. Synthesis keeps
-every PE whole, so the target fails unless the netlist holds ARRAY_DIM² instances of qn_pe. Every checker of dv/sva
-binds into an RTL module that the netlist no longer has, so this build has no bound checker, and
-only the comparisons of the tests themselves remain. The default tests are regs and step_fc.
+The earlier flow flattened the whole top. On the 837,874-cell N = 4 netlist of that flow (147,369
+flops, 32 fakeram7_256x256, 16 qn_pe kept whole) Icarus was killed at about 12 GB while it
+elaborated the netlist with the cell models as modules, and the Yosys flatten for Verilator passed
+15 GB and was stopped. The macro models had passed regs, step_fc, skip_latency, conv_layer,
+step_conv and hard_reset with the N = 16 qn_spad netlist in the N = 4 top.
 
-The macro models were first tried on the synthesized netlist of qn_spad at N = 16 (32
-fakeram7_256x256), which has no array parameter, in place of rtl/spad in the N = 4 top
-(``make -f dv/gls/Makefile top UNIT=qn_spad NETLIST=...``, as qn_spad has no X-start testbench).
-The netlist of the whole top at N = 4 came from the current design with 837,874 standard cells
-(147,369 of them flops), 32 fakeram7_256x256 and 16 qn_pe kept whole. Neither check has finished on
-it yet.
+With the parts flow we ran the N = 4 top on two partial sets, each part synthesized on its own
+with ``make synth UNIT=<unit> ARRAY_DIM=4`` (qn_regs with ``UNIT_PARAMS="MAC_W 5"``). Every run
+was on the shared machine with JOBS=2, and the peaks are those of the largest single process (GNU
+time). The netlist of qn_top itself and those of qn_dist and qn_wb did not exist yet.
 
 .. list-table::
    :header-rows: 1
 
-   * - Check
-     - Result
-   * - qn_spad netlist in the N = 4 top: regs, step_fc, skip_latency, conv_layer, step_conv,
-       hard_reset
-     - 6 of 6 pass
-   * - qn_top X start in Icarus
-     - not run. Icarus was killed when the machine ran out of memory while it elaborated the
-       netlist with the cell models (about 12 GB and still growing).
-   * - qn_top netlist in the harness (regs, step_fc)
-     - not run. The Yosys rebuild of the netlist for Verilator passed 15 GB during the flatten and
-       was stopped before the machine ran out of memory.
+   * - Step
+     - Set A: qn_regs, qn_cmd, qn_dma, qn_upd (191,000 cells)
+     - Set B: set A, qn_spad, qn_vec, qn_array (567,000 cells)
+   * - prepare_netlist.tcl, largest part
+     - 44 s, 680 MB (qn_dma)
+     - 76 s, 679 MB (qn_dma)
+   * - Icarus compile, inlined cells and RTL of the other parts
+     - 60 s, 1,165 MB
+     - 202 s, 2,818 MB
+   * - X start
+     - pass, 38 s, 353 MB
+     - pass, 133 s, 1,027 MB
+   * - X start without reset
+     - fails as it must (592 unknown output samples), 50 s
+     - fails as it must (592 unknown output samples), 142 s
+   * - Verilator build of the harness
+     - 2,277 s, 1,815 MB (``HIER=parts``, four blocks)
+     - not finished (28 blocks with ``HIER=modules``, still verilating after 20 minutes)
+   * - regs
+     - pass, 7 s
+     - not run
+   * - conv_layer
+     - pass, 664,422 cycles as on the RTL, 295,296 bytes compared with no mismatch, 469 s
+     - not run
 
-The X start of the whole top was checked against the N = 4 RTL in Icarus instead, where every
-register also starts at X. It passes, and without reset it fails with 592 unknown outputs, so the
-testbench itself works. A run of the netlist needs a machine with more memory than the 23 GB we
-shared with other jobs.
+Each hierarchical block is verilated by a Verilator process of its own, but every one of them
+still parses all the files of the tree, because the RTL of qn_top refers to every unit. In set A a
+block of 3,656 cells (qn_regs) took as much as the largest one, about 1.8 GB, and in set B every
+block process started at about 1.8 GB and the parent held 3.3 GB. Two blocks are verilated at a
+time with JOBS=2. Set B ran with a version of the target that found the netlists through ``-y``
+instead of the file list, which did not change this.
 
-The simulations have zero delay and the netlist has no clock tree yet, so they check the logic of
-synthesis and the reset values, not timing. The routed netlist (6_final.v) has not been tried.
-Its filler and tap cells need models, and with zero-delay cells the data launched by one branch
-of its clock tree can race the clock of another.
+The whole top has not passed at gate level yet. The single command for it, once the ten netlists
+are in <dir>, is ``make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>``. From the figures above we
+expect the Icarus compile to need about 5 GB.
+
+The routed netlist (6_final.v) has not been tried. Its filler and tap cells need models, and with
+zero-delay cells the data launched by one branch of its clock tree can race the clock of another.
 
 Mutants and formal proofs
 -------------------------

@@ -57,7 +57,8 @@ MACRO_LIBS := $(foreach macro,$(MACROS),$(PLATFORM)/lib/NLDM/$(macro).lib)
 
 # Synthesis keeps every PE whole, so a netlist of the array must hold N * N instances of qn_pe.
 ARRAY_NETLIST := $(filter qn_array,$(NETLIST_PARTS))
-ARRAY_PES = $(shell grep -c '^ *qn_pe ' $(call netlist_of,qn_array))
+ARRAY_FILE = $(wildcard $(if $(ARRAY_NETLIST),$(call netlist_of,qn_array)))
+ARRAY_PES = $(if $(ARRAY_FILE),$(shell grep -c '^ *qn_pe ' $(ARRAY_FILE)))
 
 # The RTL of qn_top.f stays, except files of a module that a netlist defines, and so do the
 # checkers of dv/sva, except those bound to such a module.
@@ -65,9 +66,14 @@ TOP_RTL := $(shell grep -v '^+' $(ROOT)/rtl/qn_top.f)
 INCDIRS := $(shell sed -n 's/^+incdir+//p' $(ROOT)/rtl/qn_top.f)
 
 # Parts that the harness reads by name (dv/tb/qn_tb.vlt) are not hierarchical blocks, because
-# Verilator keeps the signals of such a block out of the parent model.
+# Verilator keeps the signals of such a block out of the parent model. Every submodule that
+# synthesis kept in a unit is a block as well, so the eight lanes of qn_vec are verilated once.
+# HIER=parts makes blocks of the units only.
+HIER ?= modules
 HARNESS_MODULES := $(shell sed -n 's/.*-module "\([a-z0-9_]*\)".*/\1/p' $(ROOT)/dv/tb/qn_tb.vlt | sort -u)
 HIER_PARTS := $(filter-out qn_top $(HARNESS_MODULES),$(NETLIST_PARTS))
+HIER_MODULES = $(HIER_PARTS) $(if $(filter modules,$(HIER)),$(foreach part,$(HIER_PARTS), \
+  $(shell sed -n 's/^module \($(part)__[A-Za-z0-9_]*\).*/\1/p' $(GLS_ROOT)/gls/$(part).v)))
 
 # Peak memory and time of a step, to the screen and to resources.log
 measure = /usr/bin/time -o $(BUILD)/time.tmp -f '%e %M' $(1); status=$$?; \
@@ -124,7 +130,7 @@ lists: $(PREPARED) $(CELL_FUNCTIONS)
 	  for file in $(MACRO_MODELS); do echo $${file#$(ROOT)/}; done; \
 	  echo gls/hier.vlt; } >$(GLS_ROOT)/gls/qn_top.f.new; \
 	{ echo '`verilator_config'; \
-	  for part in $(HIER_PARTS); do echo "hier_block -module \"$$part\""; done; } >$(GLS_ROOT)/gls/hier.vlt.new; \
+	  for module in $(HIER_MODULES); do echo "hier_block -module \"$$module\""; done; } >$(GLS_ROOT)/gls/hier.vlt.new; \
 	while read -r file; do \
 	  module=$$(sed -n 's/^bind \([a-z0-9_]*\) .*/\1/p' $(ROOT)/$$file); \
 	  [ -z "$$file" ] || [[ $$defined == *" $$module "* ]] || echo $$file; \
@@ -147,6 +153,8 @@ $(BUILD)/inline/%.v: $(GLS_ROOT)/gls/%.v $(ROOT)/dv/gls/inline_cells.py
 	  { cat $(BUILD)/inline_$*.log; echo "gls: inline_cells.py failed on $*"; exit 1; }
 	@mv $@.tmp $@
 
+# Every flop of the cell models starts at X, and so does every register of an RTL part. The run
+# without reset must fail, which shows that the X of the flops reaches the outputs.
 xstart: lists $(XSTART_NETLISTS)
 	@test -f $(XSTART_TB) || { echo "gls: no X-start testbench for $(UNIT)"; exit 1; }
 	@cd $(GLS_ROOT) && $(call measure,$(IVERILOG) -g2005 -o $(BUILD)/xstart.vvp $(addprefix -I,$(INCDIRS)) \
@@ -163,8 +171,8 @@ xstart: lists $(XSTART_NETLISTS)
 	  { tail -n 5 $(BUILD)/xstart_no_reset.log; echo "gls: the X check passed without reset"; exit 1; }
 	@echo "gls $(UNIT): X start passed ($(CELLS) cell models, macros: $(or $(MACROS),none))"
 
-# Top-level tests of dv/tb on the tree. Each unit netlist is verilated as a hierarchical block of
-# its own, so no step holds the whole top flat.
+# Top-level tests of dv/tb on the tree, with every unit netlist verilated as hierarchical blocks
+# so that no step holds the whole top flat
 top: lists
 	@$(call measure,$(MAKE) -s -C $(ROOT)/dv/tb build BUILD=$(BUILD)/tb ARRAY_DIM=$(TOP_DIM) JOBS=$(JOBS) \
 	  RTL_ROOT=$(GLS_ROOT) FILELIST=gls/qn_top.f SVA_LIST=gls/qn_sva.f \

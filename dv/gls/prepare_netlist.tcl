@@ -65,3 +65,4 @@ if {![regsub "\nmodule $part\\(\[^;\]*\\);" $text "&$parameters" text]} {
 set file [open $output w]
 puts -nonewline $file $text
 close $file
+
