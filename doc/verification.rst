@@ -1206,7 +1206,8 @@ kept submodules as hierarchical blocks) we ran ``make gls UNIT=qn_upd ARRAY_DIM=
 netlist of the current RTL (33,636 cells in the netlist text, 38,851 once the shared FP32 units are
 counted per instance). The X start passes, fails without reset with 1,680 unknown output samples,
 and step_fc passes in 15 s. That run made the qn_upd block only (``HIER=parts``), and the top build
-took 886 s with an 818 MB peak.
+took 886 s with an 818 MB peak. With every kept submodule as a block as well (the default) the
+build took 1,121 s with a 699 MB peak, and step_fc passed again.
 
 Whole top
 ~~~~~~~~~
@@ -1259,49 +1260,64 @@ elaborated the netlist with the cell models as modules, and the Yosys flatten fo
 15 GB and was stopped. The macro models had passed regs, step_fc, skip_latency, conv_layer,
 step_conv and hard_reset with the N = 16 qn_spad netlist in the N = 4 top.
 
-With the parts flow we ran the N = 4 top on two partial sets, each part synthesized on its own
+With the parts flow we ran the N = 4 top on three partial sets, each part synthesized on its own
 with ``make synth UNIT=<unit> ARRAY_DIM=4`` (qn_regs with ``UNIT_PARAMS="MAC_W 5"``). Every run
 was on the shared machine with JOBS=2, and the peaks are those of the largest single process (GNU
-time). The netlist of qn_top itself and those of qn_dist and qn_wb did not exist yet.
+time). The netlist of qn_top itself did not exist yet, and we did not synthesize qn_dist.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Set A: qn_regs, qn_cmd, qn_dma, qn_upd (191,000 cells)
-     - Set B: set A, qn_spad, qn_vec, qn_array (567,000 cells)
+     - Set B: set A with qn_spad, qn_vec, qn_array (567,000 cells)
+     - Set C: set B with qn_wb (790,000 cells)
    * - prepare_netlist.tcl, largest part
      - 44 s, 680 MB (qn_dma)
      - 76 s, 679 MB (qn_dma)
+     - 140 s, 1,860 MB (qn_wb)
    * - Icarus compile, inlined cells and RTL of the other parts
      - 60 s, 1,165 MB
      - 202 s, 2,818 MB
+     - 557 s, 3,973 MB
    * - X start
      - pass, 38 s, 353 MB
      - pass, 133 s, 1,027 MB
+     - pass, 62 s, 1,361 MB
    * - X start without reset
-     - fails as it must (592 unknown output samples), 50 s
-     - fails as it must (592 unknown output samples), 142 s
+     - fails as it must (592 unknown output samples)
+     - fails as it must (592)
+     - fails as it must (592)
    * - Verilator build of the harness
      - 2,277 s, 1,815 MB (``HIER=parts``, four blocks)
-     - not finished (28 blocks with ``HIER=modules``, still verilating after 20 minutes)
+     - stopped after 25 minutes with 24 of 28 blocks verilated (``HIER=modules``), because it
+       held 3.3 GB in the parent and 1.8 to 2.1 GB in each of two block processes beside other
+       jobs on the machine
+     - not run
    * - regs
      - pass, 7 s
+     - not run
      - not run
    * - conv_layer
      - pass, 664,422 cycles as on the RTL, 295,296 bytes compared with no mismatch, 469 s
      - not run
+     - not run
 
-Each hierarchical block is verilated by a Verilator process of its own, but every one of them
-still parses all the files of the tree, because the RTL of qn_top refers to every unit. In set A a
-block of 3,656 cells (qn_regs) took as much as the largest one, about 1.8 GB, and in set B every
-block process started at about 1.8 GB and the parent held 3.3 GB. Two blocks are verilated at a
-time with JOBS=2. Set B ran with a version of the target that found the netlists through ``-y``
-instead of the file list, which did not change this.
+Each hierarchical block is verilated by a Verilator process of its own, but each of them appears to
+read every netlist of the tree, most likely because qn_top refers to every unit. In set B the block
+process of qn_regs (3,656 cells) reached 1.76 GB, about as much as the largest block (2.1 GB), and
+the parent held 3.3 GB. Two blocks are verilated at a time with JOBS=2. Set B ran with a version of
+the target that found the netlists through ``-y`` instead of the file list, which did not change
+this.
+
+Almost all of the 214,825 cells of qn_wb sit in the qn_wb module itself, so its block will be the
+largest one, about 200,000 cells on top of what every block process needs to read the tree. At the
+19 to 22 KB a cell that Verilator took on qn_cmd (1.3 to 1.5 GB for 68,482 cells on its own) that
+block alone may need 5 to 6 GB.
 
 The whole top has not passed at gate level yet. The single command for it, once the ten netlists
-are in <dir>, is ``make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>``. From the figures above we
-expect the Icarus compile to need about 5 GB.
+are in <dir>, is ``make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>``. From set C we expect the
+Icarus compile to need 4 to 5 GB.
 
 The routed netlist (6_final.v) has not been tried. Its filler and tap cells need models, and with
 zero-delay cells the data launched by one branch of its clock tree can race the clock of another.

@@ -134,7 +134,7 @@ measured yet (see Known issues).
 | qn_spad misses 533 MHz at unit level (−671 ps, rd_addr through the bank hash, the arbiters and the grant OR to rd_gnt) | The path runs from an input port to an output port against two half-cycle port budgets. Summing the synthesized requester logic around it gives a full-cycle path of 1,534 ps for the convolution read port (+342 ps before wires), but it has not been timed at the top level. |
 | The writeback array path stalls on one combinational enable that reaches every register of its combine adders (about 10,000 flop enables at N = 16) | An estimate from the RTL gives 16 gate levels and a four-level buffer tree, about 0.8 to 0.9 ns of the 1.876 ns period, so no skid buffers were added. qn_wb has no synthesis result to confirm it. |
 | Only qn_regs has been laid out to the end | The update unit after its area cut went through global route at 42,700 cells and 5,578 µm² with setup slack +127.7 ps and hold slack +29.9 ps, and its detailed routing was stopped in its second pass before CI (8,571 violations after the first, 12.3 GB peak). The other units are above 60,000 cells or carry macros and were not started, and qn_vec (273,924 cells at the previous synthesis) will need to be laid out as its sub-units. |
-| The gate-level checks have run on the synthesized netlist of the update unit only, with zero delay | `make gls UNIT=qn_top ARRAY_DIM=4` exists, with models of every SRAM macro, but on the 837,874-cell N = 4 netlist Icarus was killed at about 12 GB and the flattening for Verilator passed 15 GB on the 23 GB machine. The X-start testbench passes on the RTL, and the macro models pass six top-level tests with the qn_spad netlist. Routed netlists need models of their filler and tap cells. |
+| The whole N = 4 top has not passed at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>` checks the top as one netlist per unit plus one of qn_top itself, which did not exist yet. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, the X start and conv_layer pass. With qn_spad, qn_vec and qn_array added the X start passes and the harness build was stopped unfinished, and with qn_wb as well the X start passes. qn_dist was not synthesized. Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | No proved bound on a whole committed COMMIT, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 does not decide the PASS_TWO deadline of the COMMIT length harness, even for one table entry, so the bound of 345 cycles for one entry stays in the `long` target. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
 | No single CI run of this release went through every step | The last full run passed lint, elab, test and coverage and failed at formal, because the COMMIT length proof did not read the two new files of the update unit. After that fix formal passed on a clean clone, and the mutant run was stopped at m13, whose miter had slowed past its limit with a register form of the mode B tile slots. That change was taken back and m13 was proved again alone. |
