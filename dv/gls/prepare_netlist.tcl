@@ -47,9 +47,20 @@ file delete $output.modules
 set file [open $output]
 set text [read $file]
 close $file
+# Names with other characters than letters, digits and _ ($paramod of a kept parameterized
+# module) are escaped identifiers, which start with a backslash and end at a space.
+proc spelling {name} {
+  if {[regexp {^[A-Za-z_][A-Za-z0-9_]*$} $name]} {
+    return $name
+  }
+  return "\\$name "
+}
 foreach {line module} $modules {
+  set module [string trimleft $module "\\"]
   if {$module ne $part} {
-    regsub -all -line "^(module |  )${module}(\[( \])" $text "\\1${part}__${module}\\2" text
+    regsub -all {[][\\$.^*+?(){}|]} [spelling $module] {\\&} pattern
+    set renamed [string map {& \\& \\ \\\\} [spelling ${part}__$module]]
+    regsub -all -line "^(module |  )${pattern}(?=\[( \])" $text "\\1$renamed" text
   }
 }
 
