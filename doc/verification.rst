@@ -1315,6 +1315,13 @@ largest one, about 200,000 cells on top of what every block process needs to rea
 19 to 22 KB a cell that Verilator took on qn_cmd (1.3 to 1.5 GB for 68,482 cells on its own) that
 block alone may need 5 to 6 GB.
 
+The handling of a qn_top netlist (unit stubs dropped, ARRAY_DIM declared again, QN_NETLIST_TOP in
+the harness) was tried on a stand-in that we synthesized with Yosys alone, qn_top with the units
+as black boxes mapped to the ASAP7 cells without the layout flow. With every unit as RTL its X
+start passes (450 MB to compile) and fails without reset as it must, and in the harness (363 s
+to build, 1,061 MB) regs passes and conv_layer passes in 664,422 cycles with 295,296 bytes
+compared and no mismatch.
+
 The whole top has not passed at gate level yet. The single command for it, once the ten netlists
 are in <dir>, is ``make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>``. From set C we expect the
 Icarus compile to need 4 to 5 GB.

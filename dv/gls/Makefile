@@ -132,8 +132,11 @@ lists: $(PREPARED) $(CELL_FUNCTIONS)
 	{ echo '`verilator_config'; \
 	  for module in $(HIER_MODULES); do echo "hier_block -module \"$$module\""; done; } >$(GLS_ROOT)/gls/hier.vlt.new; \
 	while read -r file; do \
-	  module=$$(sed -n 's/^bind \([a-z0-9_]*\) .*/\1/p' $(ROOT)/$$file); \
-	  [ -z "$$file" ] || [[ $$defined == *" $$module "* ]] || echo $$file; \
+	  [ -n "$$file" ] || continue; \
+	  for module in $$(sed -n 's/^bind \([a-z0-9_]*\) .*/\1/p' $(ROOT)/$$file); do \
+	    [[ $$defined != *" $$module "* ]] || continue 2; \
+	  done; \
+	  echo $$file; \
 	done <$(ROOT)/dv/sva/qn_sva.f >$(GLS_ROOT)/gls/qn_sva.f.new
 	@for list in rtl.f qn_top.f qn_sva.f hier.vlt; do \
 	  cmp -s $(GLS_ROOT)/gls/$$list.new $(GLS_ROOT)/gls/$$list && rm $(GLS_ROOT)/gls/$$list.new || \
