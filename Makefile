@@ -59,7 +59,7 @@ lint-sva:
 # with it against the macro models of the gate-level simulation. Each setting takes one branch:
 # a storage that fills its macro, one padded to it, and the 128-word register file.
 MACRO_MODELS := dv/gls/fakeram7_256x256.v dv/gls/fakeram7_256x32.v dv/gls/fakeregfile_64x64.v \
-  dv/gls/fakeregfile_128x64.v
+  dv/gls/fakeregfile_128x64.v dv/gls/fakeregfile.v
 MACRO_WRAPPERS := rtl/common/qn_ram_rf.v rtl/common/qn_ram_sp.v rtl/common/qn_fifo_rf.v \
   rtl/common/qn_fifo_ptr.v
 MACRO_SETTINGS := qn_ram_rf:-GAW=6:-GDW=64 qn_ram_rf:-GAW=4:-GDW=32 qn_ram_rf:-GAW=7:-GDW=64 \
