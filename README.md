@@ -63,8 +63,9 @@ make ci
 ```
 
 It runs `lint` (Verilator -Wall and slang on the N = 16 and N = 4 builds, and the bound checkers),
-`elab` (Yosys reads the whole design and checks for latches, loops, undriven and multiply driven
-nets, and for an output port on an asynchronous reset net), `test` (the model self-check, the unit
+`elab` (Yosys reads the whole design through slang and through its own Verilog front end, which
+synthesis uses, and checks for latches, loops, undriven and multiply driven nets, and for an output
+port on an asynchronous reset net), `test` (the model self-check, the unit
 testbenches and the top-level tests with assertions on, several at a time), `coverage` (the N = 4
 top-level tests again on a model with line, branch and cover-point counts), `formal` (the decided
 SymbiYosys proofs and witnesses) and `mutants` (the mutation table of doc/mutants.rst, including an
@@ -74,9 +75,11 @@ top-level tests (sigmoid_sweep, util_step, train200, stream_soak, stream_soak_st
 stream_soak_reset).
 
 Outside CI, `make synth UNIT=<unit> ARRAY_DIM=16` and `make pnr UNIT=<unit>` run the OpenROAD flow
-on ASAP7 from `$FLOW_HOME`, one unit at a time. `make pnr` ends with `make pnr-corners`, which
-prints the router's DRC count and the worst setup and hold slack at the slow (WC) and fast (BC)
-corners. `make gls UNIT=qn_upd` and `make gls UNIT=qn_top ARRAY_DIM=4` run the gate-level checks
+on ASAP7 from `$FLOW_HOME`, one unit at a time. `make synth UNIT=qn_top` synthesizes every unit
+once (the PE mapped once), buffers each netlist and times the stitched design in one OpenSTA run,
+with a table of cells, area and worst slack per unit and the worst paths between units.
+`make pnr` ends with `make pnr-corners`, which prints the router's DRC count and the worst setup
+and hold slack at the slow (WC) and fast (BC) corners. `make gls UNIT=qn_upd` and `make gls UNIT=qn_top ARRAY_DIM=4` run the gate-level checks
 on a synthesized netlist.
 
 ## Results
