@@ -62,7 +62,8 @@ The test command, which CI runs through `.ci/run`, is
 make ci
 ```
 
-It runs `lint` (Verilator -Wall and slang on the N = 16 and N = 4 builds, and the bound checkers),
+It runs `lint` (Verilator -Wall and slang on the N = 16 and N = 4 builds, the bound checkers, and
+the storage wrappers with their macro models),
 `elab` (Yosys reads the whole design through slang and through its own Verilog front end, which
 synthesis uses, and checks for latches, loops, undriven and multiply driven nets, and for an output
 port on an asynchronous reset net), `test` (the model self-check, the unit
