@@ -16,6 +16,7 @@ dv/mutants/draw.sh draws 30 lines once, 15 of control logic and 15 of datapath, 
 line in each of cmd, dma, spad, dist, array, wb, vec, upd and regs and at most five per unit
 while lines of other units are left. The draw uses ``shuf`` with a byte stream derived from a fixed
 seed, so the same RTL always gives the same table. The table is committed before the first run.
+Rows m31 to m34 were written by hand afterwards (see Rows written by hand).
 
 .. list-table::
    :header-rows: 1
@@ -100,6 +101,47 @@ because the result would rarely build.
      - ``1'b0``, ``1'b1``
    * - constant bit index ``x[3]``, ``x[0]``
      - ``x[2]``, ``x[1]``
+
+Rows written by hand
+--------------------
+
+The draw only knows the RTL of the day it ran. When a release changes logic that no row covers,
+we add a fault by hand for each changed block, picked as a slip we could see ourselves making.
+Such a row follows the rules of a drawn one: one line, a deliberate test bug that is applied only
+to the copy, and the shortest test that kills it. The replacement need not come from the operator
+list, but it must still build. A fault that leaves part of a buffer unread stops Verilator with
+UNUSEDSIGNAL under -Wall and counts as no-build.
+
+The ragged weight-gradient pass and the register slots of mode B got these four:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+   * - m31
+     - qn_dist_fc_slot.v, column source of a slot lane
+     - The bank select is inverted, so a column lane reads its word of the other bank (N + i for a
+       record in bank 0, i for one in bank 1).
+   * - m32
+     - qn_dist_wgrad_walk.v, ``last_pass``
+     - ``<`` in place of ``<=``. A pass with exactly a full pass of slots left is not taken as the
+       last one, and an empty pass follows it.
+   * - m33
+     - qn_wb_b.v, slot write of the second group adder
+     - A direct vector to the same slot wins over the second adder, which turns the writer
+       priority (add2, add1, direct) around.
+   * - m34
+     - qn_wb_seq.v, ``phase_last``
+     - The compare drops the + 1, so no phase of a transposed group without combine counts as
+       the last, and the last phase writes all N columns instead of its column count.
+
+All four run their unit testbench at N = 4, which ``make test`` already builds. At N = 16
+qn_wb_b has no group adders, and the N = 4 distributor testbench reaches the FC slot banks and
+ragged passes in well under a minute. On one job each row took 28 s to 37 s to build and run
+against its copy (132 s for the four), and the baseline gains the two N = 4 runs, about 42 s for
+the distributor and under a second for the writeback.
 
 Running
 -------
@@ -246,3 +288,17 @@ eqy could not prove this row. It proves each partition by induction from any sta
 queue and pipeline contents that no run reaches. On qn_wb_pack alone every base case to depth 8
 passed and every induction step failed, because a stalled stage can hold a word whose flag differs
 between the versions and whose write bit is set.
+
+Of the rows written by hand, m31, m32 and m34 are killed. m31 fails the distributor testbench on an
+output mismatch of an accumulating FP32 FC_FWD in a random batch. m32 fails it in the first
+CONV_WGRAD case, on the fields of a descriptor and then on descriptors past the end of the command.
+m34 fails the writeback testbench on writes past the column count of a transposed group.
+
+m33 survives and is open. The writeback testbench returns the two column credits of mode B as
+qn_wb_b does, so a tile takes the vectors of a new column only after its previous column has
+drained. By then the second adder has written its last sum into that tile, and within one column
+the direct write and the adder writes of a feature fall in different cycles. So no run that keeps
+the credit rule has two writers on one slot in one cycle, and the priority among them cannot be
+seen. A test cannot kill the row without sending a column that has no credit. We expect it to be
+closed by a proof of qn_wb_b under the credit rule, in the way of m13, which would show the
+priority to be redundant logic.
