@@ -126,7 +126,7 @@ measured yet (see Known issues).
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
 | COMMIT length for a table of one or two entries of 16 elements (two gradient words each), each port stalled for at most 2 cycles: the health record request comes within 330 cycles for one entry and 457 for two, and within 86 and 141 when the COMMIT skips at the table check or after pass 1 | proved for every such COMMIT, in parts cut at the start of NORM, of pass 2 and of its second entry (abc bmc3 runs past each deadline, k-induction through NORM) | `make formal` |
 | Scoreboard ordering, DMA read slots (each slot released two cycles after its last beat, so each read is returned exactly once) | proved, unbounded (abc pdr, k-induction) | `make formal` |
-| Mutation table, 30 deliberate one-line faults | 26 killed, 2 proved equivalent (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset), 2 waived | `make mutants` |
+| Mutation table, 34 deliberate one-line faults | 29 killed, 2 proved equivalent (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset), 2 waived, 1 open (m33, below) | `make mutants` |
 
 ## Known issues
 
@@ -141,6 +141,7 @@ measured yet (see Known issues).
 | The whole N = 4 top has not passed at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>` checks the top as one netlist per unit plus one of qn_top itself, which did not exist yet. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, the X start and conv_layer pass. With qn_spad, qn_vec and qn_array added the X start passes and the harness build was stopped unfinished, and with qn_wb as well the X start passes. qn_dist was not synthesized. Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | The COMMIT length is proved for tables of up to two entries of 16 elements only, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 decides pass 2 only in runs that start in it, so a larger table needs a further cut for every entry. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
+| The mutant m33 (a direct mode B vector written ahead of the second group adder's sum to the same slot of qn_wb_b) survives | Under the two-column credit rule a tile takes a new column only after its previous one has drained, so the two writes should never meet in one cycle, and no test can send them. That the writer priority is redundant is argued, not proved. A SymbiYosys proof of qn_wb_b under the credit rule, like the m13 miter, would settle it. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
 | Some assertions of qn_wb_transpose_chk restate the RTL they check | Its bank read and collision checks follow from the lines that drive them, so they cannot fail first. The checker also asserts that a forwarded word belongs to the group being read, which they do not imply. |
