@@ -188,7 +188,7 @@ MAC_W       = $(shell awk 'BEGIN { while (2 ^ w < $(ARRAY_DIM) * $(ARRAY_DIM) + 
 # The reset controller and the vector sequencer sit directly in the top and have no file list of
 # their own, so they take their files from the top list.
 UNIT_SOURCES_qn_rst_ctrl = qn_rst_sync.v qn_rst_ctrl.v
-UNIT_SOURCES_qn_vseq     = qn_fifo.v qn_vseq_port.v qn_vseq.v
+UNIT_SOURCES_qn_vseq     = qn_fifo_ptr.v qn_fifo.v qn_vseq_port.v qn_vseq.v
 unit_f      = $(if $(filter qn_top,$(1)),$(TOP_F),rtl/$(patsubst qn_%,%,$(1)).f)
 unit_files  = $(addprefix $(ROOT)/,$(if $(UNIT_SOURCES_$(1)),\
   $(filter $(addprefix %/,$(UNIT_SOURCES_$(1))),$(shell grep -v '^+' $(TOP_F))),\
