@@ -5,7 +5,8 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner]
+    # find_timing_paths returns one path per group, in no slack order, so sort them
+    set paths [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack]
     if {[llength $paths] == 0} {
       puts "pnr-corners: no $check path at $corner"
       exit 1
