@@ -1077,9 +1077,11 @@ and fast (BC) corners.
 Synthesis
 ~~~~~~~~~
 
-Yosys reads the RTL with its own Verilog front end and synthesizes hierarchically. A module keeps its
-boundary when it is above the platform's keep size of 1,000 NAND2 equivalents, and qn_pe is kept in
-any case, so the PE is mapped once and instantiated 256 times. We do not use the slang front end
+Yosys reads the RTL with its own Verilog front end and synthesizes hierarchically. A module without
+parameters keeps its boundary when it is above the platform's keep size of 1,000 NAND2
+equivalents. A parameterized module is flattened into its parent, because the flow's keep step
+does not recognize the renamed copies Yosys makes of it, so most units are mapped by ABC in one
+piece. qn_pe is kept by name, so the PE is mapped once and instantiated 256 times. We do not use the slang front end
 here because it turns every instance into a module of its own, and ABC then mapped all 256 PEs one
 by one.
 
@@ -1089,128 +1091,139 @@ thousands of loads on one gate (the array's mode bit drives 2,049 pins), which w
 other path. The script therefore caps the fan-out at 16 and lets the resizer buffer the netlist
 before placement (``repair_design -pre_placement``), which is roughly what placement will do. It
 reports the worst setup slack before and after buffering and the worst path overall, between
-registers, from an input and to an output. Cells and area are those of the Yosys netlist before
-buffering.
+registers, from an input and to an output.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
+     - Cells after buffering
      - Area (µm²)
-     - Worst setup slack, unbuffered / buffered (ps)
-     - Worst path after buffering, and the worst between registers
+     - Unit run, unbuffered / buffered (ps)
+     - Inside the top (ps)
+     - Entering from other units (ps)
    * - qn_array
-     - 1,120,044
-     - 139,769
-     - −6,965 / +560
-     - wb_arr_ready to out_count. Between registers +670, in a PE from tree_l2 to the adder's
-       alignment register (u_add.small_s0)
+     - 1,287,598
+     - 158,589
+     - +591 / +554
+     - +701
+     - +1,151
    * - qn_cmd
-     - 68,449
-     - 9,080
-     - +363 / +298
-     - dma_cmd_fetch_valid to a command queue entry. Between registers +446, from the scoreboard
-       (u_sb.entry_valid) to the queue count
+     - 76,565
+     - 10,096
+     - +341 / +303
+     - +446
+     - +1,151
    * - qn_dist
-     - 579,152
-     - 85,419
-     - +372 / +316
-     - arr_dist_pre_ready to a descriptor FIFO read pointer of the convolution path
-       (u_conv_path.u_pre.u_desc.rd_ptr). Between registers +405, from the weight-gradient issue
-       record FIFO to the MAC counter (u_wgrad.u_issue.dist_regs_macs)
+     - 644,768
+     - 95,732
+     - +297 / +301
+     - +382
+     - +274
    * - qn_dma
-     - 105,177
-     - 14,626
-     - +552 / +491
-     - axi_wready to the write beat counter (u_wr.w_beat). Between registers +818
+     - 88,108
+     - 13,309
+     - +439 / +468
+     - +816
+     - +533
    * - qn_regs
-     - 3,535
-     - 528
+     - 4,117
+     - 587
      - +412 / +359
-     - apb_paddr to the holding register of the counter high halves (perf_high). Between
-       registers +1,162
+     - +1,162
+     - +610
+   * - qn_rst_ctrl
+     - 26
+     - 4
+     - +828 / +829
+     - +1,658
+     - +1,672
    * - qn_spad
-     - 63,790
-     - 96,746
+     - 78,427
+     - 98,386
      - −579 / −671
-     - rd_addr to rd_gnt, through the bank hash, the bank arbiters and the grant OR with no
-       register. Between registers +1,242
+     - +1,242
+     - +796
    * - qn_upd
-     - 38,826
-     - 5,260
-     - +67 / +30
-     - regs_upd_clip through the norm operand select to the shared multiplier
-       (u_pass.u_fpu.u_mul.sig_a_s0). Between registers +473, in the square multiplier
+     - 42,094
+     - 5,681
+     - +80 / +19
+     - +383
+     - +484
    * - qn_vec
-     - 273,924
-     - 37,652
-     - +315 / +250
-     - vseq_vec_a to the pooling operand register (u_pool.pre_a_s0). Between registers +435, in
-       a lane adder
+     - 265,593
+     - 37,455
+     - +313 / +250
+     - +435
+     - +1,094
+   * - qn_vseq
+     - 42,275
+     - 5,877
+     - +462 / +418
+     - +939
+     - +620
+   * - qn_wb
+     - 297,013
+     - 45,024
+     - +347 / +341
+     - +510
+     - +280
 
-Every figure comes from ``make synth UNIT=<unit> ARRAY_DIM=16``. The rows of qn_array, qn_cmd,
-qn_dist, qn_dma, qn_spad and qn_vec come from the release before the stores above 4,096 bits moved
-into macros or registers, and only qn_regs and qn_upd were synthesized again on this release. The areas of qn_spad and qn_dist contain
-the SRAM macros (32 and 1 of fakeram7_256x256, 2,752 µm² each). The qn_dist row predates the
-second bank of the kernel transposer, which adds one more macro and has not been synthesized.
-Synthesis of a unit took from half a minute (qn_regs) to 26 minutes (qn_dist) of Yosys time on
-one core. qn_wb has no figures. Its run of the previous release was stopped after 39 minutes in
-ABC on the flattened unit, with the 32 kbit tile store still in flops, and the run of qn_dist with
-the new stores was killed in ABC after 81 minutes at 8.3 GB on the shared machine.
+``make synth UNIT=qn_top ARRAY_DIM=16`` gave every figure of the table. It synthesizes each unit
+once with its own flow run (the PE mapped once and instantiated 256 times), buffers its netlist as
+described above and writes it out, maps the top's own logic with the units as black boxes (no cells,
+because qn_top is wiring), and then times the stitched design in one OpenSTA run against
+syn/constraint.sdc. Inside the top the unit ports are internal pins, so every path between units is
+timed whole, from register to register. "Inside" is the worst register-to-register path within the
+unit, and "entering" the worst path that starts in another unit. The areas of qn_spad and qn_dist
+contain their SRAM macros (32 and 2 of fakeram7_256x256). Units that take no parameter from the top
+are synthesized once, at N = 16, and serve every size. The qn_array netlist comes from a run earlier
+on the same day, whose files have not changed since apart from two constants added to
+rtl/include/qn_params.vh for the update unit. The stitched run took 8.5 minutes and 10.2 GB, the
+unit runs from half a minute (qn_rst_ctrl) to 25 minutes (qn_array, most of it in buffering) and
+at most 5.4 GB each.
 
-qn_regs used to miss by 543 ps from apb_paddr through the read decode to apb_prdata. The read
-data is now registered at the end of the APB setup phase, which the interface specification
-states as the sampling cycle of a read.
-
-qn_spad still misses at unit level, on a path from an input port to an output port that the two
-half-cycle port budgets cannot close at any size. It folds rd_addr into a bank number (two XNOR
-levels), compares it with each of the 16 bank numbers, runs the round-robin arbiter of every bank
-and ORs the 16 bank grants into rd_gnt (9 gates and 5 buffers, 671 ps). The same path exists for
-wr_addr to wr_gnt. The real path starts at a requester's address register and ends at its next
-state, so we synthesized each requester on its own and added its logic on both sides of the
-scratchpad path:
+No path of the top fails at the slow corner with an ideal clock and no wires. The worst path
+between units is the scratchpad grant path at +274 ps: a read request register of the FC
+sequencer, the address select of qn_dist_read (360 ps), the bank hash, the bank arbiters and the
+grant OR of qn_spad (578 ps), and the next state of the convolution preprocessor (646 ps). The
+ten worst paths between units all cross qn_spad this way. The grant slack of each requester is
 
 .. list-table::
    :header-rows: 1
 
-   * - Read or write port
-     - Requester register to register (ps)
-     - Margin at 1,876 ps
-   * - qn_dist_rows (convolution)
-     - 1,534
-     - +342
-   * - qn_dist_wgrad
-     - 1,429
-     - +447
-   * - qn_dist_fc
-     - 1,382
-     - +494
-   * - qn_upd_pass
-     - 1,144
-     - +732
-   * - qn_dma_wr
-     - 1,109
-     - +767
-   * - qn_vseq_port
-     - 1,037
-     - +839
+   * - Requester
+     - Grant path slack (ps)
+   * - qn_dist
+     - +274
+   * - qn_wb
+     - +280
+   * - qn_upd
+     - +484
+   * - qn_dma
+     - +533
+   * - qn_vseq
+     - +620
 
-The margin has to cover the wires to and from the 32 macros of the scratchpad and the clock skew,
-and none of it has been timed at the top level. If it turns out short, a balanced grant OR saves
-about 100 ps, and requesters that register their bank number save the hash (about 180 ps).
+The unit run of qn_spad still shows −671 ps, because there the path runs from an input port to an
+output port against two half-cycle budgets. The +274 ps at the top is what is left for the wires
+to and from the 32 macros of the scratchpad and for clock skew. If layout shows it short, a
+balanced grant OR saves about 100 ps and requesters that register their bank number save the hash
+(about 180 ps).
 
-The buffered figures leave out wire delay, and every path that crosses the array does so on nets
-that are long after placement. The qn_array row predates the keep attributes on its replicated
-fan-out registers. Yosys used to merge registers with the same input, so the mode bit drove 2,049
-pins (the unbuffered −6,965 ps). Each copy now sits in a process of its own marked keep, which
-opt_merge leaves alone, and the largest load of any array flop is 36 at N = 16 (generic Yosys
-synthesis with qn_pe as a black box) and 33 at N = 4 (the flow's netlist). At N = 4 the flow's
-timing is unchanged (+567 ps buffered).
+The writeback stall enable, from the port-queue flags and the tile-store occupancy to the combine
+adder registers, has +941 ps at N = 16, so it needs no skid buffers. The worst path from a top
+input has +359 ps and the worst to a top output +732 ps. The buffered figures leave out wire delay,
+and every path that crosses the array runs on nets that will be long after placement.
 
-The full design (``make synth UNIT=qn_top ARRAY_DIM=16``) has not been synthesized. A run at
-N = 4 on the RTL before the macro changes of this release produced an 837,874-cell netlist after
-about two hours of Yosys time on the loaded machine, and its timing step was stopped unfinished.
+Yosys used to merge the replicated fan-out registers of qn_array, so the mode bit drove 2,049
+pins. Each copy now sits in a process of its own marked keep, which opt_merge leaves alone, and
+the largest load of any array flop is 36 at N = 16.
+
+qn_dist needed 35 minutes of Yosys time when it was last run alone. Its FC slot buffers used to be
+read with a word number computed per lane across the whole 8 kbit buffer, which gave 48 shifters
+of 8,192 bits and kept ABC busy past 80 minutes. A slot lane only ever reads word i or N + i, and
+a preload lane word 2i or 2i + 1, so each lane now picks one of two words.
 
 Layout of the register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
