@@ -120,7 +120,7 @@ measured yet (see Known issues).
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Register file on ASAP7 at 533 MHz, laid out alone | 5,066 cells, 615 µm², every net routed with 0 router DRC violations. Setup slack +406.8 ps (WC) and +697.7 ps (BC), hold slack +64.0 ps (WC) and +34.2 ps (BC) | `make pnr UNIT=qn_regs` |
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
-| Synthesis at N = 16 on ASAP7, slow corner, ideal clock and no wires, after buffering nets to 16 loads (target 533 MHz) | setup slack qn_regs +359 ps (APB read data registered in the setup phase), qn_upd +30 ps (38,826 cells, 5,260 µm², down from 70,758). From the previous release, before the macro changes: qn_array +560 ps, qn_cmd +298, qn_dist +316, qn_dma +491, qn_vec +250, qn_spad −671 (see Known issues) | `make synth UNIT=<unit> ARRAY_DIM=16` |
+| The whole design at N = 16 on ASAP7, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run (target 533 MHz) | no negative setup slack. Worst path between units +274 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +382 ps (qn_dist) and +383 ps (qn_upd), writeback stall enable +941 ps, top inputs +359 ps and outputs +732 ps. 2,826,584 cells and 470,739 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
@@ -134,9 +134,7 @@ measured yet (see Known issues).
 | --- | --- |
 | CONV_BWD with K ≥ 12 runs at less than half the CONV_FWD rate (23.5% against 53.2% at K = 12, 16-channel 32×32 layer, N = 16, distributor testbench) | From K = 12 on the kernel transposer moves one output channel a unit and needs N scratchpad reads for every kernel word, which the two read ports cannot give in the four cycles the word is used. Without stalls CONV_BWD comes within two points of CONV_FWD up to K = 8, and K = 9 reaches 87% of it. |
 | A CONV_WGRAD pass with fewer than 4N slots still costs a whole sweep of the map (3 input channels at K = 3: 0.356 of the array rate at N = 16, 2 channels 0.259 on the distributor testbench) | Every pass is now one block and one sweep. A slot in sequential order owns one phase accumulator of its PE and takes one term per quad, so a short pass leaves phases idle. Packing more terms into such a pass would change the accumulation order of the specification. |
-| `make synth UNIT=qn_top ARRAY_DIM=16`, `make synth UNIT=qn_wb` and `make synth UNIT=qn_dist` have no results on this release | The flow's memory limit is back at 4,096 bits, and every store above it is in a macro or written as registers except the mode B tile slots (below). The qn_dist run with the new stores was killed in ABC after 81 minutes (8.3 GB). A qn_top run at N = 4 on the RTL before this release's macro changes synthesized (837,874 cells) in about two hours on the shared machine, and its timing step did not finish. No paths between units have been timed. |
-| qn_spad misses 533 MHz at unit level (−671 ps, rd_addr through the bank hash, the arbiters and the grant OR to rd_gnt) | The path runs from an input port to an output port against two half-cycle port budgets. Summing the synthesized requester logic around it gives a full-cycle path of 1,534 ps for the convolution read port (+342 ps before wires), but it has not been timed at the top level. |
-| The writeback array path stalls on one combinational enable that reaches every register of its combine adders (about 10,000 flop enables at N = 16) | An estimate from the RTL gives 16 gate levels and a four-level buffer tree, about 0.8 to 0.9 ns of the 1.876 ns period, so no skid buffers were added. qn_wb has no synthesis result to confirm it. |
+| The top-level timing has no wires and an ideal clock, and its worst path, the scratchpad grant path, keeps +274 ps for them | The grant path runs from a requester's register through the bank hash, the 16 bank arbiters and the grant OR of qn_spad to the requester's next state, and qn_spad is 98,386 µm² with 32 macros. The unit run of qn_spad alone still shows −671 ps, because there the path runs from an input port to an output port against two half-cycle budgets. A balanced grant OR (about 100 ps) and bank numbers registered in the requesters (about 180 ps) are the fixes if layout shows it short. |
 | Only qn_regs has been laid out to the end | The update unit after its area cut went through global route at 42,700 cells and 5,578 µm² with setup slack +127.7 ps and hold slack +29.9 ps, and its detailed routing was stopped in its second pass before CI (8,571 violations after the first, 12.3 GB peak). The other units are above 60,000 cells or carry macros and were not started, and qn_vec (273,924 cells at the previous synthesis) will need to be laid out as its sub-units. |
 | The whole N = 4 top has not passed at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>` checks the top as one netlist per unit plus one of qn_top itself, which did not exist yet. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, the X start and conv_layer pass. With qn_spad, qn_vec and qn_array added the X start passes and the harness build was stopped unfinished, and with qn_wb as well the X start passes. qn_dist was not synthesized. Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
