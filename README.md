@@ -119,6 +119,7 @@ measured yet (see Known issues).
 | CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 37 s, elab 75 s, test 403 s (8 min 35 s together), coverage 280 s, formal 279 s. The whole run was not repeated after its last fixes (see the verification plan, CI) | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Register file on ASAP7 at 533 MHz, laid out alone | 5,066 cells, 615 µm², every net routed with 0 router DRC violations. Setup slack +406.8 ps (WC) and +697.7 ps (BC), hold slack +64.0 ps (WC) and +34.2 ps (BC) | `make pnr UNIT=qn_regs` |
+| Update unit on ASAP7 at 533 MHz, laid out alone | 42,707 cells, 5,579 µm², every net routed with 0 router DRC violations after five detailed-routing passes (12.9 GB peak). Setup slack +121.6 ps (WC) and +636.9 ps (BC), hold slack +59.8 ps (WC) and +25.8 ps (BC). Laid out from the RTL before the widths of rtl/upd were named and the FIFO pointers moved into qn_fifo_ptr | `make pnr UNIT=qn_upd` |
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
 | The whole design at N = 16 on ASAP7, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run (target 533 MHz) | no negative setup slack. Worst path between units +274 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +382 ps (qn_dist) and +383 ps (qn_upd), writeback stall enable +941 ps, top inputs +359 ps and outputs +732 ps. 2,826,584 cells and 470,739 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
@@ -135,7 +136,7 @@ measured yet (see Known issues).
 | CONV_BWD with K ≥ 12 runs at less than half the CONV_FWD rate (23.5% against 53.2% at K = 12, 16-channel 32×32 layer, N = 16, distributor testbench) | From K = 12 on the kernel transposer moves one output channel a unit and needs N scratchpad reads for every kernel word, which the two read ports cannot give in the four cycles the word is used. Without stalls CONV_BWD comes within two points of CONV_FWD up to K = 8, and K = 9 reaches 87% of it. |
 | A CONV_WGRAD pass with fewer than 4N slots still costs a whole sweep of the map (3 input channels at K = 3: 0.356 of the array rate at N = 16, 2 channels 0.259 on the distributor testbench) | Every pass is now one block and one sweep. A slot in sequential order owns one phase accumulator of its PE and takes one term per quad, so a short pass leaves phases idle. Packing more terms into such a pass would change the accumulation order of the specification. |
 | The top-level timing has no wires and an ideal clock, and its worst path, the scratchpad grant path, keeps +274 ps for them | The grant path runs from a requester's register through the bank hash, the 16 bank arbiters and the grant OR of qn_spad to the requester's next state, and qn_spad is 98,386 µm² with 32 macros. The unit run of qn_spad alone still shows −671 ps, because there the path runs from an input port to an output port against two half-cycle budgets. A balanced grant OR (about 100 ps) and bank numbers registered in the requesters (about 180 ps) are the fixes if layout shows it short. |
-| Only qn_regs has been laid out to the end | The update unit after its area cut went through global route at 42,700 cells and 5,578 µm² with setup slack +127.7 ps and hold slack +29.9 ps, and its detailed routing was stopped in its second pass before CI (8,571 violations after the first, 12.3 GB peak). The other units are above 60,000 cells or carry macros and were not started, and qn_vec (273,924 cells at the previous synthesis) will need to be laid out as its sub-units. |
+| Only qn_regs and qn_upd have been laid out to the end | The other units are above 60,000 cells or carry macros and were not started, one layout at a time on a 23 GB machine. qn_vec (265,593 cells in the top-level synthesis) will need to be laid out as its sub-units. The qn_upd run was killed once for memory in its first detailed-routing pass while other builds ran, and finished from its own global route. |
 | The whole N = 4 top has not passed at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>` checks the top as one netlist per unit plus one of qn_top itself, which did not exist yet. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, the X start and conv_layer pass. With qn_spad, qn_vec and qn_array added the X start passes and the harness build was stopped unfinished, and with qn_wb as well the X start passes. qn_dist was not synthesized. Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | The COMMIT length is proved for tables of up to two entries of 16 elements only, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 decides pass 2 only in runs that start in it, so a larger table needs a further cut for every entry. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
