@@ -1252,44 +1252,37 @@ violation but missed setup by 525.8 ps on the same input-to-output path that syn
 Layout of the update unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The fifth run of ``make pnr UNIT=qn_upd`` took the unit after its FP32 units were shared and its
-buffers halved. After global route it had 42,700 cells and 5,578 µm² (40,329 after synthesis),
-worst setup slack +127.7 ps and hold slack +29.9 ps as the flow reports them, and no antenna
-violation. Its detailed routing left 8,571 violations after the first pass (14 minutes on six
-threads, 12.3 GB peak) and was stopped in the second, because CI must not run beside a layout. The runs below are of earlier states of the
-unit.
+``make pnr UNIT=qn_upd`` took the update unit, with its shared FP32 units and four-word buffers,
+through the whole flow, and ``make pnr-corners`` read the figures from the final database with its
+extracted parasitics. The run used the RTL before the widths of rtl/upd were named and its FIFOs
+took their pointers from qn_fifo_ptr, two changes that keep the logic.
 
 .. list-table::
    :header-rows: 1
 
    * - Result
      - Figure
-     - Target
-   * - Update unit after clock tree synthesis, size
-     - 67,997 cells and 9,238 µm² after synthesis, 10,182 µm² after CTS
-     - ``make pnr UNIT=qn_upd``
-   * - Update unit after CTS, worst setup slack (WC / BC)
-     - −69 ps / −34 ps, on the cmd_upd_valid to upd_idle feedthrough, and +182 ps (WC) between
-       registers
-     - ``make pnr UNIT=qn_upd``
-   * - Update unit after CTS, worst hold slack (WC)
-     - −260 ps from the cmd_upd_fault input, and +65 ps between registers
-     - ``make pnr UNIT=qn_upd``
+   * - Cells and area
+     - 42,707 cells, 5,579 µm² (5,756 flops), 40,329 cells after synthesis
+   * - Routing
+     - every net routed, 0 router DRC violations after five passes (8,794, 779, 447, 34, 0)
+   * - Setup slack (WC / BC)
+     - +121.6 ps / +636.9 ps, worst from the NORM state register through the operand select to
+       the alignment stage of the shared adder
+   * - Hold slack (WC / BC)
+     - +59.8 ps / +25.8 ps
+   * - Peak memory, run time
+     - 12.9 GB in detailed routing on five threads, about two hours on the shared machine
 
-These figures come from a run of the state before the upd_idle feedthrough was removed and the
-writeback words were registered, and they use placement parasitics. A hold figure on an input port
-is not meaningful at unit level, because the port has a minimum delay of zero while the clock
-reaches the flops about 420 ps late.
+The first detailed-routing pass of this run was killed for memory while other builds shared the
+machine, and the route step was run again from the same global route. The earlier runs of the
+unit, before its FP32 units were shared, reached 74,523 cells after global route and did not fit
+the router in memory.
 
-A third run of ``make pnr UNIT=qn_upd`` took the unit with the feedthrough removed and the
-writeback words registered (before the rename and split of rtl/upd, which keep its logic). After
-CTS the worst setup slack was +6.8 ps at the slow corner, with a minimum clock period of
-1,869 ps. Hold repair then buffered every input path against its zero minimum input delay, and
-after global route the unit had 78,622 cells and 10,385 µm², hold slack +1.1 ps and setup slack
-−166 ps (total −2,883 ps), all of it on paths that start at input ports (for example
-dma_upd_rec_done to the error index register). The run was stopped in detailed routing. A minimum
-input delay that includes the clock insertion delay of the parent is the likely fix and has not
-been run.
+Until this release ``make pnr-corners`` took the first path that OpenSTA returned for each corner,
+which is the worst of one path group and not of the design. It now sorts by slack. On this layout
+the old script printed +732.8 ps for the WC setup slack (a recovery check of the reset) where the
+worst path has +121.6 ps, so the qn_regs figures above were taken again with the fixed script.
 
 ``make elab`` also fails when an output port shares a net with an asynchronous reset, which is how
 axi_bready used to be driven.
