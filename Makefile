@@ -300,15 +300,26 @@ pnr-corners:
 	@$(MAKE) -s $(FLOW_ARGS) run RUN_SCRIPT=$(ROOT)/syn/pnr_corners.tcl 2>&1 | grep -E 'slack|pnr-corners'
 
 # Gate-level checks of synthesized netlists (outside CI): make gls UNIT=qn_upd with NETLIST= for
-# another netlist, or make gls UNIT=qn_top ARRAY_DIM=4 with the netlists of the top in NETLIST_DIR
-# and the parts to keep as RTL in RTL_PARTS
+# another netlist, or make gls UNIT=qn_top ARRAY_DIM=4 on the netlists of make synth UNIT=qn_top,
+# with NETLIST_DIR=<dir> for <dir>/<part>.v instead and the parts to keep as RTL in RTL_PARTS.
+# GLS_TARGET=prepare or xstart stops early.
 NETLIST ?= $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)/results/asap7/$(UNIT)_n$(ARRAY_DIM)/base/1_2_yosys.v
-NETLIST_DIR ?= $(BUILD)/flow/qn_top_n$(ARRAY_DIM)/results/asap7/qn_top_n$(ARRAY_DIM)/base/units
+NETLIST_DIR ?=
 RTL_PARTS ?=
+GLS_TARGET ?= run
+
+# qn_rst_ctrl and qn_vseq are synthesized as units but belong to the part qn_top, whose glue
+# netlist instantiates them.
+GLS_IN_TOP   = qn_rst_ctrl qn_vseq
+gls_part     = $(if $(filter $(GLS_IN_TOP),$(1)),qn_top,$(1))
+GLS_NETLISTS = qn_top:$(TOP_GLUE) \
+  $(foreach unit,$(TOP_UNITS),$(call gls_part,$(unit)):$(call unit_results,$(unit))/1_3_buffered.v)
+
 .PHONY: gls
 gls:
 	@$(MAKE) -s -f dv/gls/Makefile ROOT=$(ROOT) BUILD=$(BUILD)/gls/$(UNIT)_n$(ARRAY_DIM) UNIT=$(UNIT) \
-	  NETLIST=$(NETLIST) NETLIST_DIR=$(NETLIST_DIR) RTL_PARTS="$(RTL_PARTS)" ARRAY_DIM=$(ARRAY_DIM) JOBS=$(JOBS)
+	  NETLIST=$(NETLIST) NETLIST_DIR=$(NETLIST_DIR) NETLISTS="$(GLS_NETLISTS)" RTL_PARTS="$(RTL_PARTS)" \
+	  ARRAY_DIM=$(ARRAY_DIM) JOBS=$(JOBS) $(GLS_TARGET)
 
 clean:
 	rm -rf $(BUILD)

@@ -1292,52 +1292,65 @@ tool fails the target, and so does any Yosys, Icarus or Verilator error. The sim
 delay and the netlist has no clock tree yet, so they check the logic of synthesis and the reset
 values, not timing.
 
-The top is checked as a set of parts, each synthesized on its own and read from
-``NETLIST_DIR``/<part>.v:
+The top is checked as a set of ten parts. By default they come from the stitched synthesis of the
+top in the same BUILD (``make synth UNIT=qn_top ARRAY_DIM=<N>``), which leaves a buffered netlist
+(1_3_buffered.v) for every unit and a glue netlist of qn_top with the units as black boxes.
+qn_rst_ctrl and qn_vseq are synthesized as units of their own, but they sit directly in qn_top and
+have no part of their own here, so their netlists join the glue netlist in the part qn_top. The
+files are read from the results folder of each synthesis run under ``$(BUILD)/flow``:
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - Netlist
+     - Files
      - Parameter set by the RTL parent, at N = 4
    * - qn_top
-     - the logic of qn_top itself (qn_rst_ctrl, qn_vseq and the glue), instantiating the units
+     - 1_2_yosys_glue.v of qn_top_n4, 1_3_buffered.v of qn_rst_ctrl_n16 and of qn_vseq_n16
      - ARRAY_DIM = 4
    * - qn_regs
-     - the unit
+     - 1_3_buffered.v of qn_regs_n4
      - MAC_W = 5
-   * - qn_array
-     - the unit with N² instances of qn_pe
-     - N = 4
-   * - qn_dist, qn_wb
-     - the unit
+   * - qn_dist, qn_array, qn_wb
+     - 1_3_buffered.v of qn_dist_n4, qn_array_n4 and qn_wb_n4
      - N = 4
    * - qn_cmd, qn_dma, qn_spad, qn_vec, qn_upd
-     - the unit
+     - 1_3_buffered.v of the unit at N = 16
      - none
 
-For example, once the netlists of the N = 4 top are in place,
-``make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>`` runs both checks on all ten parts. Without
-``NETLIST_DIR`` the target looks in ``units`` under the results of the qn_top layout run. Parts
-named in ``RTL_PARTS`` stay RTL, which lets us check a partial set while some netlists are missing
-(``RTL_PARTS="qn_top qn_dist qn_wb"``). With ``UNIT=qn_upd`` or another unit the netlist comes from
-``NETLIST=``, by default the 1_2_yosys.v of that unit's layout run, and every other part stays RTL.
-Units without an array parameter synthesize the same logic at every N, so their N = 16 netlist
-fits the N = 4 top. qn_regs is the exception, since MAC_W follows N.
+The units without an array parameter synthesize the same logic at every N, so the flow makes them
+once, at N = 16, and their netlists serve the top at every size. qn_regs, qn_dist, qn_array and
+qn_wb are synthesized at the size of the top. The qn_regs run at N = 4 is given MAC_W = 5 by the
+flow, which is the width qn_top derives for 16 MACs, and its dist_regs_macs port has 5 bits.
+
+For example, ``make synth UNIT=qn_top ARRAY_DIM=4`` followed by ``make gls UNIT=qn_top
+ARRAY_DIM=4`` runs both checks on all ten parts. The gate-level target never starts a synthesis.
+If any of the files above is missing it names the file and fails. ``NETLIST_DIR=<dir>`` overrides
+the flow and takes every part from <dir>/<part>.v, in which case qn_top.v must also contain
+qn_rst_ctrl and qn_vseq. Parts named in ``RTL_PARTS`` stay RTL, which lets us check a partial set
+(``RTL_PARTS="qn_dist qn_wb"``). ``GLS_TARGET=prepare`` stops once the netlists are ready for the
+simulators and ``GLS_TARGET=xstart`` after the X start. With ``UNIT=qn_upd`` or another unit the
+netlist comes from ``NETLIST=``, by default the 1_2_yosys.v of that unit's own synthesis run, and
+every other part stays RTL.
 
 Preparing the netlists
 ~~~~~~~~~~~~~~~~~~~~~~
 
-dv/gls/prepare_netlist.tcl reads each part with the cells and macros as black boxes from their
-liberty files and writes it back for both simulators. It rejects clock gates, latches and scan
+dv/gls/prepare_netlist.tcl reads the files of each part with the cells and macros as black boxes
+from their liberty files and writes the part back as one file for both simulators. It rejects clock gates, latches and scan
 flops, whose liberty files give no function. Synthesis keeps submodules under their RTL names,
 and the same name can come from two parts (qn_fp_add in qn_upd and in qn_vec) or from RTL, so every
-submodule gets the part name as a prefix (qn_upd__qn_fp_add). The part itself keeps its name and
+submodule gets the part name as a prefix (qn_upd__qn_fp_add, qn_top__qn_vseq). The part itself keeps its name and
 gets back the parameters of the table above, because both simulators reject a parameter that a
 module does not declare. A netlist port whose width differs from the RTL port it replaces fails the
-target, so a qn_regs netlist of another N is caught. Synthesis keeps every PE whole, so the target
-also fails unless the qn_array netlist holds ARRAY_DIM² instances of qn_pe.
+target, so a qn_regs netlist of another N is caught. The target also fails unless the qn_array
+netlist holds ARRAY_DIM² PEs. It counts the generate scopes of the PEs (g_col[0].g_row[0].u_pe),
+because Yosys keeps each PE as a qn_pe instance of that name while the buffered netlist is flat and
+only carries the name as a prefix of the PE cells.
+
+The buffered netlists are written by OpenROAD after the fan-out repair, which links the design
+flat. They hold no submodules, and they contain the buffer trees that the timing of the top was
+run on.
 
 Every RTL file of rtl/qn_top.f stays unless a netlist defines its module, and so does every
 checker of dv/sva unless it is bound to such a module. The checkers of the RTL parts of a partial
@@ -1390,7 +1403,8 @@ Verilator cannot read UDP tables, so dv/gls/cell_functions.tcl has Yosys write e
 module built from the function in its liberty file. Each unit netlist and every submodule kept in
 it is verilated as a hierarchical block of its own (``hier_block`` in a generated .vlt file and
 ``--hierarchical``), so no step holds the whole top flat and a module used several times (the eight
-lanes of qn_vec, the PEs) is verilated once. ``HIER=parts`` makes blocks of the units only. qn_spad
+lanes of qn_vec, the PEs) is verilated once. ``HIER=parts`` makes blocks of the units only, which
+is all there is to make on the flat netlists of the stitched flow. qn_spad
 is not a block, because the skip latency tests read its write ports by name and Verilator keeps the
 signals of a block out of the parent model.
 

@@ -6,6 +6,7 @@ BUILD ?= $(ROOT)/build/gls
 UNIT ?= qn_upd
 NETLIST ?=
 NETLIST_DIR ?=
+NETLISTS ?=
 RTL_PARTS ?=
 ARRAY_DIM ?= 4
 JOBS ?= 2
@@ -20,14 +21,16 @@ PYTHON ?= python3
 
 # Parts of the whole top
 # qn_top stands for the netlist of its own logic, which instantiates the units. With UNIT=qn_top
-# every part comes from NETLIST_DIR/<part>.v, except the parts in RTL_PARTS, which stay RTL. With
-# another UNIT, NETLIST is that unit and every other part is RTL. Units without an array parameter
-# synthesize the same logic at every N, so their N = 16 netlist fits the N = 4 top.
+# the files of each part are the <part>:<file> entries of NETLISTS, or NETLIST_DIR/<part>.v when
+# NETLIST_DIR is given, and the parts in RTL_PARTS stay RTL. A part may come from several files
+# (qn_top from the glue netlist and those of qn_rst_ctrl and qn_vseq). With another UNIT, NETLIST
+# is that unit and every other part is RTL. Units without an array parameter synthesize the same
+# logic at every N, so their N = 16 netlist fits the N = 4 top.
 TOP_PARTS := qn_top qn_regs qn_cmd qn_dma qn_spad qn_dist qn_array qn_wb qn_vec qn_upd
 WHOLE_TOP := $(filter qn_top,$(UNIT))
 TOP_DIM := $(if $(WHOLE_TOP),$(ARRAY_DIM),4)
 NETLIST_PARTS := $(if $(WHOLE_TOP),$(filter-out $(RTL_PARTS),$(TOP_PARTS)),$(UNIT))
-netlist_of = $(if $(WHOLE_TOP),$(NETLIST_DIR)/$(1).v,$(NETLIST))
+netlist_of = $(if $(WHOLE_TOP),$(if $(NETLIST_DIR),$(NETLIST_DIR)/$(1).v,$(patsubst $(1):%,%,$(filter $(1):%,$(NETLISTS)))),$(NETLIST))
 
 # Parameters that the RTL parent sets on each part, at the size of the top
 MAC_W := $(shell n=$$(($(TOP_DIM) * $(TOP_DIM))); w=0; while [ $$n -gt 0 ]; do n=$$((n >> 1)); w=$$((w + 1)); done; echo $$w)
@@ -55,10 +58,11 @@ MACRO_MODELS := $(foreach macro,$(MACROS),$(ROOT)/dv/gls/$(macro).v) \
   $(if $(filter fakeregfile_%,$(MACROS)),$(ROOT)/dv/gls/fakeregfile.v)
 MACRO_LIBS := $(foreach macro,$(MACROS),$(PLATFORM)/lib/NLDM/$(macro).lib)
 
-# Synthesis keeps every PE whole, so a netlist of the array must hold N * N instances of qn_pe.
+# A netlist of the array must hold N * N PEs. Synthesis keeps each PE whole, and the buffered
+# netlist of the timing step is flat, so we count the generate scopes of the PEs in either.
 ARRAY_NETLIST := $(filter qn_array,$(NETLIST_PARTS))
 ARRAY_FILE = $(wildcard $(if $(ARRAY_NETLIST),$(call netlist_of,qn_array)))
-ARRAY_PES = $(if $(ARRAY_FILE),$(shell grep -c '^ *qn_pe ' $(ARRAY_FILE)))
+ARRAY_PES = $(if $(ARRAY_FILE),$(shell grep -o 'g_col\[[0-9]*\]\.g_row\[[0-9]*\]\.u_pe\b' $(ARRAY_FILE) | uniq | sort -u | wc -l))
 
 # The RTL of qn_top.f stays, except files of a module that a netlist defines, and so do the
 # checkers of dv/sva, except those bound to such a module.
@@ -81,19 +85,18 @@ measure = /usr/bin/time -o $(BUILD)/time.tmp -f '%e %M' $(1); status=$$?; \
   echo "gls $(UNIT): $(2) $$seconds s, $$((kbytes / 1024)) MB peak" | tee -a $(BUILD)/resources.log; \
   test $$status -eq 0
 
-.PHONY: run inputs lists xstart top
+.PHONY: run inputs lists prepare xstart top
 
 run: xstart top
 	@echo "gls $(UNIT): passed with netlists of $(NETLIST_PARTS)$(if $(RTL_PARTS), and RTL of $(RTL_PARTS))"
 
 inputs:
 	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set"; exit 1; }
-	@test -n "$(if $(WHOLE_TOP),$(NETLIST_DIR),$(NETLIST))" || \
-	  { echo "gls: no $(if $(WHOLE_TOP),NETLIST_DIR,NETLIST) given"; exit 1; }
 	@test -z "$(filter-out $(TOP_PARTS),$(RTL_PARTS))" || { echo "gls: unknown parts $(filter-out $(TOP_PARTS),$(RTL_PARTS))"; exit 1; }
 	@test -n "$(NETLIST_PARTS)" || { echo "gls: every part is RTL"; exit 1; }
-	@for part in $(NETLIST_PARTS); do \
-	  file=$(if $(WHOLE_TOP),$(NETLIST_DIR)/$$part.v,$(NETLIST)); \
+	@$(foreach part,$(NETLIST_PARTS),test -n "$(call netlist_of,$(part))" || \
+	  { echo "gls: no netlist of $(part) given"; exit 1; };)
+	@for file in $(foreach part,$(NETLIST_PARTS),$(call netlist_of,$(part))); do \
 	  test -f $$file || { echo "gls: missing netlist $$file"; exit 1; }; \
 	done
 	@test -n "$(PLATFORM_CELLS)" || { echo "gls: missing cell models in $(PLATFORM)/verilog/stdcell"; exit 1; }
@@ -106,10 +109,19 @@ inputs:
 	@mkdir -p $(GLS_ROOT)/gls
 	@rm -f $(BUILD)/resources.log
 
+# The files behind each part, rewritten only when they change. A part is prepared again when it
+# is taken from other files (NETLIST_DIR instead of the flow), even if those are older.
+$(GLS_ROOT)/gls/%.files: FORCE | inputs
+	@echo $(call netlist_of,$*) >$@.new
+	@cmp -s $@.new $@ && rm $@.new || mv $@.new $@
+
+FORCE:
+.PRECIOUS: $(GLS_ROOT)/gls/%.files
+
 # One file per part, with the submodules renamed and the parameters of its RTL parent
 .SECONDEXPANSION:
-$(GLS_ROOT)/gls/%.v: $$(call netlist_of,$$*) $(ROOT)/dv/gls/prepare_netlist.tcl | inputs
-	@GLS_PART=$* GLS_NETLIST=$< GLS_OUT=$@.tmp GLS_MACRO_LIBS="$(MACRO_LIBS)" \
+$(GLS_ROOT)/gls/%.v: $$(call netlist_of,$$*) $(GLS_ROOT)/gls/%.files $(ROOT)/dv/gls/prepare_netlist.tcl | inputs
+	@GLS_PART=$* GLS_NETLISTS="$(call netlist_of,$*)" GLS_OUT=$@.tmp GLS_MACRO_LIBS="$(MACRO_LIBS)" \
 	  GLS_PARTS="$(if $(WHOLE_TOP),$(TOP_PARTS),$*)" GLS_PARAMS="$(PARAMS_$*)" YOSYS_MAX_THREADS=1 \
 	  $(call measure,$(YOSYS) -q -l $(BUILD)/prepare_$*.log -c $(ROOT)/dv/gls/prepare_netlist.tcl,prepare $*) || \
 	  { echo "gls: Yosys failed on $*, see $(BUILD)/prepare_$*.log"; exit 1; }
@@ -142,6 +154,9 @@ lists: $(PREPARED) $(CELL_FUNCTIONS)
 	  cmp -s $(GLS_ROOT)/gls/$$list.new $(GLS_ROOT)/gls/$$list && rm $(GLS_ROOT)/gls/$$list.new || \
 	    mv $(GLS_ROOT)/gls/$$list.new $(GLS_ROOT)/gls/$$list; \
 	done
+
+# Every part ready for the simulators, without running them
+prepare: lists $(XSTART_NETLISTS)
 
 $(CELL_FUNCTIONS): $(ROOT)/dv/gls/cell_functions.tcl | inputs
 	@GLS_OUT=$@.tmp $(YOSYS) -q -l $(BUILD)/cells.log -c $< || { echo "gls: Yosys failed, see $(BUILD)/cells.log"; exit 1; }

@@ -18,7 +18,9 @@ foreach lib $::env(GLS_MACRO_LIBS) {
 
 # The netlist of qn_top instantiates the units, which come from netlists of their own. Any
 # definition of a unit in it is a black box and is dropped.
-read_verilog $::env(GLS_NETLIST)
+foreach netlist $::env(GLS_NETLISTS) {
+  read_verilog $netlist
+}
 logger -nowarn {did not match any module}
 foreach other $parts {
   if {$other ne $part} {
