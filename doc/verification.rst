@@ -1393,8 +1393,9 @@ as they are. On the qn_upd netlist both runs give the same output log, with and 
      - 251 MB, 118 MB
 
 The qn_cmd figures come from a testbench that only ties its inputs and runs the clock. That is
-about 5.7 KB a cell inlined (after the 21 MB that Icarus needs for the models alone), so we expect
-about 4.8 GB to compile the whole N = 4 top and under 2 GB to simulate it.
+about 5.7 KB a cell inlined (after the 21 MB that Icarus needs for the models alone). The whole
+N = 4 top of the stitched flow has 1,154,402 cells and took 6.1 GB to compile and 1.8 GB to
+simulate (see Whole top below).
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -1639,9 +1640,51 @@ start passes (450 MB to compile) and fails without reset as it must, and in the 
 to build, 1,061 MB) regs passes and conv_layer passes in 664,422 cycles with 295,296 bytes
 compared and no mismatch.
 
-The whole top has not passed at gate level yet. The single command for it, once the ten netlists
-are in <dir>, is ``make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>``. From set C we expect the
-Icarus compile to need 4 to 5 GB.
+We then ran the X start of the N = 4 top with every part a netlist of the stitched flow, using
+``make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart``. The set was synthesized from an earlier
+state of the RTL than this release, so the run checks the flow and says nothing about the current
+RTL. After the fan-out repair the ten parts hold 1,154,402 cells (154,572 of them flops) and 50
+macros. The largest are qn_vec (265,337 cells), qn_wb (250,650) and qn_dist (221,373), and the
+part qn_top holds 42,923. The netlists were prepared by a first call with ``GLS_TARGET=prepare``
+(334 s), and the call above then took 803 s. An earlier run of the same steps gave the same
+simulation logs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Peak memory
+     - Result
+   * - prepare_netlist.tcl, ten parts one after another
+     - 334 s (66 s for qn_wb and for qn_vec)
+     - 2,348 MB (qn_vec)
+     - passes
+   * - inline_cells.py, ten parts
+     - 21 s
+     - 238 MB (qn_vec)
+     - passes
+   * - Icarus compile
+     - 640 s
+     - 6,115 MB
+     - passes, no port differs in width
+   * - X start
+     - 79 s
+     - 1,846 MB
+     - passes, every listed output known in every cycle and every transfer as expected
+   * - X start without reset
+     - 74 s
+     - 1,846 MB
+     - fails as it must (710 unknown output samples, 2 wrong reads)
+
+Without reset axi_arvalid, axi_rready, axi_awvalid, axi_wvalid, axi_bready and irq stay unknown in
+all 118 checked cycles, and the reads of STATUS and RING_LOG2 return X in their low bits. The
+compile needed about 5.3 KB a cell, a little less than qn_cmd on its own.
+
+The Verilator build of the harness on the whole top was not run, so regs and conv_layer have not
+run on it at gate level. It is expected to need about 10 GB and an hour, and the shared machine
+had no such window beside the layout runs. For a finished synthesis at N = 4 the single command for both
+checks is ``make gls UNIT=qn_top ARRAY_DIM=4``.
 
 The routed netlist (6_final.v) has not been tried. Its filler and tap cells need models, and with
 zero-delay cells the data launched by one branch of its clock tree can race the clock of another.
