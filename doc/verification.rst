@@ -1695,6 +1695,60 @@ checks is ``make gls UNIT=qn_top ARRAY_DIM=4``.
 The routed netlist (6_final.v) has not been tried. Its filler and tap cells need models, and with
 zero-delay cells the data launched by one branch of its clock tree can race the clock of another.
 
+Fixes from the review of the feature-complete block
+---------------------------------------------------
+
+The review of the feature-complete block asked for the changes below. Each row names the tests
+that check it. Where a test was run on the RTL before the change, the row says how it failed there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Change
+     - Tests
+   * - CONV_BWD with K > 4 at 5 to 14% of the array rate
+     - Kernel transposer with two RAM banks, the next block's kernel loaded while the current one
+       runs
+     - perf_conv_bwd_large_k (``long``, K = 5 and 7 at 99% of CONV_FWD), conv_bwd_large_k, the
+       distributor testbench rates
+   * - A ragged last CONV_WGRAD pass swept the map twice
+     - One block per pass, the column count of a transposed group applies to its last phase
+       (qn_wb_seq, qn_dist_wgrad_walk)
+     - unit-dist-16 and unit-dist-4 hold every rate shape to one sweep (128 checks fail on the old
+       RTL), unit-wb-16 and unit-wb-4 (write mismatches on the old qn_wb_seq), conv_wgrad_ragged,
+       conv_wgrad_ragged_random, perf_conv_wgrad, mutants m32 and m34
+   * - FC_BWD with FP32 output and short FC_FWD blocks
+     - Measured at 0.43% and 1.27% of a two-layer step, under the 10% that asked for a fix
+     - perf_fc_step
+   * - qn_wb_b hung on two mode B completions in one cycle
+     - A completion count per tile in place of the flags
+     - unit-wb-16 and unit-wb-4 without the distributor's gap (hung on the old RTL),
+       qn_wb_b_chk
+   * - An ``initial`` under ``ifdef VERILATOR`` in qn_rst_sync
+     - Removed. The harness deposits the synchronizers at time 0
+     - regs, conv_layer, soft_reset, hard_reset and corner_reset_commit from random initial state,
+       seeds 1 to 8 at N = 4 (40 runs)
+   * - No proved bound on a whole COMMIT
+     - COMMIT length proof cut at NORM and PASS_TWO for tables of one or two entries
+     - ``make formal`` (qn_upd_bound tasks, with the pass_two_short witness), a_commit_proved in
+       every top-level test
+   * - Literal port widths in rtl/cmd, rtl/vec, rtl/upd and the weight-gradient sequencer
+     - Port-name headers with the widths declared after the include
+     - ``make lint``, ``make elab``
+   * - Three ways of steering scratchpad read returns in qn_dist
+     - One grant record in qn_dist_read for all three sequencers, the FC preload on
+       qn_dist_preload
+     - unit-dist-16 and unit-dist-4 with identical cycle counts, a_port_owner, a_one_reader and
+       a_record_one_owner of qn_dist_chk
+   * - Files past about 600 lines of logic
+     - qn_upd split into qn_upd_record and qn_upd_fpu
+     - The update unit proofs and tests. rtl/top/qn_top.v stays at 803 lines of net declarations
+       and unit instances (README, Known issues)
+   * - CI step times
+     - Measured on a clean clone alone on 8 cores
+     - Continuous integration, Step times
+
 Mutants and formal proofs
 -------------------------
 
