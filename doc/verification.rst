@@ -1722,7 +1722,8 @@ that check it. Where a test was run on the RTL before the change, the row says h
      - Measured at 0.43% and 1.27% of a two-layer step, under the 10% that asked for a fix
      - perf_fc_step
    * - qn_wb_b hung on two mode B completions in one cycle
-     - A completion count per tile in place of the flags
+     - Every completion source sets the full flag of the tile it names, so two can land in one
+       cycle
      - unit-wb-16 and unit-wb-4 without the distributor's gap (hung on the old RTL),
        qn_wb_b_chk
    * - An ``initial`` under ``ifdef VERILATOR`` in qn_rst_sync
