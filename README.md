@@ -145,4 +145,4 @@ measured yet (see Known issues).
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
 | Some assertions of qn_wb_transpose_chk restate the RTL they check | Its bank read and collision checks follow from the lines that drive them, so they cannot fail first. The checker also asserts that a forwarded word belongs to the group being read, which they do not imply. |
 | Only the writeback unit testbench runs FC_BWD commands without the distributor's gap | The top-level distributor keeps its gap, so two mode B column completions in one cycle occur in the unit testbench only (directed pairs at N = 4). |
-| rtl/top/qn_top.v has 803 lines against the split rule of about 600 lines of logic | It holds no logic, only the declarations of 197 nets between the units and the eleven unit instances, so splitting it would only move wiring into another level. Every other RTL file is below 600 lines. |
+| rtl/top/qn_top.v has 803 lines against the split rule of about 600 lines of logic | It holds no logic, only the declarations of 197 nets between the units and the eleven unit instances, so splitting it would only move wiring into another level. Every other RTL file has fewer than 600 lines that are not blank or comments. |
