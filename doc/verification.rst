@@ -1282,7 +1282,8 @@ the router in memory.
 Until this release ``make pnr-corners`` took the first path that OpenSTA returned for each corner,
 which is the worst of one path group and not of the design. It now sorts by slack. On this layout
 the old script printed +732.8 ps for the WC setup slack (a recovery check of the reset) where the
-worst path has +121.6 ps, so the qn_regs figures above were taken again with the fixed script.
+worst path has +121.6 ps. A new run of ``make pnr UNIT=qn_regs`` read with the fixed script gave
+the qn_regs figures above again, unchanged.
 
 ``make elab`` also fails when an output port shares a net with an asynchronous reset, which is how
 axi_bready used to be driven.
