@@ -115,7 +115,7 @@ measured yet (see Known issues).
 | Writeback transpose tile store in 16 skewed register-file banks (4 at N = 4) against a C++ transpose: wide, combining and passed groups, a group filling while the previous one is read, random stalls | pass at N = 16 and N = 4, back-to-back groups with no gap (272 vectors in 272 cycles at N = 16) | `make test-unit` (unit-wbt-16, unit-wbt-4) |
 | Random single commands on the distributor testbench (K up to 16, COUT up to 64, IN and OUT up to 1,024, OUTER with and without ACC) under five stall profiles | 1,120 runs at N = 4 and N = 16 pass | `dv/unit/dist/sweep.py` on the binary of `make test-unit` |
 | Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4), the harness setting the reset synchronizers released at time 0 | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
-| Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100.0% (2,179 of 2,180, 19 excluded with reasons in dv/cov/exclusions.txt), branches 99.8% (645 of 646), 32 of 32 cover points hit | `make coverage` |
+| Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100.0% (2,185 of 2,186, 19 excluded with reasons in dv/cov/exclusions.txt), branches 99.8% (644 of 645), 32 of 32 cover points hit | `make coverage` |
 | CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 37 s, elab 75 s, test 403 s (8 min 35 s together), coverage 280 s, formal 279 s. The whole run was not repeated after its last fixes (see the verification plan, CI) | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Register file on ASAP7 at 533 MHz, laid out alone | 5,066 cells, 615 µm², every net routed with 0 router DRC violations. Setup slack +406.8 ps (WC) and +697.7 ps (BC), hold slack +64.0 ps (WC) and +34.2 ps (BC) | `make pnr UNIT=qn_regs` |
