@@ -1216,6 +1216,12 @@ adder registers, has +941 ps at N = 16, so it needs no skid buffers. The worst p
 input has +359 ps and the worst to a top output +732 ps. The buffered figures leave out wire delay,
 and every path that crosses the array runs on nets that will be long after placement.
 
+``make synth UNIT=qn_top ARRAY_DIM=4`` builds the 4×4 top the same way, with qn_regs, qn_dist,
+qn_array and qn_wb synthesized at N = 4 (1,121,777 cells, 4.1 minutes and 4.2 GB for the stitched
+run). Its worst path between units is again the scratchpad grant path into qn_dist (+288 ps), the
+worst inside a unit +383 ps (qn_upd), and the writeback stall enable has +1,070 ps. These are the
+netlists of the gate-level checks below.
+
 Yosys used to merge the replicated fan-out registers of qn_array, so the mode bit drove 2,049
 pins. Each copy now sits in a process of its own marked keep, which opt_merge leaves alone, and
 the largest load of any array flop is 36 at N = 16.
