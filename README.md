@@ -121,6 +121,7 @@ measured yet (see Known issues).
 | Register file on ASAP7 at 533 MHz, laid out alone | 5,066 cells, 615 µm², every net routed with 0 router DRC violations. Setup slack +406.8 ps (WC) and +697.7 ps (BC), hold slack +64.0 ps (WC) and +34.2 ps (BC) | `make pnr UNIT=qn_regs` |
 | Update unit on ASAP7 at 533 MHz, laid out alone | 42,707 cells, 5,579 µm², every net routed with 0 router DRC violations after five detailed-routing passes (12.9 GB peak). Setup slack +121.6 ps (WC) and +636.9 ps (BC), hold slack +59.8 ps (WC) and +25.8 ps (BC). Laid out from the RTL before the widths of rtl/upd were named and the FIFO pointers moved into qn_fifo_ptr | `make pnr UNIT=qn_upd` |
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
+| Whole top at N = 4 from the stitched synthesis (1,154,402 cells, 50 macros): X start in Icarus with the ASAP7 cell functions and the macro models | every control output of qn_top known after reset release; without reset 710 unknown output samples, so it fails as it must (Icarus compile 631 s and 6.0 GB) | `make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart` |
 | The whole design at N = 16 on ASAP7, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run (target 533 MHz) | no negative setup slack. Worst path between units +274 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +382 ps (qn_dist) and +383 ps (qn_upd), writeback stall enable +941 ps, top inputs +359 ps and outputs +732 ps. 2,826,584 cells and 470,739 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
@@ -137,7 +138,7 @@ measured yet (see Known issues).
 | A CONV_WGRAD pass with fewer than 4N slots still costs a whole sweep of the map (3 input channels at K = 3: 0.356 of the array rate at N = 16, 2 channels 0.259 on the distributor testbench) | Every pass is now one block and one sweep. A slot in sequential order owns one phase accumulator of its PE and takes one term per quad, so a short pass leaves phases idle. Packing more terms into such a pass would change the accumulation order of the specification. |
 | The top-level timing has no wires and an ideal clock, and its worst path, the scratchpad grant path, keeps +274 ps for them | The grant path runs from a requester's register through the bank hash, the 16 bank arbiters and the grant OR of qn_spad to the requester's next state, and qn_spad is 98,386 µm² with 32 macros. The unit run of qn_spad alone still shows −671 ps, because there the path runs from an input port to an output port against two half-cycle budgets. A balanced grant OR (about 100 ps) and bank numbers registered in the requesters (about 180 ps) are the fixes if layout shows it short. |
 | Only qn_regs and qn_upd have been laid out to the end | The other units are above 60,000 cells or carry macros and were not started, one layout at a time on a 23 GB machine. qn_vec (265,593 cells in the top-level synthesis) will need to be laid out as its sub-units. The qn_upd run was killed once for memory in its first detailed-routing pass while other builds ran, and finished from its own global route. |
-| The whole N = 4 top has not passed at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4 NETLIST_DIR=<dir>` checks the top as one netlist per unit plus one of qn_top itself, which did not exist yet. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, the X start and conv_layer pass. With qn_spad, qn_vec and qn_array added the X start passes and the harness build was stopped unfinished, and with qn_wb as well the X start passes. qn_dist was not synthesized. Routed netlists need models of their filler and tap cells. |
+| The whole N = 4 top has not run a test against the model at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4` compiles the stitched netlists of `make synth UNIT=qn_top ARRAY_DIM=4` in Icarus and passes the X start, but its Verilator harness build of the whole top (about 10 GB and an hour, estimated from partial runs) has not been run. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, conv_layer passes against the model (`make gls ... RTL_PARTS=...`, on the RTL at the start of this release's work). Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | The COMMIT length is proved for tables of up to two entries of 16 elements only, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 decides pass 2 only in runs that start in it, so a larger table needs a further cut for every entry. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
 | The mutant m33 (a direct mode B vector written ahead of the second group adder's sum to the same slot of qn_wb_b) survives | Under the two-column credit rule a tile takes a new column only after its previous one has drained, so the two writes should never meet in one cycle, and no test can send them. That the writer priority is redundant is argued, not proved. A SymbiYosys proof of qn_wb_b under the credit rule, like the m13 miter, would settle it. |
