@@ -1694,6 +1694,11 @@ Without reset axi_arvalid, axi_rready, axi_awvalid, axi_wvalid, axi_bready and i
 all 118 checked cycles, and the reads of STATUS and RING_LOG2 return X in their low bits. The
 compile needed about 5.3 KB a cell, a little less than qn_cmd on its own.
 
+The same call was then run on the netlists of ``make synth UNIT=qn_top ARRAY_DIM=4`` from the RTL of
+this release. The Icarus compile took 631 s and 6,013 MB, the X start passed in 113 s, and the run
+without reset failed as it must with the same 710 unknown output samples (285 s on the loaded
+machine).
+
 The Verilator build of the harness on the whole top was not run, so regs and conv_layer have not
 run on it at gate level. It is expected to need about 10 GB and an hour, and the shared machine
 had no such window beside the layout runs. For a finished synthesis at N = 4 the single command for both

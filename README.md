@@ -121,7 +121,7 @@ measured yet (see Known issues).
 | Register file on ASAP7 at 533 MHz, laid out alone | 5,066 cells, 615 µm², every net routed with 0 router DRC violations. Setup slack +406.8 ps (WC) and +697.7 ps (BC), hold slack +64.0 ps (WC) and +34.2 ps (BC) | `make pnr UNIT=qn_regs` |
 | Update unit on ASAP7 at 533 MHz, laid out alone | 42,707 cells, 5,579 µm², every net routed with 0 router DRC violations after five detailed-routing passes (12.9 GB peak). Setup slack +121.6 ps (WC) and +636.9 ps (BC), hold slack +59.8 ps (WC) and +25.8 ps (BC). Laid out from the RTL before the widths of rtl/upd were named and the FIFO pointers moved into qn_fifo_ptr | `make pnr UNIT=qn_upd` |
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
-| Whole top at N = 4 from the stitched synthesis (1,154,402 cells, 50 macros): X start in Icarus with the ASAP7 cell functions and the macro models | every control output of qn_top known after reset release; without reset 710 unknown output samples, so it fails as it must (Icarus compile 631 s and 6.0 GB) | `make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart` |
+| Whole top at N = 4 from the stitched synthesis (1,121,777 cells and 50 macros in its timing report): X start in Icarus with the ASAP7 cell functions and the macro models | every control output of qn_top known after reset release; without reset 710 unknown output samples, so it fails as it must (Icarus compile 631 s and 6.0 GB) | `make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart` |
 | The whole design at N = 16 on ASAP7, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run (target 533 MHz) | no negative setup slack. Worst path between units +274 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +382 ps (qn_dist) and +383 ps (qn_upd), writeback stall enable +941 ps, top inputs +359 ps and outputs +732 ps. 2,826,584 cells and 470,739 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
