@@ -2154,13 +2154,9 @@ again alone (``dv/mutants/run.sh m11 m24``), see below, and the rest of the tabl
 The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, m24 proved
 equivalent by eqy in 108 s.
 
-The figures below come from the runs of this release on a clean clone with CI=true and an empty
-HOME, on 8 cores with nothing else running. The full ``bash .ci/run`` passed lint, elab, test and
-coverage and failed at formal, because the COMMIT length proof did not read the two new files of
-the update unit. After that fix, formal and mutants ran again on a new clone. The mutant run was
-stopped at m13, whose miter took 13 minutes to elaborate with a register form of the mode B tile
-slots and would have passed its 30-minute limit. That change was taken back, and the m13 proof then
-elaborated in 32 seconds. The full run was not repeated, so the mutants step has no time here.
+The figures below come from one full ``bash .ci/run`` of this release on a clean clone with CI=true
+and an empty HOME, on 8 cores. The Icarus X start of the N = 4 top netlist shared the machine for
+the first seven minutes (lint, elab and part of test). Every step passed.
 
 .. list-table::
    :header-rows: 1
@@ -2168,27 +2164,31 @@ elaborated in 32 seconds. The full run was not repeated, so the mutants step has
    * - Step
      - Target
      - Wall clock
-   * - lint
+   * - lint (with the storage wrappers on their macro models)
      - ``make lint``
-     - 37 s
-   * - elab
+     - 48 s
+   * - elab (slang and the Yosys Verilog front end)
      - ``make elab``
-     - 75 s
-   * - test (model, 12 unit testbenches, 68 processes at N = 16 and 33 at N = 4)
+     - 74 s
+   * - test (model, 12 unit testbenches, 69 processes at N = 16 and 35 at N = 4)
      - ``make test``
-     - 403 s
+     - 460 s
    * - coverage (N = 4 on the instrumented model)
      - ``make coverage``
-     - 280 s
-   * - formal (13 tasks)
+     - 297 s
+   * - formal (22 tasks)
      - ``make formal``
-     - 279 s
-   * - mutants
+     - 316 s
+   * - mutants (34 rows: 29 killed, 2 proved equivalent, 2 waived, m33 open)
      - ``make mutants``
-     - not measured
+     - 733 s
+   * - whole run
+     - ``bash .ci/run``
+     - 32 min 20 s
 
-lint, elab and test took 8 min 35 s together, within the ten-minute aim. The previous release's
-whole run took 31 min 20 s, with 905 s of mutants.
+lint, elab and test took 9 min 42 s together, within the ten-minute aim. The whole run is about
+two minutes over the thirty-minute aim, mostly from the nine new COMMIT length tasks and the four
+new mutant rows.
 
 Time of lint, elab and test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -116,7 +116,7 @@ measured yet (see Known issues).
 | Random single commands on the distributor testbench (K up to 16, COUT up to 64, IN and OUT up to 1,024, OUTER with and without ACC) under five stall profiles | 1,120 runs at N = 4 and N = 16 pass | `dv/unit/dist/sweep.py` on the binary of `make test-unit` |
 | Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4), the harness setting the reset synchronizers released at time 0 | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
 | Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100.0% (2,185 of 2,186, 19 excluded with reasons in dv/cov/exclusions.txt), branches 99.8% (644 of 645), 32 of 32 cover points hit | `make coverage` |
-| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 37 s, elab 75 s, test 403 s (8 min 35 s together), coverage 280 s, formal 279 s. The whole run was not repeated after its last fixes (see the verification plan, CI) | `make ci` |
+| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 48 s, elab 74 s, test 460 s (9 min 42 s together), coverage 297 s, formal 316 s (22 tasks), mutants 733 s. Whole run 32 min 20 s, about two minutes over the aim (the Icarus X start of the top shared the machine for its first seven minutes) | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Register file on ASAP7 at 533 MHz, laid out alone | 5,066 cells, 615 µm², every net routed with 0 router DRC violations. Setup slack +406.8 ps (WC) and +697.7 ps (BC), hold slack +64.0 ps (WC) and +34.2 ps (BC) | `make pnr UNIT=qn_regs` |
 | Update unit on ASAP7 at 533 MHz, laid out alone | 42,707 cells, 5,579 µm², every net routed with 0 router DRC violations after five detailed-routing passes (12.9 GB peak). Setup slack +121.6 ps (WC) and +636.9 ps (BC), hold slack +59.8 ps (WC) and +25.8 ps (BC). Laid out from the RTL before the widths of rtl/upd were named and the FIFO pointers moved into qn_fifo_ptr | `make pnr UNIT=qn_upd` |
