@@ -1769,9 +1769,8 @@ The mutation table and its rules are in doc/mutants.rst, the proofs in doc/forma
 Two rows are proved equivalent instead of killed (m24 with eqy, m13 with a SymbiYosys miter of
 the writeback from reset), and run.sh proves them again in every run.
 
-Since the CI figures below were taken, the COMMIT length proof has grown from 3 to 12 tasks, so
-``make formal`` runs 22 tasks. Their times from one run with two jobs on the shared machine are in
-doc/formal.rst, Results. The COMMIT length proof is also checked in every top-level test by
+The COMMIT length proof has 12 tasks, so ``make formal`` runs 22. Their times from one run with two
+jobs on the shared machine are in doc/formal.rst, Results. The COMMIT length proof is also checked in every top-level test by
 a_commit_proved of qn_upd_commit_chk, for COMMITs inside the environment of the proof.
 
 Coverage
