@@ -105,6 +105,30 @@ inline void check_copies(Harness& tb, uint64_t masters, uint64_t copies, uint32_
   }
 }
 
+// 64-bit performance counter from its low and high registers
+inline uint64_t counter(Harness& tb, uint32_t lo_offset) {
+  uint32_t lo = tb.apb->read(lo_offset);
+  return (uint64_t(tb.apb->read(lo_offset + 4)) << 32) | lo;
+}
+
+inline std::string fixed(double value, int digits = 3) {
+  char text[32];
+  snprintf(text, sizeof text, "%.*f", digits, value);
+  return text;
+}
+
+// (output, tap) pairs of one dimension whose input lies inside the map
+inline uint64_t valid_taps(uint32_t size, uint32_t k, uint32_t pad_low, uint32_t pad_high) {
+  uint64_t count = 0;
+  int outputs = int(size + pad_low + pad_high) - int(k) + 1;
+  for (int o = 0; o < outputs; o++)
+    for (int t = 0; t < int(k); t++) {
+      int i = o + t - int(pad_low);
+      if (i >= 0 && i < int(size)) count++;
+    }
+  return count;
+}
+
 inline size_t moved_words(Harness& tb, uint64_t a, uint64_t b, uint32_t count) {
   size_t moved = 0;
   for (uint32_t j = 0; j < count; j++) moved += tb.mem->read32(a + 4ull * j) != tb.mem->read32(b + 4ull * j);

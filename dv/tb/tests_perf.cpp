@@ -30,11 +30,6 @@ struct Counters {
   double busy_rate() const { return busy ? macs / (kSlots * busy) : 0.0; }
 };
 
-uint64_t counter(Harness& tb, uint32_t lo_offset) {
-  uint32_t lo = tb.apb->read(lo_offset);
-  return (uint64_t(tb.apb->read(lo_offset + 4)) << 32) | lo;
-}
-
 // Runs one command alone on an idle engine, between a CLEAR and the counter reads. Every other
 // command is left out of the counters, so PERF_CYC is the command from doorbell to idle.
 Counters measure(Harness& tb, const QnCmd& cmd, uint64_t expected_macs, const std::string& what) {
@@ -44,9 +39,9 @@ Counters measure(Harness& tb, const QnCmd& cmd, uint64_t expected_macs, const st
   tb.run_model();
 
   Counters seen;
-  seen.cycles = counter(tb, QN_REG_PERF_CYC_LO);
-  seen.busy = counter(tb, QN_REG_PERF_BUSY_LO);
-  seen.macs = counter(tb, QN_REG_PERF_MAC_LO);
+  seen.cycles = step::counter(tb, QN_REG_PERF_CYC_LO);
+  seen.busy = step::counter(tb, QN_REG_PERF_BUSY_LO);
+  seen.macs = step::counter(tb, QN_REG_PERF_MAC_LO);
   char text[200];
   snprintf(text, sizeof text,
            "PERF_MAC %" PRIu64 " (expected %" PRIu64 "), PERF_CYC %" PRIu64 ", PERF_BUSY %" PRIu64,
@@ -64,26 +59,8 @@ void settle(Harness& tb, const std::vector<QnCmd>& cmds, const std::string& what
   tb.run_model();
 }
 
-std::string fixed(double value, int digits = 3) {
-  char text[32];
-  snprintf(text, sizeof text, "%.*f", digits, value);
-  return text;
-}
-
-// (output, tap) pairs of one dimension whose input lies inside the map
-uint64_t valid_taps(uint32_t size, uint32_t k, uint32_t pad_low, uint32_t pad_high) {
-  uint64_t count = 0;
-  int outputs = int(size + pad_low + pad_high) - int(k) + 1;
-  for (int o = 0; o < outputs; o++)
-    for (int t = 0; t < int(k); t++) {
-      int i = o + t - int(pad_low);
-      if (i >= 0 && i < int(size)) count++;
-    }
-  return count;
-}
-
 uint64_t same_conv_macs(uint32_t cin, uint32_t cout, uint32_t k) {
-  uint64_t taps = valid_taps(kSize, k, (k - 1) / 2, (k - 1) / 2);
+  uint64_t taps = step::valid_taps(kSize, k, (k - 1) / 2, (k - 1) / 2);
   return taps * taps * cin * cout;
 }
 
@@ -183,18 +160,18 @@ QN_TEST(perf_conv_bwd_large_k) {
     auto report = [&](const char* name, const Counters& seen) {
       tb.note(std::string(name) + " " + shape + ": " + std::to_string(seen.macs) + " MACs, " +
               std::to_string(seen.cycles) + " PERF_CYC, " + std::to_string(seen.busy) +
-              " PERF_BUSY, rate " + fixed(seen.rate()) + " (" + fixed(seen.busy_rate()) +
+              " PERF_BUSY, rate " + step::fixed(seen.rate()) + " (" + step::fixed(seen.busy_rate()) +
               " over PERF_BUSY)");
     };
     report("CONV_FWD", forward);
     report("CONV_BWD", backward);
     double ratio = backward.rate() / forward.rate();
-    tb.note("CONV_BWD / CONV_FWD at " + shape + ": " + fixed(ratio));
+    tb.note("CONV_BWD / CONV_FWD at " + shape + ": " + step::fixed(ratio));
     if (k == 3 && backward.rate() < kBackwardK3Floor)
-      misses.push_back("CONV_BWD K 3 rate " + fixed(backward.rate()) + " below " +
-                       fixed(kBackwardK3Floor));
+      misses.push_back("CONV_BWD K 3 rate " + step::fixed(backward.rate()) + " below " +
+                       step::fixed(kBackwardK3Floor));
     if (k > 3 && ratio < 0.8)
-      misses.push_back("CONV_BWD " + shape + " at " + fixed(ratio) + " of the CONV_FWD rate");
+      misses.push_back("CONV_BWD " + shape + " at " + step::fixed(ratio) + " of the CONV_FWD rate");
 
     // every output against the float64 reference
     std::string tag = std::to_string(k);
@@ -262,7 +239,7 @@ QN_TEST(perf_conv_wgrad) {
       settle(tb, {qn_dma_block(QN_OP_STORE, 0, kSpGrad, out, grad_words)}, "the gradient store");
       tb.note("CONV_WGRAD " + shape + ": " + std::to_string(seen.macs) + " MACs, " +
               std::to_string(seen.cycles) + " PERF_CYC, " + std::to_string(seen.busy) +
-              " PERF_BUSY, rate " + fixed(seen.rate()) + " (" + fixed(seen.busy_rate()) +
+              " PERF_BUSY, rate " + step::fixed(seen.rate()) + " (" + step::fixed(seen.busy_rate()) +
               " over PERF_BUSY)");
       tb.check(seen.rate() > 0.0, "CONV_WGRAD " + shape + " made no progress");
 
@@ -418,20 +395,20 @@ QN_TEST(perf_fc_step) {
       step_busy += command.seen.busy;
       tb.note("  " + command.name + ": " + std::to_string(command.seen.cycles) + " PERF_CYC, " +
               std::to_string(command.seen.busy) + " PERF_BUSY, rate " +
-              fixed(command.seen.rate()));
+              step::fixed(command.seen.rate()));
     }
     tb.note("  FC_BWD FP32: " + std::to_string(bwd_fp32.cycles) + " PERF_CYC, " +
-            std::to_string(bwd_fp32.busy) + " PERF_BUSY, rate " + fixed(bwd_fp32.rate()));
+            std::to_string(bwd_fp32.busy) + " PERF_BUSY, rate " + step::fixed(bwd_fp32.rate()));
     // The step with FP32 output swaps one FC_BWD for the other.
     int64_t fp32_loss = int64_t(bwd_fp32.cycles) - int64_t(bwd_bf16.cycles);
     uint64_t fp32_step = step_cycles + bwd_fp32.cycles - bwd_bf16.cycles;
     tb.note("  step " + std::to_string(step_cycles) + " cycles with FC_BWD BF16 and " +
             std::to_string(fp32_step) + " with FP32, which costs " + std::to_string(fp32_loss) +
-            " cycles (" + fixed(100.0 * fp32_loss / fp32_step, 2) + "% of the step)");
+            " cycles (" + step::fixed(100.0 * fp32_loss / fp32_step, 2) + "% of the step)");
     int64_t fp32_busy_loss = int64_t(bwd_fp32.busy) - int64_t(bwd_bf16.busy);
     tb.note("  array time " + std::to_string(step_busy) + " PERF_BUSY cycles with FC_BWD BF16, " +
             "FP32 output costs " + std::to_string(fp32_busy_loss) + " of them (" +
-            fixed(100.0 * fp32_busy_loss / (step_busy + fp32_busy_loss), 2) + "%)");
+            step::fixed(100.0 * fp32_busy_loss / (step_busy + fp32_busy_loss), 2) + "%)");
 
     // Short FC_FWD blocks against blocks of 4N and 8N features with the same outputs and
     // images. The 8N command gives the cost of 4N features and the rest is fixed, so a command
@@ -500,8 +477,8 @@ QN_TEST(perf_fc_step) {
               " features, " + std::to_string(waiting) + " cycles waiting");
     }
     tb.note("  short FC_FWD blocks wait " + std::to_string(waiting_total) + " cycles (" +
-            fixed(100.0 * waiting_total / step_cycles, 2) + "% of the step with FC_BWD BF16, " +
-            fixed(100.0 * waiting_total / step_busy, 2) + "% of its array time)");
+            step::fixed(100.0 * waiting_total / step_cycles, 2) + "% of the step with FC_BWD BF16, " +
+            step::fixed(100.0 * waiting_total / step_busy, 2) + "% of its array time)");
 
     std::string prefix = label.substr(0, label.find(' ')) + "_";
     auto save16 = [&](const std::string& name, std::vector<uint32_t> shape, uint64_t addr) {

@@ -92,18 +92,6 @@ std::string describe(const Shape& s) {
   return out;
 }
 
-// (output, tap) pairs of one dimension whose input lies inside the map
-uint64_t valid_taps(uint32_t size, uint32_t k, uint32_t pad_low, uint32_t pad_high) {
-  uint64_t count = 0;
-  int outputs = int(size + pad_low + pad_high) - int(k) + 1;
-  for (int o = 0; o < outputs; o++)
-    for (int t = 0; t < int(k); t++) {
-      int i = o + t - int(pad_low);
-      if (i >= 0 && i < int(size)) count++;
-    }
-  return count;
-}
-
 // Splits the output rows into bands. An inner band edge must not need padding rows, so the first
 // band holds at least pt output rows and the last at least pb.
 bool plan(const Shape& s, Geometry& g) {
@@ -148,8 +136,8 @@ bool plan(const Shape& s, Geometry& g) {
 }
 
 uint64_t band_macs(const Shape& s, const Geometry& g, const Band& band) {
-  return uint64_t(s.cout) * s.cin * valid_taps(band.h, s.k, band.pt, band.pb) *
-         valid_taps(s.w, s.k, g.pl, g.pr);
+  return uint64_t(s.cout) * s.cin * step::valid_taps(band.h, s.k, band.pt, band.pb) *
+         step::valid_taps(s.w, s.k, g.pl, g.pr);
 }
 
 uint64_t case_macs(const Shape& s, const Geometry& g) {
@@ -218,17 +206,6 @@ std::vector<uint32_t> read_gradient(Harness& tb, uint64_t base, const Shape& s) 
         values.push_back(tb.mem->read32(base + 32ull * word + 4 * (co % 8)));
       }
   return values;
-}
-
-uint64_t counter(Harness& tb, uint32_t lo_offset) {
-  uint32_t lo = tb.apb->read(lo_offset);
-  return (uint64_t(tb.apb->read(lo_offset + 4)) << 32) | lo;
-}
-
-std::string fixed(double value) {
-  char text[32];
-  snprintf(text, sizeof text, "%.3f", value);
-  return text;
 }
 
 // The NumPy checks of a test run in one Python process at its end, because on a loaded machine
@@ -456,15 +433,15 @@ void Runner::run(size_t index, const Shape& s) {
 
 // PERF_MAC must count exactly the products inside the map. The rate has no limit.
 void Runner::report(const std::string& what, uint64_t expected_macs) {
-  uint64_t cycles = counter(tb_, QN_REG_PERF_CYC_LO);
-  uint64_t busy = counter(tb_, QN_REG_PERF_BUSY_LO);
-  uint64_t macs = counter(tb_, QN_REG_PERF_MAC_LO);
+  uint64_t cycles = step::counter(tb_, QN_REG_PERF_CYC_LO);
+  uint64_t busy = step::counter(tb_, QN_REG_PERF_BUSY_LO);
+  uint64_t macs = step::counter(tb_, QN_REG_PERF_MAC_LO);
   char text[200];
   snprintf(text, sizeof text,
            "PERF_MAC %" PRIu64 ", PERF_CYC %" PRIu64 ", PERF_BUSY %" PRIu64
            ", rate %s (%s over PERF_BUSY)",
-           macs, cycles, busy, fixed(cycles ? macs / (kArraySlots * cycles) : 0.0).c_str(),
-           fixed(busy ? macs / (kArraySlots * busy) : 0.0).c_str());
+           macs, cycles, busy, step::fixed(cycles ? macs / (kArraySlots * cycles) : 0.0).c_str(),
+           step::fixed(busy ? macs / (kArraySlots * busy) : 0.0).c_str());
   tb_.note(what + ": " + text);
   tb_.check(macs == expected_macs, what + ": PERF_MAC " + std::to_string(macs) + ", expected " +
                                        std::to_string(expected_macs) +
