@@ -16,7 +16,12 @@ set_input_delay -min $clk_insertion_min -clock clk $data_inputs
 set_output_delay -max $port_budget -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 
-# rst_n asserts asynchronously and is released through the reset synchronizer
+# The rst_n of qn_top asserts asynchronously and is released through the reset synchronizers of
+# qn_rst_ctrl, so it is cut in those two designs alone. Every other unit takes its rst_n and
+# unit_rst_n from the synchronizer flops, so their release is timed for recovery and removal with
+# the budgets of a data input.
 set_input_delay -max $port_budget -clock clk [get_ports rst_n]
 set_input_delay -min $clk_insertion_min -clock clk [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+if {[lsearch -exact {qn_top qn_rst_ctrl} [current_design]] >= 0} {
+  set_false_path -from [get_ports rst_n]
+}

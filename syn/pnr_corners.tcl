@@ -1,7 +1,40 @@
-# Worst setup and hold slack of a finished layout at each corner, with the extracted parasitics
+# Sign-off of a finished layout: every net routed, and no negative setup or hold slack at either
+# corner with the extracted parasitics. Any miss, or a check that finds nothing to read, exits 1.
 source $::env(SCRIPTS_DIR)/load.tcl
+foreach file {6_final.odb 6_final.sdc 6_final.spef} {
+  if {![file exists $::env(RESULTS_DIR)/$file]} {
+    puts "pnr-corners: no $file"
+    exit 1
+  }
+}
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
+set failures 0
+
+# Signal nets with more than one pin and no wire
+set block [ord::get_db_block]
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[lsearch -exact {POWER GROUND} [$net getSigType]] >= 0} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+if {$nets == 0} {
+  puts "pnr-corners: no signal nets"
+  exit 1
+}
+puts "unrouted nets: $unrouted of $nets"
+if {$unrouted > 0} {
+  incr failures
+}
 
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
@@ -11,6 +44,16 @@ foreach corner {WC BC} {
       puts "pnr-corners: no $check path at $corner"
       exit 1
     }
-    puts [format "%s %s slack %.1f ps" $corner $check [get_property [lindex $paths 0] slack]]
+    set slack [get_property [lindex $paths 0] slack]
+    puts [format "%s %s slack %.1f ps" $corner $check $slack]
+    if {$slack < 0} {
+      incr failures
+    }
   }
 }
+
+if {$failures > 0} {
+  puts "pnr-corners: $failures checks failed"
+  exit 1
+}
+puts "pnr-corners: passed"
