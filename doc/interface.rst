@@ -56,7 +56,7 @@ product and 4 in layout runs.
    * - apb_pready
      - out
      - 1
-     - High whenever the block is out of reset (no wait states)
+     - High out of reset, with no wait states (see Reset)
    * - apb_pslverr
      - out
      - 1
@@ -121,7 +121,8 @@ every valid output is low. The AXI interconnect must be reset together with the 
 returns every register to its reset value and every unit to idle. It does not clear the
 scratchpad, whose contents are unknown afterwards. A hard reset during COMMIT can leave the masters
 partly updated, so firmware reloads them after any hard reset. The first APB access and the first
-doorbell may come in the first cycle after rst_n rises.
+doorbell may come in the first cycle after rst_n rises. apb_pready, axi_rready and axi_bready rise
+up to three cycles after rst_n, so an APB access in those cycles gets wait states.
 
 Soft reset is requested by writing 1 to CTRL.SOFT_RESET. It is meant for recovery without
 resetting the interconnect. The engine then
@@ -131,14 +132,16 @@ resetting the interconnect. The engine then
 3. lets every dispatched command finish, including a running COMMIT and its health record, and
    completes every outstanding AXI transaction,
 4. sets RING_TAIL to the ring index of the first dropped command (it keeps its value when nothing
-   was dropped),
+   was dropped), and fetching resumes only from the restored RING_TAIL,
 5. sets the pending-fault flag if a step was open, because that step is abandoned without a record,
 6. returns every unit to its reset state and raises the SOFT_RESET interrupt cause.
 
 STATUS.SOFT_RESET reads 1 from the write until the last step. During the unit reset of the last
-step RREADY and BREADY are low for a few cycles, when no AXI transaction is outstanding. The APB registers keep their values
+step RREADY and BREADY are low for a few cycles, when no AXI transaction is outstanding. Whether a
+fault during the drain raises STEP_SKIPPED is not specified. The APB registers keep their values
 (configuration, ring pointers, loss-scale state, step counter, health record, counters) except as
-listed. The loss-scale exponent, the clean-step counter and the pending-fault flag are kept. Firmware
+listed, and the scratchpad keeps its contents. The loss-scale exponent, the clean-step counter, the
+pending-fault flag and a held loss-scale write are kept, and STATUS.HALTED is cleared. Firmware
 checks RING_TAIL and RING_HEAD and sets CTRL.ENABLE again to resume.
 
 Registers
@@ -192,7 +195,8 @@ error. Fields not listed read as 0.
      - RING_HEAD
      - RW
      - 0
-     - [15:0] index of the next command firmware will write. A write is the doorbell.
+     - [15:0] index of the next command firmware will write. A write is the doorbell. Reads back as
+       written and is used modulo the ring size.
    * - 0x020
      - RING_TAIL
      - RW
@@ -358,8 +362,12 @@ Where an APB write and a hardware update meet on one register in the same cycle,
        soft reset sets the tail.
    * - ERR_INDEX, ERR_CAUSE
      - Two errors in one cycle record the one of the older command.
-   * - CTRL.ENABLE
-     - A soft reset clears ENABLE even against a write of 1 in the same cycle.
+   * - CTRL.ENABLE, CTRL.SOFT_RESET
+     - A soft reset clears ENABLE even against a write of 1 in the same cycle. A write of ENABLE or
+       SOFT_RESET while STATUS.SOFT_RESET is 1 is ignored.
+   * - RING_BASE, RING_LOG2, CLIP, REC_BASE, REC_LOG2, CTRL.HALT_CLEAR
+     - RING_BASE and RING_LOG2 are written only while CTRL.ENABLE is 0, CLIP, REC_BASE and REC_LOG2
+       only while STATUS.COMMITTING is 0, and CTRL.HALT_CLEAR only while STATUS.BUSY is 0.
 
 Interrupts
 ----------
@@ -398,15 +406,16 @@ The command ring
 The ring holds 2^RING_LOG2 commands of 16 bytes at RING_BASE. Command i of the ring lies at
 RING_BASE + 16 × (i mod 2^RING_LOG2). Firmware writes commands at RING_HEAD and then writes
 RING_HEAD. The engine fetches from RING_TAIL while CTRL.ENABLE is set and fetching is not halted,
-and the ring is empty when RING_TAIL equals RING_HEAD. Both pointers are kept modulo the ring size.
+and the ring is empty when RING_TAIL equals RING_HEAD. RING_TAIL is kept modulo the ring size.
 Clearing ENABLE stops fetching, and the beats of ring fetches still outstanding at that time are
 discarded. When ENABLE is set again the engine fetches from RING_TAIL, so firmware may move
 RING_TAIL or RING_BASE while ENABLE is 0.
 
 Fetches are bursts of whole 32-byte beats with ID 32, so one beat carries commands 2k and 2k+1 in its
 low and high halves. A burst never crosses a 256-byte boundary. The engine reads a command only
-into a command queue entry it has already reserved, so ring data is never held back. The tail
-advances past each command that arrives with an OKAY response.
+into a command queue entry it has already reserved, so the command queue never holds back ring data,
+though a ring beat can wait while the landing buffer is full. The tail advances past each command
+that arrives with an OKAY response.
 
 Commands run in ring order as far as any result can tell (see Ordering). A ring fetch that gets
 SLVERR or DECERR halts fetching. Every command that arrived before the error runs. The tail stays at
@@ -568,7 +577,7 @@ Convolution commands (CONV_FWD, CONV_BWD, CONV_WGRAD):
      - Output address (CONV_WGRAD: the FP32 kernel gradient)
    * - [55]
      - ACC
-     - CONV_WGRAD only: add into the existing gradient at C
+     - CONV_WGRAD only: add into the existing gradient at C. CONV_FWD and CONV_BWD ignore it.
    * - [61:56]
      - CIN
      - Input channels of the layer, minus one
@@ -736,7 +745,8 @@ Reductions use empty accumulators. An accumulator starts empty (or with a preloa
 first term replaces the empty state and every later term is added with one FP32 addition in the
 stated order. A term that falls on padding or an inactive lane is skipped, never added as +0. An
 accumulator that stays empty gives +0. Where partial sums are combined, an empty operand passes the
-other operand through unchanged, and two empty operands give an empty result.
+other operand through unchanged, and two empty operands give an empty result. A preloaded NaN that
+no term reaches is also written as the canonical NaN.
 
 Array operations
 ----------------
@@ -907,7 +917,8 @@ faulted at once.
 
 During a step every scratchpad word written by a DMA load or a compute command is screened in its
 format (BF16, FP32 or RAW, where RAW is never screened). A value whose exponent field is all ones is
-non-finite and counted. The words written by the gradient-producing commands (CONV_BWD, CONV_WGRAD,
+non-finite and counted. Every word write is screened and counted, so a word written twice counts
+twice. The words written by the gradient-producing commands (CONV_BWD, CONV_WGRAD,
 FC_BWD, OUTER, BIAS_GRAD, RELU_BWD, SIGMOID_BWD, MAXPOOL_BWD, AVGPOOL_BWD, MSE_GRAD) also set the
 overflow flag for a finite value v with |v|·2^−e ≥ 2^56, meaning an unbiased exponent of 56 + e or
 more. A fault in the step sets the fault flag. The step is skipped if any of these flags is set
@@ -926,8 +937,9 @@ COMMIT closes the step in all cases and runs in this order:
    Otherwise u = g × 2^−e and
    u × u are formed in FP32 and added into partial sum j mod 4, where j numbers the elements of the
    whole table from 0. The sum of squares is x = ((S0 + S1) + (S2 + S3)).
-4. The decision is taken once, here. If any flag is set the step is skipped. Faults that arrive
-   after this point do not change this step's outcome and set the pending-fault flag instead.
+4. The decision is taken once, here. If any flag is set the step is skipped. A step skipped here
+   still reports the norm of pass 1. Faults that arrive after this point do not change this step's
+   outcome and set the pending-fault flag instead.
 5. The norm and clip factor are computed (below) and pass 2 writes, for every element,
    W' = W + (k × g) and its BF16 copy, where k = −((η × clip) × 2^−e) is formed once per entry.
 6. A skipped step sets e to max(e − 1, LS_MIN) and clears the clean counter. A committed step
@@ -950,8 +962,9 @@ starts from a 128-entry seed table and runs three Newton iterations in FP32:
 The health record is 32 bytes at REC_BASE + 32 × (step mod 2^REC_LOG2): the step number, the norm
 (FP32, +0 when pass 1 did not finish), the non-finite count, H_FLAGS and the ERR_CAUSE of the step's
 first fault (0 if none), as five little-endian 32-bit words followed by 12 zero bytes. A failed
-record write sets the pending-fault flag and records cause REC_WRITE. The skip cause bits of H_FLAGS
-are [8] non-finite, [9] overflow, [10] fault, [11] pending, [12] table, [13] gradient read.
+record write sets the pending-fault flag and records cause REC_WRITE. The health registers still
+change and STEP_DONE is raised, and ERR_INDEX is the index of the COMMIT. The skip cause bits of
+H_FLAGS are [8] non-finite, [9] overflow, [10] fault, [11] pending, [12] table, [13] gradient read.
 
 Validation
 ----------
@@ -987,9 +1000,10 @@ scratchpad, memory, the masters or the registers apart from the error record.
      - A load into the master region while a step is open
    * - 0x07
      - FIELD
-     - FMT = 3, LOAD_CVT with FMT other than BF16, a load into the master region with FMT other than
-       FP32 or with LOAD_CVT, P > K − 1, an output map wider or taller than 64, FC_BWD with more
-       than 16 neurons, ACC without FP32 output, a pooling command with odd H or W
+     - FMT = 3 on a load, LOAD_CVT with FMT other than BF16, a load into the master region with FMT
+       other than FP32 or with LOAD_CVT, P > K − 1, an output map wider or taller than 64, FC_BWD
+       with more than 16 neurons, FC_FWD or FC_BWD with ACC without FP32 output, a pooling command
+       with odd H or W
    * - 0x08
      - STEP_NESTED
      - STEP_BEGIN while a step is open
@@ -999,11 +1013,13 @@ scratchpad, memory, the masters or the registers apart from the error record.
    * - 0x0A
      - COMMIT_TABLE
      - A commit table entry fails its check (see Steps, health and COMMIT). ERR_INDEX is the index of
-       the COMMIT, and the step is skipped.
+       the COMMIT, and the step is skipped. The failure sets skip cause [12] alone, and 0x0A is the
+       record's first-fault cause.
 
 Whether a step is open is judged in program order, so the rules apply to the command stream as
-written. Operand ranges are the hull of each operand from its first to its last word. A conflict
-between two rules reports the lowest code.
+written. Operand ranges are the hull of each operand from its first to its last word. A pooled
+operand has ceil(H/2) rows of ceil(W/2) elements, also for odd H or W. A map with no rows or columns
+has no range. A conflict between two rules reports the lowest code.
 
 Errors and faults
 -----------------
@@ -1016,7 +1032,8 @@ completions are imprecise and are described below. A malformed STEP_BEGIN inside
 in the same way, without clearing the step's flags. A fault outside a step sets the pending-fault
 flag, which faults every later step at its STEP_BEGIN until firmware clears it with CTRL.PEND_CLEAR.
 A step faulted by the pending-fault flag records no error and discards nothing. Its commands run and
-its COMMIT skips. Commands discarded after a fault are not checked and record nothing.
+its COMMIT skips. The flag sets skip cause [11] of such a step and not [10]. Commands discarded
+after a fault are not checked and record nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1086,5 +1103,6 @@ Utilization
 
 Utilization is PERF_MAC / (N² × PERF_CYC) over the measured interval. PERF_MAC counts, for every
 array slot, the products whose row and column operands are both active (mode A), or whose row lane
-and stationary operand are both active (mode B). Padding taps, inactive lanes and idle slots count
+and stationary operand are both active (mode B), so each term of the definitions in Array operations
+that is not skipped counts exactly once. Padding taps, inactive lanes and idle slots count
 as losses.

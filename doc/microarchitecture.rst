@@ -35,7 +35,8 @@ There is one clock. qn_top has a reset controller (qn_rst_ctrl) that produces ``
 asynchronous reset of every unit except qn_regs and the persistent state of qn_upd. ``unit_rst_n``
 is asserted while ``rst_n`` is low and for four cycles after a soft reset has drained, and it is
 released through qn_rst_sync. The persistent state of qn_upd (loss-scale exponent, clean counter,
-step counter, pending-fault flag) and all of qn_regs use ``rst_n`` alone.
+step counter, pending-fault flag) and all of qn_regs use ``core_rst_n``, which follows ``rst_n``
+alone through its own qn_rst_sync.
 
 Shared modules
 --------------
