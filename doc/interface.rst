@@ -897,12 +897,51 @@ Max pooling takes the first maximum in the window order (0,0), (0,1), (1,0), (1,
 RAW map of the pooled shape with one 16-bit lane per pooled element holding the window index 0 to 3.
 A window that contains a NaN gives the canonical NaN with the index of its first NaN.
 
-The sigmoid is the piecewise fifth-order polynomial of rtl/vec/qn_sigmoid_table.vh, which holds
-32 segments of width 0.5 on |x| < 16 (segment floor(2|x|)). On x = |x| it evaluates
+The sigmoid is a piecewise fifth-order polynomial over 32 segments of width 0.5 on \|x| < 16
+(segment floor(2\|x|)), with the coefficients in the table below. On x = \|x| it evaluates
 p = ((((c5·x + c4)·x + c3)·x + c2)·x + c1)·x + c0 with every operation rounded to FP32. For x < 0
-the result is 1 − p as one FP32 addition (−0 counts as non-negative). Inputs with |x| ≥ 16,
+the result is 1 − p as one FP32 addition (−0 counts as non-negative). Inputs with \|x| ≥ 16,
 infinities included, give exactly 1 and +0. SIGMOID_BWD computes d = 1 − s, q = s × d and
 C = A × q in that order.
+
+Each row gives the lower bound of \|x| in its segment and the coefficients, as FP32 bit patterns.
+
+=======  ===========  ==========  ==========  ==========  ==========  ==========  ==========
+Segment  Lower bound  c0          c1          c2          c3          c4          c5
+=======  ===========  ==========  ==========  ==========  ==========  ==========  ==========
+0        0x00000000   0x3F000000  0x3E7FFFE9  0x36FF05C5  0xBCAB2AD4  0x395D4733  0x3AEBCA7A
+1        0x3F000000   0x3F00055E  0x3E7F4AFF  0x3B1C17B6  0xBCCDA06A  0x3B860020  0x399BAD3F
+2        0x3F800000   0x3F004C2F  0x3E79D8B1  0x3C54E961  0xBD12CB65  0x3C1D4038  0xBA5E8EF0
+3        0x3FC00000   0x3F00344A  0x3E7A83BC  0x3C52FF14  0xBD148E54  0x3C226DD9  0xBA6FCF63
+4        0x40000000   0x3EF92FAE  0x3E8EF9D8  0xBCAD9234  0xBC9F50FC  0x3BBC54BD  0xBA033AC7
+5        0x40200000   0x3EE7EB9D  0x3EB17B09  0xBD99F96E  0x3B12503F  0x3AB581FD  0xB91BE081
+6        0x40400000   0x3ED3BA1A  0x3ED35C62  0xBDF511C7  0x3C8CF297  0xBA95525C  0x37B6D803
+7        0x40600000   0x3EC759A3  0x3EE54EE5  0xBE0F6045  0x3CBD666E  0xBB03099F  0x3896C3E9
+8        0x40800000   0x3EC91427  0x3EE355D1  0xBE0D970D  0x3CBA3363  0xBB0035C0  0x3892D5CE
+9        0x40900000   0x3ED91258  0x3ED1A840  0xBDFBE4E1  0x3C9E7F54  0xBACF5314  0x3860048A
+10       0x40A00000   0x3EF3BCBA  0x3EB7037A  0xBDD14655  0x3C78C800  0xBA98B43E  0x3819FFDF
+11       0x40B00000   0x3F0A380E  0x3E9944D1  0xBDA5F6D8  0x3C39B00F  0xBA55737E  0x37C8BA58
+12       0x40C00000   0x3F1B8B47  0x3E78B881  0xBD7EB815  0x3C061D1C  0xBA1085E0  0x377E0069
+13       0x40D00000   0x3F2C5D87  0x3E44E3B4  0xBD3ED071  0x3BBD68D1  0xB9BFCD1F  0x371DFC45
+14       0x40E00000   0x3F3BC4D1  0x3E18CFE3  0xBD0C590B  0x3B839C60  0xB97B2BD5  0x36C28FC6
+15       0x40F00000   0x3F494AAE  0x3DE9637B  0xBCCB80DB  0x3B34B60E  0xB922F410  0x366E2C33
+16       0x41000000   0x3F54CA18  0x3DAFCF49  0xBC91D222  0x3AF5D2D0  0xB8D20C28  0x36114169
+17       0x41080000   0x3F5E51F5  0x3D82E3C2  0xBC4EF02B  0x3AA5F263  0xB886B521  0x35B0CA79
+18       0x41100000   0x3F660EB2  0x3D40E632  0xBC119B7A  0x3A5EA805  0xB82C1D96  0x3556E422
+19       0x41180000   0x3F6C3AB4  0x3D0CD929  0xBBCB67EE  0x3A14942F  0xB7DB395F  0x35027F40
+20       0x41200000   0x3F711412  0x3CCBFFD8  0xBB8D264B  0x39C55FFA  0xB78B3F82  0x349E6B00
+21       0x41280000   0x3F74D67A  0x3C92A211  0xBB42BFF4  0x39828F43  0xB7307FE3  0x344041F9
+22       0x41300000   0x3F77B7D7  0x3C515C4D  0xBB05A318  0x392C15E8  0xB6DF45CF  0x33E94882
+23       0x41380000   0x3F79E6CA  0x3C14865F  0xBAB6830E  0x38E20F24  0xB68CF8DB  0x338D848E
+24       0x41400000   0x3F7B8A71  0x3BD18271  0xBA782448  0x38940596  0xB631BAAE  0x332BAF72
+25       0x41480000   0x3F7CC2BC  0x3B92F912  0xBA27FCC1  0x38414C78  0xB5DFBE76  0x32D046CF
+26       0x41500000   0x3F7DA943  0x3B4D2C3B  0xB9E292C6  0x37FBC350  0xB58CA593  0x327CA928
+27       0x41580000   0x3F7E522E  0x3B0E8996  0xB9983EC5  0x37A38D5D  0xB530995A  0x32193EFD
+28       0x41600000   0x3F7ECD13  0x3AC53159  0xB94BEE3D  0x37540798  0xB4DD80EA  0x31B9E960
+29       0x41680000   0x3F7F25ED  0x3A87D8BE  0xB908284C  0x3709269E  0xB48AC4BC  0x31618C5B
+30       0x41700000   0x3F7F65D7  0x3A3A615A  0xB8B53580  0x36B100E4  0xB42D9E6C  0x3108C075
+31       0x41780000   0x3F7F937B  0x39FEDA07  0xB8709200  0x366414D8  0xB3D9170B  0x30A5E359
+=======  ===========  ==========  ==========  ==========  ==========  ==========  ==========
 
 Steps, health and COMMIT
 ------------------------
@@ -920,7 +959,7 @@ format (BF16, FP32 or RAW, where RAW is never screened). A value whose exponent 
 non-finite and counted. Every word write is screened and counted, so a word written twice counts
 twice. The words written by the gradient-producing commands (CONV_BWD, CONV_WGRAD,
 FC_BWD, OUTER, BIAS_GRAD, RELU_BWD, SIGMOID_BWD, MAXPOOL_BWD, AVGPOOL_BWD, MSE_GRAD) also set the
-overflow flag for a finite value v with |v|·2^−e ≥ 2^56, meaning an unbiased exponent of 56 + e or
+overflow flag for a finite value v with \|v|·2^−e ≥ 2^56, meaning an unbiased exponent of 56 + e or
 more. A fault in the step sets the fault flag. The step is skipped if any of these flags is set
 when COMMIT decides, and STEP_SKIPPED is raised, with the step number in SKIP_STEP, within 16 cycles
 of the write or fault that first sets a flag.
@@ -933,7 +972,7 @@ COMMIT closes the step in all cases and runs in this order:
    zero, not a multiple of 16 or above 16384, or whose η is not finite, skips the step (cause TABLE)
    and COMMIT goes on at step 6.
 3. Pass 1 reads every gradient in table order, address order and lane order. A gradient that is
-   non-finite or has |g|·2^−e ≥ 2^56 skips the step (cause GRAD_READ) and COMMIT goes on at step 6.
+   non-finite or has \|g|·2^−e ≥ 2^56 skips the step (cause GRAD_READ) and COMMIT goes on at step 6.
    Otherwise u = g × 2^−e and
    u × u are formed in FP32 and added into partial sum j mod 4, where j numbers the elements of the
    whole table from 0. The sum of squares is x = ((S0 + S1) + (S2 + S3)).

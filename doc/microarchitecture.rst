@@ -961,7 +961,7 @@ does not matter to it.
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent
 field is all ones. A word marked grad also reports overflow when a finite value v has
-|v|·2^-e ≥ 2^56, where e is upd_wb_ls_exp, meaning its unbiased exponent is at least 56 + e. A
+\|v|·2^-e ≥ 2^56, where e is upd_wb_ls_exp, meaning its unbiased exponent is at least 56 + e. A
 completion is reported only after the bank has granted the command's last write.
 
 Command processor (qn_cmd)
