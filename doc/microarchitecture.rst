@@ -35,7 +35,8 @@ There is one clock. qn_top has a reset controller (qn_rst_ctrl) that produces ``
 asynchronous reset of every unit except qn_regs and the persistent state of qn_upd. ``unit_rst_n``
 is asserted while ``rst_n`` is low and for four cycles after a soft reset has drained, and it is
 released through qn_rst_sync. The persistent state of qn_upd (loss-scale exponent, clean counter,
-step counter, pending-fault flag) and all of qn_regs use ``rst_n`` alone.
+step counter, pending-fault flag) and all of qn_regs use ``core_rst_n``, which follows ``rst_n``
+alone through its own qn_rst_sync.
 
 Shared modules
 --------------
@@ -960,7 +961,7 @@ does not matter to it.
 Every word written from the array or the vector unit is screened in its own format. A BF16 word has
 16 values, an FP32 word 8, and a RAW word is not screened. A value is non-finite when its exponent
 field is all ones. A word marked grad also reports overflow when a finite value v has
-|v|·2^-e ≥ 2^56, where e is upd_wb_ls_exp, meaning its unbiased exponent is at least 56 + e. A
+\|v|·2^-e ≥ 2^56, where e is upd_wb_ls_exp, meaning its unbiased exponent is at least 56 + e. A
 completion is reported only after the bank has granted the command's last write.
 
 Command processor (qn_cmd)
