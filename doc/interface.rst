@@ -1052,7 +1052,7 @@ scratchpad, memory, the masters or the registers apart from the error record.
    * - 0x0A
      - COMMIT_TABLE
      - A commit table entry fails its check (see Steps, health and COMMIT). ERR_INDEX is the index of
-       the COMMIT, and the step is skipped. The failure sets skip cause [12] alone, and 0x0A is the
+       the COMMIT, and the step is skipped. The failure itself sets skip cause [12] alone, and 0x0A is the
        record's first-fault cause unless an abort came first.
 
 Whether a step is open is judged in program order, so the rules apply to the command stream as
