@@ -996,10 +996,15 @@ A DMA command is dispatched once to qn_dma, which completes a load on dma_cmd_rd
 dma_cmd_wr_done. The _err signals carry the AXI response of the command (0 OKAY, 2 SLVERR, 3 DECERR,
 the first error seen). qn_upd decides from its own state whether a fault belongs to the open step
 or sets the pending-fault flag. Because STEP_BEGIN and COMMIT are barriers, that state agrees with
-program order at every point where qn_cmd raises a fault. The scoreboard releases an entry on its completion. Faults are raised in program
+program order at every point where qn_cmd raises the fault of a command. The scoreboard releases an entry on its completion. Faults are raised in program
 order: a malformed command when it reaches dispatch, an error completion when it arrives, and a ring
 fetch error when dispatch reaches the first lost index. This puts every fault in the step that holds
 the faulting command.
+
+An abort is raised in the first cycle that no error completion takes and no STEP_BEGIN holds the
+scoreboard. It waits for a STEP_BEGIN because qn_upd opens the step only at the end of it. It does
+not wait for a COMMIT, so an abort that reaches qn_upd before the decision skips the step and a
+later one sets the pending-fault flag.
 
 DMA (qn_dma)
 ------------

@@ -13,8 +13,17 @@ module qn_cmd_dispatch_chk (
     input logic hold,
     input logic candidate_retire,
     input logic fault_valid,
+    input logic sb_barrier,
+    input logic abort_pending,
     input logic abort_now
 );
+
+  // kind of the last dispatched barrier
+  logic barrier_step;
+
+  always_ff @(posedge clk) begin
+    if (candidate_alloc) barrier_step <= candidate_step;
+  end
 
   // verilator lint_off SYNCASYNCNET
   // The checker samples rst_n synchronously while the dispatcher resets asynchronously.
@@ -40,6 +49,24 @@ module qn_cmd_dispatch_chk (
   a_one_record_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       fault_valid |-> !abort_now && !candidate_retire);
+
+  // barriers and faults
+  a_barrier_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_barrier |-> in_step == barrier_step);
+
+  a_barrier_holds_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_barrier |-> !candidate_retire);
+
+  a_completion_not_behind_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_valid |-> !sb_barrier);
+
+  a_abort_waits_step_begin :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_barrier && in_step |-> !abort_now);
+
+  a_abort_passes_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_pending && sb_barrier && !in_step |-> abort_now)
+  else $error("qn_cmd_dispatch: abort held behind a COMMIT");
   // verilator lint_on SYNCASYNCNET
 
 endmodule

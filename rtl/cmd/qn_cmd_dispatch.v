@@ -113,6 +113,7 @@ module qn_cmd_dispatch (
 
   reg                   abort_pending;
   reg                   discard;
+  wire                  step_opening;
   wire                  abort_now;
   wire                  hold;
   wire                  static_first;
@@ -130,7 +131,13 @@ module qn_cmd_dispatch (
   wire                  load_vseq;
   wire                  load_upd;
 
-  assign abort_now = abort_pending && !sb_barrier && !fault_valid;
+  // A barrier in the scoreboard is the STEP_BEGIN when in_step is set and the COMMIT otherwise.
+  // The abort waits out a STEP_BEGIN, because qn_upd opens the step only at its end. It passes a
+  // COMMIT, so qn_upd skips the step when the abort comes before the decision.
+  assign step_opening = sb_barrier && in_step;
+  assign abort_now = abort_pending && !step_opening && !fault_valid;
+  // Candidates wait out both barriers. A fault behind a COMMIT comes after it in ring order and
+  // must not change its decision.
   assign hold = stop || sb_barrier || fault_valid || abort_now;
 
   // lowest cause wins, step rules after the static ones below MASTER_WRITE
