@@ -493,6 +493,134 @@ void ring_tail(Bench& b) {
   b.expect(b.read(QN_REG_CTRL), 0, "CTRL.ENABLE after a write that met a soft reset");
 }
 
+// STATUS.BUSY follows RING_HEAD, RING_LOG2, ENABLE and HALTED from the edge that ends their write,
+// and PERF_CYC and IDLE follow STATUS.BUSY. The command processor reports no work of its own here,
+// so every BUSY seen comes from the ring pointers.
+void status_busy(Bench& b) {
+  Vqn_regs* t = b.top();
+  const uint32_t tail = 9;
+  const uint32_t both = QN_STAT_BUSY | QN_STAT_HALTED;
+  auto status = [&] { return b.read(QN_REG_STATUS) & both; };
+  auto idle_raised = [&] {
+    bool raised = (b.read(QN_REG_IRQ_STATUS) & QN_IRQ_IDLE) != 0;
+    b.write(QN_REG_IRQ_STATUS, kIrqAll);
+    return raised;
+  };
+
+  // A STATUS read with its setup cycle `delay` cycles after the access cycle of the last write.
+  // after_edge runs once the first edge after the write has passed.
+  auto status_at = [&](int delay, const std::function<void()>& after_edge) {
+    if (delay == 1) return b.read(QN_REG_STATUS, nullptr, after_edge) & both;
+    b.tick();
+    if (after_edge) after_edge();
+    for (int i = 2; i < delay; i++) b.tick();
+    return status();
+  };
+
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MIN);
+  b.write(QN_REG_RING_HEAD, tail);
+  t->cmd_regs_tail = tail;
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+  b.expect(status(), 0, "STATUS with the ring empty");
+
+  // doorbell, then back to empty
+  for (int delay = 1; delay <= 4; delay++) {
+    std::string when = " read " + std::to_string(delay) + " cycle(s) after ";
+    b.write(QN_REG_RING_HEAD, tail + 1);
+    b.expect(status_at(delay, nullptr), QN_STAT_BUSY, "STATUS" + when + "the doorbell");
+    b.write(QN_REG_RING_HEAD, tail);
+    b.expect(status(), 0, "STATUS right after a RING_HEAD write that empties the ring");
+    b.check(idle_raised(), "no IDLE after the ring emptied");
+  }
+
+  // ENABLE with a command in the ring
+  b.write(QN_REG_CTRL, 0);
+  b.write(QN_REG_RING_HEAD, tail + 1);
+  b.expect(status(), 0, "STATUS with ENABLE clear");
+  for (int delay = 1; delay <= 4; delay++) {
+    std::string when = " read " + std::to_string(delay) + " cycle(s) after ";
+    b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+    b.expect(status_at(delay, nullptr), QN_STAT_BUSY, "STATUS" + when + "setting ENABLE");
+    b.write(QN_REG_CTRL, 0);
+    b.expect(status(), 0, "STATUS right after clearing ENABLE");
+    b.check(idle_raised(), "no IDLE after ENABLE was cleared");
+  }
+
+  // HALT_CLEAR, which the fetch unit takes at the edge after the CTRL pulse
+  for (int delay = 1; delay <= 4; delay++) {
+    std::string when = " read " + std::to_string(delay) + " cycle(s) after ";
+    t->cmd_regs_halted = 1;
+    b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+    b.expect(status(), QN_STAT_HALTED, "STATUS while halted");
+    b.write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_HALT_CLEAR);
+    b.check(t->regs_cmd_halt_clear, "no HALT_CLEAR pulse");
+    b.expect(status_at(delay, [t] { t->cmd_regs_halted = 0; }), QN_STAT_BUSY,
+             "STATUS" + when + "HALT_CLEAR");
+    b.write(QN_REG_CTRL, 0);
+  }
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+
+  // ring size changes compare the pointers modulo the new size
+  t->cmd_regs_tail = 0x14;
+  b.write(QN_REG_RING_HEAD, 0x04);
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.expect(status(), 0, "STATUS with head 0x04 and tail 0x14 in a ring of 16");
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MIN + 1);
+  b.expect(status(), QN_STAT_BUSY, "STATUS right after growing the ring to 32");
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MIN);
+  b.expect(status(), 0, "STATUS right after shrinking the ring to 16");
+  b.check(idle_raised(), "no IDLE after the ring shrank to empty");
+
+  // a RING_TAIL write with ENABLE clear, played through the command processor's tail
+  b.write(QN_REG_CTRL, 0);
+  b.write(QN_REG_RING_TAIL, 0x06);
+  b.check(t->regs_cmd_tail_wr, "RING_TAIL write not passed on");
+  b.expect(status(), 0, "STATUS right after a RING_TAIL write with ENABLE clear");
+  t->cmd_regs_tail = 0x06;
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.expect(status(), QN_STAT_BUSY, "STATUS right after ENABLE with tail 0x06 and head 0x04");
+  b.write(QN_REG_CTRL, 0);
+  b.write(QN_REG_RING_TAIL, 0x04);
+  b.tick();
+  t->cmd_regs_tail = 0x04;
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.expect(status(), 0, "STATUS right after ENABLE with tail and head 0x04");
+
+  // PERF_CYC counts the cycles STATUS.BUSY reads 1, from the cycle after the doorbell
+  b.write(QN_REG_PERF_CTRL, QN_PERF_CLEAR);
+  b.write(QN_REG_RING_HEAD, 0x05);
+  uint64_t doorbell = b.cycle();
+  uint64_t setup = 0;
+  for (int i = 0; i < 3; i++) b.tick();
+  uint32_t cycles = b.read(QN_REG_PERF_CYC_LO, [&] { setup = b.cycle(); });
+  b.expect(cycles, uint32_t(setup - doorbell), "PERF_CYC_LO after a doorbell");
+  b.write(QN_REG_RING_HEAD, 0x04);
+  uint64_t empty = b.cycle();
+  b.tick();
+  cycles = b.read(QN_REG_PERF_CYC_LO);
+  b.expect(cycles, uint32_t(empty - doorbell), "PERF_CYC_LO once the ring is empty again");
+  b.check(idle_raised(), "no IDLE after the doorbell was taken back");
+
+  // a soft reset clears ENABLE, and BUSY falls with it
+  b.write(QN_REG_RING_HEAD, 0x05);
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_SOFT_RESET);
+  t->cmd_regs_soft_reset_busy = 1;
+  t->cmd_regs_enable_clear = 1;
+  b.tick();
+  b.expect(status(), 0, "STATUS once the soft reset has cleared ENABLE");
+  t->cmd_regs_soft_reset_busy = 0;
+  b.check(idle_raised(), "no IDLE after the soft reset cleared ENABLE");
+
+  // nothing stays busy once the ring is empty and the command processor is idle
+  b.write(QN_REG_RING_HEAD, 0x04);
+  for (int i = 0; i < 8; i++) b.tick();
+  b.expect(status(), 0, "STATUS with the ring empty at the end");
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MAX);
+  t->cmd_regs_tail = 0;
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+}
+
 void errors(Bench& b) {
   Vqn_regs* t = b.top();
   t->cmd_regs_err_valid = 1;
@@ -522,6 +650,7 @@ int main(int argc, char** argv) {
   counter_pair(bench);
   loss_scale(bench);
   ring_tail(bench);
+  status_busy(bench);
   errors(bench);
   if (bench.errors()) {
     std::printf("FAIL tb_regs: %d errors\n", bench.errors());
