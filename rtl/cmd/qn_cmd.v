@@ -445,12 +445,13 @@ module qn_cmd (
   assign cmd_regs_soft_reset_done = reset_state[RESET_DONE];
   assign cmd_upd_set_pending = set_pending_q;
 
-  // busy as STATUS.BUSY
+  // Busy for STATUS.BUSY, ring fetches still out included. It follows a doorbell two cycles late,
+  // so qn_regs adds a ring term of its own.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cmd_regs_busy <= 1'b0;
     else
       cmd_regs_busy <= (regs_cmd_enable && !cmd_regs_halted && ring_pending) || front_valid ||
-          !sb_empty;
+          !sb_empty || !fetch_idle;
   end
 
 endmodule

@@ -153,7 +153,7 @@ module qn_cmd_fetch (
 
   assign ring_mask = ~({INDEX_W{1'b1}} << ring_log2);
   assign idle = (burst_count == {(BURST_PTR_W + 1) {1'b0}});
-  assign ring_pending = (head_masked != tail);
+  assign ring_pending = (head_masked != (tail & plan_mask));
 
   // next burst
   assign next_start = idle ? tail : fetch_ptr;

@@ -136,6 +136,13 @@ module qn_regs #(
   wire [15:0] tail_value = restoring ? kept_tail :
                            regs_cmd_tail_wr ? (regs_cmd_tail_wdata & tail_mask) : cmd_regs_tail;
 
+  // The command processor flags a doorbell two cycles late and a CTRL write one cycle late, so
+  // we take the ring term from the registers as written and its busy flag for the rest.
+  wire        halted = cmd_regs_halted && !regs_cmd_halt_clear;
+  wire        ring_pending = regs_cmd_enable && !halted &&
+                             (|((regs_cmd_head ^ cmd_regs_tail) & tail_mask));
+  wire        busy = ring_pending || cmd_regs_busy;
+
   always @(*) begin
     mapped     = 1'b1;
     read_value = 32'd0;
@@ -143,9 +150,9 @@ module qn_regs #(
       QN_REG_ID:           read_value = QN_ID_VALUE;
       QN_REG_CTRL:         read_value = {31'd0, regs_cmd_enable};
       QN_REG_STATUS: begin
-        read_value[QN_STAT_BUSY]         = cmd_regs_busy;
+        read_value[QN_STAT_BUSY]         = busy;
         read_value[QN_STAT_IN_STEP]      = upd_regs_in_step;
-        read_value[QN_STAT_HALTED]       = cmd_regs_halted;
+        read_value[QN_STAT_HALTED]       = halted;
         read_value[QN_STAT_SOFT_RESET]   = soft_resetting;
         read_value[QN_STAT_PENDING]      = upd_regs_pending;
         read_value[QN_STAT_STEP_FAULTED] = upd_regs_step_faulted;
@@ -192,7 +199,7 @@ module qn_regs #(
   assign irq_events[QN_IRQ_STEP_SKIPPED] = upd_regs_step_skipped;
   assign irq_events[QN_IRQ_ERROR]        = cmd_regs_err_valid || upd_regs_err_valid;
   assign irq_events[QN_IRQ_FETCH_HALT]   = cmd_regs_fetch_halt;
-  assign irq_events[QN_IRQ_IDLE]         = busy_seen && !cmd_regs_busy;
+  assign irq_events[QN_IRQ_IDLE]         = busy_seen && !busy;
   assign irq_events[QN_IRQ_SOFT_RESET]   = (restore_state == RESTORE_WRITE);
 
   wire [4:0] ring_log2_write = apb_pwdata[4:0];
@@ -253,7 +260,7 @@ module qn_regs #(
       regs_cmd_halt_clear <= 1'b0;
       regs_cmd_soft_reset <= 1'b0;
       regs_upd_pend_clear <= 1'b0;
-      busy_seen           <= cmd_regs_busy;
+      busy_seen           <= busy;
       exp_written         <= exp_write;
 
       // register writes
@@ -370,7 +377,7 @@ module qn_regs #(
         perf_busy   <= 64'd0;
         perf_macs   <= 64'd0;
       end else begin
-        perf_cycles <= perf_cycles + {63'd0, cmd_regs_busy};
+        if (busy) perf_cycles <= perf_cycles + 64'd1;
         perf_busy   <= perf_busy + {63'd0, dist_regs_busy};
         perf_macs   <= perf_macs + {{(64 - MAC_W) {1'b0}}, dist_regs_macs};
       end
