@@ -378,7 +378,7 @@ module qn_regs #(
         perf_macs   <= 64'd0;
       end else begin
         if (busy) perf_cycles <= perf_cycles + 64'd1;
-        perf_busy   <= perf_busy + {63'd0, dist_regs_busy};
+        if (dist_regs_busy) perf_busy <= perf_busy + 64'd1;
         perf_macs   <= perf_macs + {{(64 - MAC_W) {1'b0}}, dist_regs_macs};
       end
 
