@@ -493,6 +493,21 @@ void ring_tail(Bench& b) {
   b.expect(b.read(QN_REG_CTRL), 0, "CTRL.ENABLE after a write that met a soft reset");
 }
 
+void errors(Bench& b) {
+  Vqn_regs* t = b.top();
+  t->cmd_regs_err_valid = 1;
+  t->cmd_regs_err_index = 21;
+  t->cmd_regs_err_cause = QN_CAUSE_OPCODE;
+  t->upd_regs_err_valid = 1;
+  t->upd_regs_err_index = 20;
+  t->upd_regs_err_cause = QN_CAUSE_REC_WRITE;
+  t->eval();
+  b.tick();
+  b.expect(b.read(QN_REG_ERR_INDEX), 20, "ERR_INDEX after two errors in one cycle");
+  b.expect(b.read(QN_REG_ERR_CAUSE), QN_CAUSE_REC_WRITE, "ERR_CAUSE after two errors in one cycle");
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+}
+
 // STATUS.BUSY follows RING_HEAD, RING_LOG2, ENABLE and HALTED from the edge that ends their write,
 // and PERF_CYC and IDLE follow STATUS.BUSY. The command processor reports no work of its own here,
 // so every BUSY seen comes from the ring pointers.
@@ -621,21 +636,6 @@ void status_busy(Bench& b) {
   b.write(QN_REG_IRQ_STATUS, kIrqAll);
 }
 
-void errors(Bench& b) {
-  Vqn_regs* t = b.top();
-  t->cmd_regs_err_valid = 1;
-  t->cmd_regs_err_index = 21;
-  t->cmd_regs_err_cause = QN_CAUSE_OPCODE;
-  t->upd_regs_err_valid = 1;
-  t->upd_regs_err_index = 20;
-  t->upd_regs_err_cause = QN_CAUSE_REC_WRITE;
-  t->eval();
-  b.tick();
-  b.expect(b.read(QN_REG_ERR_INDEX), 20, "ERR_INDEX after two errors in one cycle");
-  b.expect(b.read(QN_REG_ERR_CAUSE), QN_CAUSE_REC_WRITE, "ERR_CAUSE after two errors in one cycle");
-  b.write(QN_REG_IRQ_STATUS, kIrqAll);
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -650,8 +650,8 @@ int main(int argc, char** argv) {
   counter_pair(bench);
   loss_scale(bench);
   ring_tail(bench);
-  status_busy(bench);
   errors(bench);
+  status_busy(bench);
   if (bench.errors()) {
     std::printf("FAIL tb_regs: %d errors\n", bench.errors());
     return 1;
