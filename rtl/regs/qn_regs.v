@@ -260,9 +260,12 @@ module qn_regs #(
       if (write_ok) begin
         case (offset)
           QN_REG_CTRL: begin
-            regs_cmd_enable     <= apb_pwdata[QN_CTRL_ENABLE];
+            // a soft reset owns ENABLE and SOFT_RESET until its tail is written back
+            if (!soft_resetting) begin
+              regs_cmd_enable     <= apb_pwdata[QN_CTRL_ENABLE];
+              regs_cmd_soft_reset <= apb_pwdata[QN_CTRL_SOFT_RESET];
+            end
             regs_cmd_abort      <= apb_pwdata[QN_CTRL_ABORT];
-            regs_cmd_soft_reset <= apb_pwdata[QN_CTRL_SOFT_RESET];
             regs_cmd_halt_clear <= apb_pwdata[QN_CTRL_HALT_CLEAR];
             regs_upd_pend_clear <= apb_pwdata[QN_CTRL_PEND_CLEAR];
           end
@@ -322,7 +325,7 @@ module qn_regs #(
         end
       endcase
 
-      // soft reset clears ENABLE even against a write in the same cycle
+      // the soft reset clears ENABLE in its flush cycle
       if (cmd_regs_enable_clear) begin
         regs_cmd_enable <= 1'b0;
       end

@@ -493,6 +493,48 @@ void ring_tail(Bench& b) {
   b.expect(b.read(QN_REG_CTRL), 0, "CTRL.ENABLE after a write that met a soft reset");
 }
 
+// A write of ENABLE or SOFT_RESET is ignored from the SOFT_RESET request until the kept tail has
+// been written back after the unit reset. The command processor is modelled by its flush, drain,
+// tail load and the unit reset that follows.
+void soft_reset_ctrl(Bench& b) {
+  Vqn_regs* t = b.top();
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  b.check(t->regs_cmd_soft_reset, "SOFT_RESET request");
+
+  // flush, then drain
+  t->cmd_regs_soft_reset_busy = 1;
+  t->cmd_regs_enable_clear = 1;
+  b.tick();
+  b.check(!t->regs_cmd_enable, "CTRL.ENABLE after the flush");
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.check(!t->regs_cmd_enable, "CTRL.ENABLE written during the drain");
+  b.write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  b.check(!t->regs_cmd_soft_reset, "second SOFT_RESET passed on during the drain");
+
+  // tail load, done, unit reset
+  t->cmd_regs_tail_load = 1;
+  t->cmd_regs_tail_value = 9;
+  b.tick();
+  b.tick();
+  t->cmd_regs_soft_reset_busy = 0;
+  t->unit_rst_n = 0;
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.check(!t->regs_cmd_enable, "CTRL.ENABLE written during the unit reset");
+  b.expect(b.read(QN_REG_STATUS) & QN_STAT_SOFT_RESET, QN_STAT_SOFT_RESET,
+           "STATUS.SOFT_RESET during the unit reset");
+
+  // release, with a write whose access phase meets the tail write-back
+  t->unit_rst_n = 1;
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_SOFT_RESET);
+  b.check(!t->regs_cmd_enable && !t->regs_cmd_soft_reset,
+          "CTRL written in the cycle of the tail write-back");
+  b.check(t->regs_cmd_tail_wr && t->regs_cmd_tail_wdata == 9, "kept tail written back");
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.check(t->regs_cmd_enable, "CTRL.ENABLE after the soft reset");
+  b.write(QN_REG_CTRL, 0);
+}
+
 void errors(Bench& b) {
   Vqn_regs* t = b.top();
   t->cmd_regs_err_valid = 1;
@@ -522,6 +564,7 @@ int main(int argc, char** argv) {
   counter_pair(bench);
   loss_scale(bench);
   ring_tail(bench);
+  soft_reset_ctrl(bench);
   errors(bench);
   if (bench.errors()) {
     std::printf("FAIL tb_regs: %d errors\n", bench.errors());
