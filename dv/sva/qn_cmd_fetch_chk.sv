@@ -2,6 +2,11 @@
 module qn_cmd_fetch_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        enable,
+    input logic        stop,
+    input logic        fetch_on,
+    input logic [39:8] ring_base,
+    input logic [ 4:0] ring_log2,
     input logic [ 5:0] queue_count,
     input logic [ 5:0] reserved,
     input logic [ 5:0] room,
@@ -67,11 +72,21 @@ module qn_cmd_fetch_chk (
 
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && !fetch_ready |=>
-      fetch_valid && $stable(
+      !fetch_on || (fetch_valid && $stable(
       fetch_addr
   ) && $stable(
       fetch_beats
-  ));
+  )));
+
+  a_request_on :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> enable && !stop)
+  else $error("qn_cmd_fetch: ring fetch offered with fetching off");
+
+  // firmware moves RING_BASE and RING_LOG2 only while ENABLE is 0
+  a_request_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && fetch_ready |->
+      (fetch_addr - {ring_base, 8'd0}) < (40'd16 << ring_log2))
+  else $error("qn_cmd_fetch: ring fetch outside the ring at the current base");
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -4,7 +4,8 @@
 // back. Bursts cover whole beats inside one 256-byte block, and halves before the fetch start or
 // past the requested count are thrown away. Once a beat is lost (error response, fetching
 // disabled or soft reset) every later beat is dropped until nothing is outstanding, and the next
-// burst starts again at the tail.
+// burst starts again at the tail. When fetching stops, a planned burst and a request the DMA has
+// not taken are withdrawn, so no ring read leaves with a stale base or start.
 module qn_cmd_fetch (
     clk,
     rst_n,
@@ -86,7 +87,7 @@ module qn_cmd_fetch (
   output reg halt_pulse;
   output wire idle;
   output wire ring_pending;
-  output reg fetch_valid;
+  output wire fetch_valid;
   input wire fetch_ready;
   output reg [QN_AXI_AW-1:0] fetch_addr;
   output reg [BEATS_W-1:0] fetch_beats;
@@ -106,6 +107,9 @@ module qn_cmd_fetch (
   reg  [       INDEX_W-1:0] fetch_ptr;
   reg  [       COUNT_W-1:0] reserved;
   reg                       dropping;
+  reg                       restore_wait;
+  reg                       tail_moved;
+  wire                      fetch_on;
 
   reg                       plan_valid;
   reg                       plan_gap;
@@ -114,6 +118,11 @@ module qn_cmd_fetch (
   reg  [        SIZE_W-1:0] boundary_q;
   reg  [       INDEX_W-1:0] plan_start;
   reg  [        SIZE_W-1:0] plan_size;
+  reg                       request_valid;
+  reg  [        SIZE_W-1:0] request_size;
+  wire                      withdraw_plan;
+  wire                      withdraw_request;
+  wire [     BURST_PTR_W:0] withdraw_count;
 
   reg  [       INDEX_W-1:0] burst_start       [0:BURST_SLOTS-1];
   reg  [        SIZE_W-1:0] burst_size        [0:BURST_SLOTS-1];
@@ -152,6 +161,7 @@ module qn_cmd_fetch (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ring_mask = ~({INDEX_W{1'b1}} << ring_log2);
+  assign fetch_on = enable && !stop && !restore_wait;
   assign idle = (burst_count == {(BURST_PTR_W + 1) {1'b0}});
   assign ring_pending = (head_masked != tail);
 
@@ -170,10 +180,20 @@ module qn_cmd_fetch (
   // Start, commands available and distance to the block end are registered from the cycle
   // before, so a plan waits one more cycle after the last one has updated the fetch pointer.
   // Room can only have grown since, because arrivals move reserved entries into the queue.
-  assign plan_fire = enable && !stop && !halted && !dropping && !plan_valid && !plan_gap &&
-      (burst_count != BURSTS_FULL) && (available_q != {SIZE_W{1'b0}}) &&
+  assign plan_fire = fetch_on && !halted && !dropping && !tail_moved && !plan_valid &&
+      !plan_gap && (burst_count != BURSTS_FULL) && (available_q != {SIZE_W{1'b0}}) &&
       (room != {COUNT_W{1'b0}});
-  assign request_load = plan_valid && !fetch_valid;
+  assign request_load = fetch_on && plan_valid && !request_valid;
+
+  // withdrawn bursts are the newest records, so they come off the write side
+  assign withdraw_plan = !fetch_on && plan_valid;
+  assign withdraw_request = !fetch_on && request_valid;
+  assign withdraw_count = {{BURST_PTR_W{1'b0}}, withdraw_plan} +
+      {{BURST_PTR_W{1'b0}}, withdraw_request};
+
+  // A request is offered only while fetching is on, so the DMA never takes one that is about to
+  // be withdrawn.
+  assign fetch_valid = request_valid && fetch_on;
   assign beat_span = {1'b0, plan_size} + {{SIZE_W{1'b0}}, plan_start[0]} + {{SIZE_W{1'b0}}, 1'b1};
   assign ring_offset = {
     {(QN_AXI_AW - INDEX_W + BEAT_INDEX_LSB - BEAT_BYTES_LOG2) {1'b0}},
@@ -189,7 +209,7 @@ module qn_cmd_fetch (
   assign take_high = beat_odd_start ? (beat_remaining != {SIZE_W{1'b0}}) :
       (beat_remaining >= SIZE_TWO);
   assign take_count = {1'b0, take_low} + {1'b0, take_high};
-  assign beat_accept = enable && !stop && !dropping && !halted;
+  assign beat_accept = fetch_on && !dropping && !halted;
   assign beat_ok = !beat_resp[RESP_ERROR];
   assign high_index = (beat_index + {{(INDEX_W - 1) {1'b0}}, take_low}) & ring_mask;
 
@@ -214,28 +234,30 @@ module qn_cmd_fetch (
       burst_count     <= {(BURST_PTR_W + 1) {1'b0}};
     end else begin
       if (plan_fire) burst_write_ptr <= burst_write_ptr + BURST_PTR_ONE;
+      else burst_write_ptr <= burst_write_ptr - withdraw_count[BURST_PTR_W-1:0];
       if (beat_valid && beat_last) burst_read_ptr <= burst_read_ptr + BURST_PTR_ONE;
       burst_count <= burst_count + {{BURST_PTR_W{1'b0}}, plan_fire} -
-          {{BURST_PTR_W{1'b0}}, beat_valid && beat_last};
+          {{BURST_PTR_W{1'b0}}, beat_valid && beat_last} - withdraw_count;
     end
   end
 
   // plan, then request
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plan_mask   <= {INDEX_W{1'b0}};
-      head_masked <= {INDEX_W{1'b0}};
-      plan_gap    <= 1'b0;
-      start_q     <= {INDEX_W{1'b0}};
-      available_q <= {SIZE_W{1'b0}};
-      boundary_q  <= {SIZE_W{1'b0}};
-      plan_valid  <= 1'b0;
-      plan_start  <= {INDEX_W{1'b0}};
-      plan_size   <= {SIZE_W{1'b0}};
-      fetch_ptr   <= {INDEX_W{1'b0}};
-      fetch_valid <= 1'b0;
-      fetch_addr  <= {QN_AXI_AW{1'b0}};
-      fetch_beats <= {BEATS_W{1'b0}};
+      plan_mask     <= {INDEX_W{1'b0}};
+      head_masked   <= {INDEX_W{1'b0}};
+      plan_gap      <= 1'b0;
+      start_q       <= {INDEX_W{1'b0}};
+      available_q   <= {SIZE_W{1'b0}};
+      boundary_q    <= {SIZE_W{1'b0}};
+      plan_valid    <= 1'b0;
+      plan_start    <= {INDEX_W{1'b0}};
+      plan_size     <= {SIZE_W{1'b0}};
+      fetch_ptr     <= {INDEX_W{1'b0}};
+      request_valid <= 1'b0;
+      request_size  <= {SIZE_W{1'b0}};
+      fetch_addr    <= {QN_AXI_AW{1'b0}};
+      fetch_beats   <= {BEATS_W{1'b0}};
     end else begin
       plan_mask   <= ring_mask;
       head_masked <= head & ring_mask;
@@ -248,7 +270,7 @@ module qn_cmd_fetch (
         plan_valid <= 1'b1;
         plan_start <= start_q;
         plan_size  <= next_size;
-      end else if (request_load) begin
+      end else if (request_load || withdraw_plan) begin
         plan_valid <= 1'b0;
       end
 
@@ -257,11 +279,12 @@ module qn_cmd_fetch (
         fetch_ptr <= (plan_start + {{(INDEX_W - SIZE_W) {1'b0}}, plan_size}) & ring_mask;
 
       if (request_load) begin
-        fetch_valid <= 1'b1;
-        fetch_addr  <= {ring_base, {RING_BASE_LSB{1'b0}}} + ring_offset;
-        fetch_beats <= beat_span[SIZE_W-1:1];
-      end else if (fetch_valid && fetch_ready) begin
-        fetch_valid <= 1'b0;
+        request_valid <= 1'b1;
+        request_size  <= plan_size;
+        fetch_addr    <= {ring_base, {RING_BASE_LSB{1'b0}}} + ring_offset;
+        fetch_beats   <= beat_span[SIZE_W-1:1];
+      end else if ((fetch_valid && fetch_ready) || withdraw_request) begin
+        request_valid <= 1'b0;
       end
     end
   end
@@ -274,6 +297,8 @@ module qn_cmd_fetch (
       arrival_remaining <= {SIZE_W{1'b0}};
       reserved          <= {COUNT_W{1'b0}};
       dropping          <= 1'b0;
+      restore_wait      <= 1'b1;
+      tail_moved        <= 1'b0;
       halted            <= 1'b0;
       halt_pulse        <= 1'b0;
       tail              <= {INDEX_W{1'b0}};
@@ -290,12 +315,20 @@ module qn_cmd_fetch (
       // the burst is reserved as its request is loaded, before it can be issued
       reserved <= reserved +
           (request_load ? {{(COUNT_W - SIZE_W) {1'b0}}, plan_size} : {COUNT_W{1'b0}}) -
+          (withdraw_request ? {{(COUNT_W - SIZE_W) {1'b0}}, request_size} : {COUNT_W{1'b0}}) -
           (beat_valid ? {{(COUNT_W - QN_CMDQ_PUSH_W) {1'b0}}, take_count} : {COUNT_W{1'b0}});
 
       // Bursts still on their way when fetching is disabled are dropped even if their beats
       // arrive after it is enabled again, because firmware may have moved the tail or the ring.
-      if ((beat_valid && (!beat_accept || !beat_ok)) || (!enable && !idle)) dropping <= 1'b1;
+      if ((beat_valid && (!beat_accept || !beat_ok)) || (!fetch_on && !idle)) dropping <= 1'b1;
       else if (idle) dropping <= 1'b0;
+
+      // ENABLE is 1 out of a unit reset only if it was set across a soft reset, and then qn_regs
+      // writes the kept tail back right after the release. The plan waits for that write.
+      if (tail_write || !enable) restore_wait <= 1'b0;
+
+      // the plan registers still hold the start from before a tail write
+      tail_moved <= tail_write || tail_load;
 
       if (beat_valid && beat_accept && !beat_ok) halted <= 1'b1;
       else if (halt_clear) halted <= 1'b0;

@@ -1179,6 +1179,8 @@ int Bench::run() {
   d->regs_cmd_enable = 0;
   clear_inputs();
   reset_dut();
+  // ENABLE resets with qn_regs, so it is 0 in the first cycle out of a hard reset
+  tick();
   enable_ = true;
 
   const uint64_t limit = 400000 + (uint64_t)sc_.commands * 400;
@@ -1282,6 +1284,7 @@ int run_tail_rewrite(VerilatedContext* ctx, bool move_base) {
   for (int i = 0; i < 4; i++) tick();
   d->rst_n = 1;
   d->eval();
+  tick();
 
   // fetch from the old position, then disable, move the tail or the base and enable again
   uint64_t first_request = 0;
@@ -1362,6 +1365,208 @@ int run_tail_rewrite(VerilatedContext* ctx, bool move_base) {
   return errors;
 }
 
+// Directed cases around a restart of fetching. The DMA model takes one ring burst at a time and
+// returns its beats 100 cycles later, so the burst planned after the first one waits at the
+// fetch port. The ring holds RELUs from index 12 to 23 whose A address tells their ring slot.
+//  - enable: ENABLE falls 30 cycles after the first request, RING_BASE moves, ENABLE rises.
+//  - soft_reset: a soft reset starts 30 cycles after the first request.
+//  - restore_held, restore_write: the unit leaves reset with tail 0 and gets tail 12 written two
+//    cycles after the release, as qn_regs does after a soft reset, with ENABLE held at 1 across
+//    the reset or written to 1 right behind the tail.
+// No request may be taken with fetching off, every request taken must lie in the ring at the
+// base of that time, and the slots dispatched must be 12 to 23 of the current ring, each once.
+enum Restart { R_ENABLE, R_SOFT_RESET, R_RESTORE_HELD, R_RESTORE_WRITE };
+
+int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
+  static const char* const kNames[] = {"enable", "soft_reset", "restore_held", "restore_write"};
+  auto dut = std::make_unique<Vqn_cmd>(ctx);
+  Vqn_cmd* d = dut.get();
+  const char* name = kNames[mode];
+  const uint64_t old_base = 0x190000, new_base = 0x191000;
+  const int size = 64, tail = 12, head = 24, latency = 100;
+  const bool restore = mode == R_RESTORE_HELD || mode == R_RESTORE_WRITE;
+  int errors = 0;
+  uint64_t cycle = 0;
+
+  std::vector<Cmd> ring(2 * size);
+  for (int i = 0; i < 2 * size; i++) {
+    ring[i].set(0, 8, OP_RELU);
+    ring[i].set(16, 13, 32 * i);
+    ring[i].set(42, 13, 32 * i + 16);
+  }
+  uint64_t base = old_base;
+  auto slot_of = [&](uint64_t addr) {
+    return addr >= new_base ? size + (int)((addr - new_base) / 16) : (int)((addr - old_base) / 16);
+  };
+
+  struct Pending {
+    uint64_t addr;
+    int beats;
+    uint64_t ready_at;
+  };
+  std::deque<Pending> bursts;
+  std::deque<std::pair<uint64_t, int>> completions;
+  std::vector<int> dispatched;
+
+  auto tick = [&]() {
+    d->clk = 1;
+    d->eval();
+    d->clk = 0;
+    d->eval();
+    cycle++;
+  };
+
+  d->clk = 0;
+  d->regs_cmd_ring_base = (uint32_t)(base >> 8);
+  d->regs_cmd_ring_log2 = 6;
+  d->regs_cmd_head = head;
+  d->regs_cmd_tail_wr = 0;
+  d->regs_cmd_tail_wdata = 0;
+  d->regs_cmd_enable = mode == R_RESTORE_HELD;
+  d->regs_cmd_abort = 0;
+  d->regs_cmd_halt_clear = 0;
+  d->regs_cmd_soft_reset = 0;
+  d->dma_cmd_fetch_valid = 0;
+  d->dma_cmd_fetch_last = 0;
+  d->dma_cmd_fetch_resp = 0;
+  d->dma_cmd_fetch_ready = 1;
+  d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
+  d->vseq_cmd_ready = 1;
+  d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
+  d->wb_cmd_vec_done = d->upd_cmd_done = 0;
+  d->dma_cmd_rd_err = d->dma_cmd_wr_err = 0;
+  d->dma_idle = 1;
+  d->upd_idle = 1;
+  d->rst_n = 0;
+  d->eval();
+  for (int i = 0; i < 4; i++) tick();
+  d->rst_n = 1;
+  d->eval();
+  if (!restore) {
+    tick();
+    d->regs_cmd_tail_wr = 1;
+    d->regs_cmd_tail_wdata = tail;
+    tick();
+    d->regs_cmd_tail_wr = 0;
+    tick();
+  }
+  const uint64_t release = cycle;
+
+  uint64_t first_request = 0;
+  bool requested = false, dma_busy = false, soft_reset_done = false;
+  int tail_loaded = -1;
+  for (int step = 0; step < 1200 && !soft_reset_done; step++) {
+    uint64_t since = cycle - first_request;
+    bool enable = true;
+    if (mode == R_ENABLE && requested && since >= 30 && since < 36) enable = false;
+    if (mode == R_ENABLE && requested && since == 33) base = new_base;
+    if (mode == R_SOFT_RESET && requested && since >= 30) enable = false;
+    if (mode == R_RESTORE_WRITE && cycle - release < 3) enable = false;
+    d->regs_cmd_enable = enable;
+    d->regs_cmd_ring_base = (uint32_t)(base >> 8);
+    d->regs_cmd_soft_reset = mode == R_SOFT_RESET && requested && since == 30;
+    d->regs_cmd_tail_wr = restore && cycle - release == 2;
+    d->regs_cmd_tail_wdata = tail;
+
+    // beats of the oldest burst
+    d->dma_cmd_fetch_valid = 0;
+    d->dma_cmd_fetch_last = 0;
+    bool last_beat = false;
+    if (!bursts.empty() && bursts.front().ready_at <= cycle) {
+      Pending& b = bursts.front();
+      int first = slot_of(b.addr);
+      for (int half = 0; half < 2; half++)
+        for (int i = 0; i < 4; i++) d->dma_cmd_fetch_data[half * 4 + i] = ring[first + half].w[i];
+      d->dma_cmd_fetch_valid = 1;
+      d->dma_cmd_fetch_last = (b.beats == 1);
+      last_beat = (b.beats == 1);
+      b.addr += 32;
+      if (--b.beats == 0) bursts.pop_front();
+    }
+    d->dma_cmd_fetch_ready = !dma_busy;
+    d->dma_idle = !dma_busy;
+
+    d->wb_cmd_vec_done = 0;
+    if (!completions.empty() && completions.front().first <= cycle) {
+      d->wb_cmd_vec_done = 1;
+      d->wb_cmd_vec_tag = completions.front().second;
+      completions.pop_front();
+    }
+
+    d->eval();
+    if (d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready) {
+      uint64_t addr = d->cmd_dma_fetch_addr;
+      bool stopped = d->cmd_regs_soft_reset_busy;
+      if (!enable || stopped) {
+        printf("  [%s] cycle %llu: request at %llx taken with fetching off\n", name,
+               (unsigned long long)cycle, (unsigned long long)addr);
+        errors++;
+      }
+      if (addr < base || addr >= base + 16 * size) {
+        printf("  [%s] cycle %llu: request at %llx outside the ring at %llx\n", name,
+               (unsigned long long)cycle, (unsigned long long)addr, (unsigned long long)base);
+        errors++;
+      }
+      if (!requested) {
+        first_request = cycle;
+        if (addr != base + 16 * tail) {
+          printf("  [%s] first request at %llx, expected %llx\n", name, (unsigned long long)addr,
+                 (unsigned long long)(base + 16 * tail));
+          errors++;
+        }
+      }
+      requested = true;
+      dma_busy = true;
+      bursts.push_back(Pending{addr, (int)d->cmd_dma_fetch_beats, cycle + latency});
+    }
+    if (last_beat) dma_busy = false;
+    if (d->cmd_vseq_valid && d->vseq_cmd_ready) {
+      dispatched.push_back((int)((d->cmd_vseq_cmd[0] >> 16) & 0x1FFF) / 32);
+      if (dispatched.size() > (size_t)(head - tail)) break;
+      completions.push_back({cycle + 2, (int)d->cmd_vseq_tag});
+    }
+    if (d->cmd_regs_tail_load) tail_loaded = d->cmd_regs_tail_value;
+    if (d->cmd_regs_soft_reset_done) soft_reset_done = true;
+    if (d->cmd_regs_err_valid) {
+      printf("  [%s] cycle %llu: unexpected error cause %02x\n", name, (unsigned long long)cycle,
+             (int)d->cmd_regs_err_cause);
+      errors++;
+    }
+    tick();
+  }
+
+  if (mode == R_SOFT_RESET) {
+    // the drain waits for the first burst only
+    if (!soft_reset_done || tail_loaded != tail) {
+      printf("  [%s] soft reset %s, tail %d\n", name, soft_reset_done ? "done" : "not done",
+             tail_loaded);
+      errors++;
+    } else if (cycle - first_request > (uint64_t)latency + 20) {
+      printf("  [%s] soft reset took %llu cycles after the first request\n", name,
+             (unsigned long long)(cycle - first_request));
+      errors++;
+    }
+    if (!dispatched.empty()) {
+      printf("  [%s] %zu commands dispatched\n", name, dispatched.size());
+      errors++;
+    }
+  } else {
+    std::vector<int> want;
+    for (int i = tail; i < head; i++) want.push_back((base == new_base ? size : 0) + i);
+    if (dispatched != want) {
+      printf("  [%s] dispatched slots", name);
+      for (int i : dispatched) printf(" %d", i);
+      printf(", expected");
+      for (int i : want) printf(" %d", i);
+      printf("\n");
+      errors++;
+    }
+  }
+  d->final();
+  printf("%-13s      %s  dispatched %zu\n", name, errors ? "FAIL" : "PASS", dispatched.size());
+  return errors;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1389,14 +1594,17 @@ int main(int argc, char** argv) {
   int failed = 0;
   if (run_tail_rewrite(ctx.get(), false)) failed++;
   if (run_tail_rewrite(ctx.get(), true)) failed++;
+  const int restarts = 4;
+  for (int mode = 0; mode < restarts; mode++)
+    if (run_fetch_restart(ctx.get(), (Restart)mode)) failed++;
   for (const Scenario& s : list) {
     Bench bench(s, ctx.get());
     if (bench.run()) failed++;
   }
   if (failed) {
-    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 2);
+    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 2 + restarts);
     return 1;
   }
-  printf("PASS: %zu runs\n", list.size() + 2);
+  printf("PASS: %zu runs\n", list.size() + 2 + restarts);
   return 0;
 }
