@@ -66,6 +66,8 @@ void QnModel::hard_reset() {
   h_known_.fill(0xFFFFFFFFu);
   halted_ = false;
   pending_ = false;
+  soft_reset_ = false;
+  abort_in_commit_ = false;
   err_order_known_ = true;
 
   in_step_ = false;
@@ -216,19 +218,11 @@ bool QnModel::apb_write(uint32_t offset, uint32_t value) {
 
   switch (offset) {
     case QN_REG_CTRL:
-      enable_ = (value & QN_CTRL_ENABLE) != 0;
+      if (!soft_reset_) enable_ = (value & QN_CTRL_ENABLE) != 0;
       if (value & QN_CTRL_ABORT) fault(ring_tail_, QN_CAUSE_ABORT);
-      if (value & QN_CTRL_SOFT_RESET) {
-        enable_ = false;
-        if (in_step_) {
-          pending_ = true;
-          in_step_ = false;
-          discarding_ = false;
-          behind_error_ = false;
-        }
-        halted_ = false;
-        raise(QN_IRQ_SOFT_RESET);
-        log(EventKind::SoftReset, ring_tail_);
+      if ((value & QN_CTRL_SOFT_RESET) && !soft_reset_) {
+        begin_soft_reset();
+        end_soft_reset();
       }
       if (value & QN_CTRL_HALT_CLEAR) halted_ = false;
       if (value & QN_CTRL_PEND_CLEAR) pending_ = false;
@@ -246,7 +240,7 @@ bool QnModel::apb_write(uint32_t offset, uint32_t value) {
       ring_head_ = value & 0xFFFFu & ring_mask;
       break;
     case QN_REG_RING_TAIL:
-      if (!enable_) ring_tail_ = value & 0xFFFFu & ring_mask;
+      if (!enable_ && !soft_reset_) ring_tail_ = value & 0xFFFFu & ring_mask;
       break;
     case QN_REG_IRQ_STATUS:
       irq_status_ &= ~value;
@@ -285,6 +279,26 @@ bool QnModel::apb_write(uint32_t offset, uint32_t value) {
   return false;
 }
 
+// The model has nothing in flight, so the drain is empty and RING_TAIL stays where the caller
+// left the model.
+void QnModel::begin_soft_reset() {
+  soft_reset_ = true;
+  enable_ = false;
+}
+
+void QnModel::end_soft_reset() {
+  if (in_step_) {
+    pending_ = true;
+    in_step_ = false;
+    discarding_ = false;
+    behind_error_ = false;
+  }
+  halted_ = false;
+  soft_reset_ = false;
+  raise(QN_IRQ_SOFT_RESET);
+  log(EventKind::SoftReset, ring_tail_);
+}
+
 uint32_t QnModel::apb_read(uint32_t offset, bool* slverr) {
   offset &= 0xFFF;
   bool error = apb_error(offset);
@@ -301,6 +315,7 @@ uint32_t QnModel::apb_read(uint32_t offset, bool* slverr) {
       if (enable_ && !halted_ && ring_tail_ != ring_head_) status |= QN_STAT_BUSY;
       if (in_step_) status |= QN_STAT_IN_STEP;
       if (halted_) status |= QN_STAT_HALTED;
+      if (soft_reset_) status |= QN_STAT_SOFT_RESET;
       if (pending_) status |= QN_STAT_PENDING;
       if (in_step_ && (nonfinite_count_ || overflow_flag_ || fault_flag_ || pending_flag_))
         status |= QN_STAT_STEP_FAULTED;

@@ -117,6 +117,16 @@ class QnModel {
   // ring helper: writes cmd at RING_HEAD and advances RING_HEAD
   void push_command(const Command& cmd);
 
+  // A CTRL.ABORT that arrives while the next COMMIT to run is still undecided. It faults that
+  // step, and ERR_INDEX is the command after the COMMIT.
+  void abort_in_commit() { abort_in_commit_ = true; }
+
+  // A soft reset whose drain spans APB writes. apb_write of CTRL.SOFT_RESET does both halves at
+  // once. In between STATUS.SOFT_RESET reads 1 and writes of ENABLE, SOFT_RESET and RING_TAIL
+  // are ignored.
+  void begin_soft_reset();
+  void end_soft_reset();
+
   // scratchpad
   const Word& spad_word(int addr) const { return spad_[addr]; }
   bool spad_known(int addr) const { return spad_known_[addr]; }
@@ -223,6 +233,8 @@ class QnModel {
   std::array<uint32_t, 4> h_known_{0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu};
   bool halted_ = false;
   bool pending_ = false;
+  bool soft_reset_ = false;
+  bool abort_in_commit_ = false;
   bool err_order_known_ = true;
 
   // open step

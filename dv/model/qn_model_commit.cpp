@@ -45,6 +45,8 @@ void QnModel::commit(uint32_t index, const Command& cmd) {
   uint32_t causes = 0;
   float norm = 0.0f;
   bool uncertain = false;
+  bool aborted = abort_in_commit_;
+  abort_in_commit_ = false;
 
   // step 1: flags raised earlier in the step
   if (nonfinite_count_) causes |= QN_SKIP_NONFINITE;
@@ -97,6 +99,7 @@ void QnModel::commit(uint32_t index, const Command& cmd) {
 
   // step 3: pass 1, sum of squares
   float scale_down = pow2f(-step_exp_);
+  float sum = 0.0f;
   if (!causes) {
     Acc partial[4];
     long j = 0;
@@ -120,33 +123,43 @@ void QnModel::commit(uint32_t index, const Command& cmd) {
       causes |= QN_SKIP_GRAD_READ;
       raise_skipped();
     } else {
-      // steps 4 and 5: decision, norm, clip and pass 2
-      float x = combine(combine(partial[0], partial[1]), combine(partial[2], partial[3])).result();
-      NormClip nc = norm_clip(x, clip_);
-      norm = nc.norm;
+      sum = combine(combine(partial[0], partial[1]), combine(partial[2], partial[3])).result();
+    }
+  }
 
-      for (const auto& entry : entries) {
-        float k = canon(-fmul(fmul(entry.eta, nc.clip), scale_down));
-        for (int first = 0; first < entry.count; first += 16) {
-          int copy_addr = entry.copy + first / 16;
-          bool copy_known = true;
-          for (int e = first; e < first + 16; e++) {
-            int grad_addr = entry.grad + e / 8;
-            int master_addr = entry.master + e / 8;
-            float g = from_bits(get32(spad_[grad_addr], e % 8));
-            float w = from_bits(get32(spad_[master_addr], e % 8));
-            float updated = fadd(w, fmul(k, g));
-            put32(spad_[master_addr], e % 8, bits(updated));
-            put16(spad_[copy_addr], e % 16, f32_to_bf16(updated));
-            if (e % 8 == 7) {
-              bool known = spad_known_[grad_addr] && spad_known_[master_addr];
-              spad_known_[master_addr] = known;
-              copy_known = copy_known && known;
-            }
+  // step 4: decision. An abort that arrived before it faults the step, and the next command to
+  // dispatch, which ERR_INDEX names, is the one after the COMMIT.
+  if (aborted) {
+    fault(ring_tail_, QN_CAUSE_ABORT);
+    causes |= QN_SKIP_FAULT;
+  }
+
+  // step 5: norm, clip and pass 2
+  if (!causes) {
+    NormClip nc = norm_clip(sum, clip_);
+    norm = nc.norm;
+
+    for (const auto& entry : entries) {
+      float k = canon(-fmul(fmul(entry.eta, nc.clip), scale_down));
+      for (int first = 0; first < entry.count; first += 16) {
+        int copy_addr = entry.copy + first / 16;
+        bool copy_known = true;
+        for (int e = first; e < first + 16; e++) {
+          int grad_addr = entry.grad + e / 8;
+          int master_addr = entry.master + e / 8;
+          float g = from_bits(get32(spad_[grad_addr], e % 8));
+          float w = from_bits(get32(spad_[master_addr], e % 8));
+          float updated = fadd(w, fmul(k, g));
+          put32(spad_[master_addr], e % 8, bits(updated));
+          put16(spad_[copy_addr], e % 16, f32_to_bf16(updated));
+          if (e % 8 == 7) {
+            bool known = spad_known_[grad_addr] && spad_known_[master_addr];
+            spad_known_[master_addr] = known;
+            copy_known = copy_known && known;
           }
-          spad_known_[copy_addr] = copy_known;
-          if (!copy_known) uncertain = true;
         }
+        spad_known_[copy_addr] = copy_known;
+        if (!copy_known) uncertain = true;
       }
     }
   }
@@ -177,6 +190,10 @@ void QnModel::commit(uint32_t index, const Command& cmd) {
   // unknown data screened in the step leaves the count unknown, and the outcome too when
   // nothing else skipped the step
   h_known_ = {0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu, 0xFFFFFFFFu};
+
+  // Whether pass 1 runs to its end behind an abort is left open, so the norm is +0 or the
+  // norm of the gradients.
+  if (aborted) h_known_[1] = 0;
   if (step_uncertain_) {
     h_known_[2] = 0;
     h_known_[3] = ~((QN_SKIP_NONFINITE | QN_SKIP_OVERFLOW) << QN_HF_CAUSE_SHIFT);

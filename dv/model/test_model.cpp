@@ -952,6 +952,45 @@ static void test_faults() {
   abort.issue(commit_cmd(0, 1));
   check_eq((abort.reg(QN_REG_H_FLAGS) >> 8) & 0x3F, QN_SKIP_FAULT, "abort skip");
 
+  // abort before and after the COMMIT decision
+  StepBench early;
+  early.prepare(std::vector<float>(16, 1.0f), 2.0f, 0.5f);
+  early.clear_irq();
+  early.issue(op(QN_OP_STEP_BEGIN));
+  early.model.push_command(commit_cmd(1100, 1));
+  early.model.push_command(op(QN_OP_NOP));
+  uint32_t commit_at = early.head() - 2;
+  early.model.abort_in_commit();
+  early.model.run();
+  check_eq(early.reg(QN_REG_H_FLAGS) & 0xFFFF, QN_HF_SKIPPED | QN_SKIP_FAULT << QN_HF_CAUSE_SHIFT,
+           "abort before the decision skips");
+  check_eq(early.reg(QN_REG_ERR_INDEX), commit_at + 1, "abort before the decision, ERR_INDEX");
+  check_eq(early.reg(QN_REG_ERR_CAUSE), QN_CAUSE_ABORT, "abort before the decision, ERR_CAUSE");
+  check(!(early.reg(QN_REG_STATUS) & QN_STAT_PENDING), "abort before the decision leaves PENDING");
+  check(early.lane32(6200, 0) == 2.0f, "abort before the decision keeps the masters");
+  check_eq(early.model.reg_known_mask(QN_REG_H_NORM), 0, "norm open after an abort in COMMIT");
+  uint32_t early_record[8];
+  early.record(early.reg(QN_REG_STEP_COUNT), early_record);
+  check_eq(early_record[4], QN_CAUSE_ABORT, "first fault of the aborted step");
+  early.issue(op(QN_OP_STEP_BEGIN));
+  early.issue(commit_cmd(1100, 1));
+  check_eq(early.reg(QN_REG_H_FLAGS) & QN_HF_SKIPPED, 0, "abort in COMMIT is used up");
+
+  // soft reset in two halves ignores ENABLE, SOFT_RESET and RING_TAIL between them
+  Bench halves;
+  halves.model.begin_soft_reset();
+  check(halves.reg(QN_REG_STATUS) & QN_STAT_SOFT_RESET, "STATUS.SOFT_RESET in the drain");
+  halves.model.apb_write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  halves.model.apb_write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  halves.model.apb_write(QN_REG_RING_TAIL, 5);
+  check_eq(halves.reg(QN_REG_CTRL), 0, "ENABLE ignored in the drain");
+  check_eq(halves.reg(QN_REG_RING_TAIL), 0, "RING_TAIL ignored in the drain");
+  halves.model.end_soft_reset();
+  check_eq(halves.reg(QN_REG_STATUS) & QN_STAT_SOFT_RESET, 0, "STATUS.SOFT_RESET after the drain");
+  check(halves.reg(QN_REG_IRQ_STATUS) & QN_IRQ_SOFT_RESET, "SOFT_RESET raised after the drain");
+  halves.model.apb_write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  check_eq(halves.reg(QN_REG_CTRL), QN_CTRL_ENABLE, "ENABLE taken after the drain");
+
   // soft reset inside a step
   Bench soft;
   soft.issue(op(QN_OP_STEP_BEGIN));

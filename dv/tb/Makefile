@@ -72,7 +72,8 @@ DEFAULT_TESTS := conv_layer review_commit_late_fault step_conv conv_random/3 \
   stream_faults_c stream_faults_d stream_case_fault_in_pending_step stream_faults_a \
   stream_faults_b stream_reset_a stream_memory_b stream_case_load_error_in_step \
   stream_case_store_error_in_step stream_case_partial_overlap stream_case_mixed_responses \
-  corner_reset_commit soft_reset hard_reset conv_wgrad $(WGRAD_RAGGED_TESTS) outer \
+  corner_reset_commit ctrl_abort_commit soft_reset ctrl_soft_reset_enable ctrl_soft_reset_repeat \
+  hard_reset conv_wgrad $(WGRAD_RAGGED_TESTS) outer \
   corner_kernel_map review_soft_reset_queue review_loss_scale review_fetch_room fc_bwd \
   corner_mode_switch malformed fc_fwd conv_fwd_fp32 step_fc regs_perf corner_slverr_weight_wb \
   corner_commit_table axi_errors mode_switch mode_switch_fc corner_loss_scale_limits regs_held \

@@ -50,6 +50,30 @@ inline void settle(Harness& tb, const std::string& what, uint64_t limit = 400000
   tb.check_regs();
 }
 
+// +case=N runs that one case of a test's list, -1 when not given
+inline int forced_case() {
+  std::string forced = Verilated::commandArgsPlusMatch("case=");
+  int only = -1;
+  if (!forced.empty()) sscanf(forced.c_str(), "+case=%d", &only);
+  return only;
+}
+
+// Both rings get the commands, and the model runs them only when the caller says so.
+inline std::vector<uint32_t> queue(Harness& tb, const std::vector<QnCmd>& cmds) {
+  std::vector<uint32_t> indices;
+  for (const auto& cmd : cmds) {
+    tb.model->push_command(Harness::to_model(cmd));
+    indices.push_back(tb.ring->write(cmd));
+  }
+  return indices;
+}
+
+inline void wait_committing(Harness& tb, bool level, uint64_t limit = 1000000) {
+  uint64_t end = tb.cycles + limit;
+  while (bool(read(tb, QN_REG_STATUS) & QN_STAT_COMMITTING) != level)
+    tb.check(tb.cycles < end, std::string("STATUS.COMMITTING never ") + (level ? "rose" : "fell"));
+}
+
 inline void clear_faults(Harness& tb) {
   tb.write_reg(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_PEND_CLEAR);
   tb.write_reg(QN_REG_IRQ_STATUS, kAllCauses);

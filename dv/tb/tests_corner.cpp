@@ -45,14 +45,6 @@ std::vector<uint32_t> random_words(Harness& tb, size_t count, float scale) {
   return values;
 }
 
-// Both rings get the commands and the model runs them, the DUT starts at the doorbell.
-void queue(Harness& tb, const std::vector<QnCmd>& cmds) {
-  for (const auto& cmd : cmds) {
-    tb.model->push_command(Harness::to_model(cmd));
-    tb.ring->write(cmd);
-  }
-}
-
 // word address of element (c, y, x) of a map with lanes per word
 uint32_t map_word(uint32_t h, uint32_t w, uint32_t lanes, uint32_t c, uint32_t y, uint32_t x) {
   return (c * h + y) * ((w + lanes - 1) / lanes) + x / lanes;
@@ -519,11 +511,6 @@ QN_TEST(corner_reset_commit) {
         qn_dma_block(QN_OP_STORE, 0, kSpMaster, out, 2 * kWords),
         qn_dma_block(QN_OP_STORE, 0, kSpCopy, out + 0x10000, kWords)};
   };
-  auto wait_committing = [&](bool level) {
-    uint64_t end = tb.cycles + 1000000;
-    while (bool(read(tb, QN_REG_STATUS) & QN_STAT_COMMITTING) != level)
-      tb.check(tb.cycles < end, std::string("STATUS.COMMITTING never ") + (level ? "rose" : "fell"));
-  };
 
   // a clean step measures the COMMIT
   tb.push(reload());
@@ -531,9 +518,9 @@ QN_TEST(corner_reset_commit) {
   std::vector<QnCmd> first = step(kOut);
   queue(tb, first);
   tb.ring->doorbell();
-  wait_committing(true);
+  wait_committing(tb, true);
   uint64_t start = tb.cycles;
-  wait_committing(false);
+  wait_committing(tb, false);
   uint64_t duration = tb.cycles - start;
   settle(tb, "the clean step");
   expect_outcome(tb, false, 0, "the clean step");
@@ -542,7 +529,7 @@ QN_TEST(corner_reset_commit) {
   // the same step again, seen only by the DUT, reset halfway through COMMIT
   tb.ring->push(reload());
   tb.ring->push(step(kOut + 0x40000));
-  wait_committing(true);
+  wait_committing(tb, true);
   tb.run_cycles(duration / 2);
   tb.check(read(tb, QN_REG_STATUS) & QN_STAT_COMMITTING, "COMMIT ended before the reset");
   tb.assert_reset();

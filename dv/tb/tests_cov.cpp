@@ -29,13 +29,6 @@ void setup(Harness& tb, uint32_t ring_log2, uint32_t record_log2 = 2) {
   tb.enable();
 }
 
-void queue(Harness& tb, const std::vector<QnCmd>& cmds) {
-  for (const auto& cmd : cmds) {
-    tb.model->push_command(Harness::to_model(cmd));
-    tb.ring->write(cmd);
-  }
-}
-
 }  // namespace
 
 // A long load holds back every later command, so the fetch fills the command queue.

@@ -455,14 +455,6 @@ void Runner::finish() {
   numpy_.finish(tb_);
 }
 
-// +case=N runs that one case of the list
-int forced_case() {
-  std::string forced = Verilated::commandArgsPlusMatch("case=");
-  int only = -1;
-  if (!forced.empty()) sscanf(forced.c_str(), "+case=%d", &only);
-  return only;
-}
-
 Shape shape(uint32_t cin, uint32_t cout, uint32_t h, uint32_t w, uint32_t k, uint32_t pad,
             uint32_t edge, bool acc, Target target, uint32_t bands = 1, bool signed_zero = false,
             bool streamed = false) {
@@ -566,7 +558,7 @@ void random_axi(Harness& tb) {
 QN_TEST(conv_wgrad_ragged) {
   Runner runner(tb, "conv_wgrad_ragged", true);
   std::vector<Shape> cases = directed_cases();
-  int only = forced_case();
+  int only = step::forced_case();
   for (size_t i = 0; i < cases.size(); i++)
     if (only < 0 || size_t(only) == i) runner.run(i, cases[i]);
   runner.finish();
@@ -578,7 +570,7 @@ QN_TEST(conv_wgrad_ragged_random) {
   Runner runner(tb, "conv_wgrad_ragged_random", false);
   std::vector<Shape> cases;
   for (int i = 0; i < 12; i++) cases.push_back(random_shape(tb));
-  int only = forced_case();
+  int only = step::forced_case();
   for (size_t i = 0; i < cases.size(); i++) {
     if (only >= 0 && size_t(only) != i) continue;
     tb.rng.seed(tb.seed * 1000033 + i);

@@ -119,6 +119,8 @@ build/tb/numpy_<test>_n<N>_<pid>/checks.txt.
 | axi_errors | SLVERR and DECERR on loads, stores and ring fetches, HALT_CLEAR, work afterwards |
 | hard_reset | rst_n in mid-traffic, doorbell as the first access after reset, one step afterwards |
 | soft_reset | CTRL.SOFT_RESET in mid-traffic, drain, RING_TAIL, pending flag, resume |
+| ctrl_soft_reset_enable | CTRL.ENABLE written while a soft reset drains behind a convolution is ignored, and after the resume only RING_TAIL to RING_HEAD runs, once |
+| ctrl_soft_reset_repeat | The same with a second SOFT_RESET written in the drain |
 | speed | Simulation speed and PERF counters on eight full-map forward convolutions |
 | fc_fwd | Eight FC_FWD shapes (1 to 16 images, IN and OUT on and off multiples of 16, ACC, BF16 and FP32), also checked by dv/numpy/qn_ref.py |
 | fc_bwd | Eight FC_BWD shapes, among them 40 and 20 neurons as chained commands with ACC and FP32 output, also checked by dv/numpy/qn_ref.py |
@@ -131,6 +133,7 @@ build/tb/numpy_<test>_n<N>_<pid>/checks.txt.
 | corner_kernel_map | Kernels exactly as large as the padded map for CONV_FWD, CONV_BWD and CONV_WGRAD, and one larger, rejected with KERNEL and no side effect |
 | corner_slverr_weight_wb | SLVERR inside a burst of the master store after COMMIT, the pending flag, work and steps afterwards |
 | corner_reset_commit | rst_n halfway through a COMMIT of 16384 elements, masters reloaded, a clean step afterwards |
+| ctrl_abort_commit | CTRL.ABORT in a COMMIT of 8192 elements as COMMITTING rises and 8 cycles later (step skipped, masters kept) and once the record write has started (step committed, pending flag) |
 | corner_commit_table | Every bad commit table entry (non-finite eta, COUNT, ranges) and a COMMIT with a bad table address, masters kept |
 | corner_loss_scale_limits | Loss-scale exponent down to -126 and up to 127, subnormal gradients and scale factors |
 | stream_mixed_a, stream_mixed_b, stream_mixed_c | Random mixed streams of about 250 commands (loads and stores with 2-D and 3-D strides and conversion, every array and vector command, steps with commit tables) on overlapping scratchpad regions, stores and reloads that hit the same memory beats again within a segment, random AXI stalls and latencies, model, scratchpad audit and NumPy checks |
