@@ -111,7 +111,8 @@ QN_TEST(ctrl_abort_commit) {
       uint64_t offset = tb.cycles - start;
       tb.apb->write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_ABORT);
       bool committing = read(tb, QN_REG_STATUS) & QN_STAT_COMMITTING;
-      tb.note(name + ": ABORT written " + std::to_string(offset) + " cycles after COMMITTING read 1");
+      tb.note(name + ": ABORT written " + std::to_string(offset) +
+              " cycles after COMMITTING read 1");
       tb.check(committing, name + ": the COMMIT ended before the abort, " + std::to_string(offset) +
                                 " cycles in, so the case tests nothing");
 
@@ -167,7 +168,8 @@ QN_TEST(ctrl_abort_commit) {
     if (at == AbortAt::Early) {
       tb.note(name + ": H_NORM " + hex(norm) + (norm == 0 ? ", pass 1 cut short" : ""));
       findings.check(norm == 0 || norm == clean_norm,
-                     name + ": H_NORM " + hex(norm) + " is neither +0 nor the norm of the gradients");
+                     name + ": H_NORM " + hex(norm) +
+                         " is neither +0 nor the norm of the gradients");
     }
     if (at == AbortAt::Early)
       findings.check(first_fault == QN_CAUSE_ABORT,
@@ -211,7 +213,8 @@ QN_TEST(ctrl_abort_commit) {
                         {AbortAt::Late, 0, "ABORT in the record write"}};
   int only = forced_case();
   for (uint32_t i = 0; i < 4; i++)
-    if (i == 0 || only < 0 || only == int(i)) run_case(cases[i].at, cases[i].delay, i, cases[i].name);
+    if (i == 0 || only < 0 || only == int(i))
+      run_case(cases[i].at, cases[i].delay, i, cases[i].name);
   tb.check_all();
 }
 
@@ -259,14 +262,16 @@ void soft_reset_in_drain(Harness& tb, bool second_reset) {
                       valid_taps(kSize, kK, kPad, kPad);
   uint64_t writes = tb.mem->stats.aw_count;
 
-  // CONV_FWD with a STORE of its output right behind it, then NOPs with the other STOREs among
-  // them. The even STOREs read the output, the odd ones the input.
+  // CONV_FWD, two STOREs of its input that can run beside it, a STORE of its output that holds
+  // dispatch until it ends, then NOPs with the other STOREs among them.
   uint32_t first = tb.ring->head();
   std::vector<QnCmd> stream(kHead - first, qn_nop());
   stream[0] = qn_conv_fwd(0xF, kPad, false, kSpIn, kSpKernel, kSpOut, kChannels, kChannels, kSize,
                           kSize, kK);
-  for (uint32_t j = 0; j < kStores; j++)
-    stream[kStoreAt[j]] = qn_store((j % 2 ? kSpIn : kSpOut) + 10 * j, kOut + 32 * j, 1);
+  for (uint32_t j = 0; j < kStores; j++) {
+    uint32_t source = (j >= 2 && j % 2 == 0 ? kSpOut : kSpIn) + 10 * j;
+    stream[kStoreAt[j]] = qn_store(source, kOut + 32 * j, 1);
+  }
   queue(tb, stream);
   tb.ring->doorbell();
 
@@ -275,7 +280,8 @@ void soft_reset_in_drain(Harness& tb, bool second_reset) {
   while (tb.apb->read(QN_REG_PERF_BUSY_LO) == 0)
     tb.check(tb.cycles < end, "the convolution never started");
   tb.apb->write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
-  tb.check(read(tb, QN_REG_STATUS) & QN_STAT_SOFT_RESET, "STATUS.SOFT_RESET not set by the request");
+  tb.check(read(tb, QN_REG_STATUS) & QN_STAT_SOFT_RESET,
+           "STATUS.SOFT_RESET not set by the request");
   if (second_reset) {
     tb.apb->write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
     tb.check(read(tb, QN_REG_STATUS) & QN_STAT_SOFT_RESET,
@@ -317,9 +323,9 @@ void soft_reset_in_drain(Harness& tb, bool second_reset) {
                  "a second soft reset ran");
   findings.check(mac == products, "PERF_MAC after the drain " + std::to_string(mac) +
                                       ", one convolution makes " + std::to_string(products));
-  findings.check(stored == stores_dispatched, std::to_string(stored) + " STORE bursts by the drain, " +
-                                                  std::to_string(stores_dispatched) +
-                                                  " STOREs dispatched");
+  findings.check(stored == stores_dispatched,
+                 std::to_string(stored) + " STORE bursts by the drain, " +
+                     std::to_string(stores_dispatched) + " STOREs dispatched");
 
   // what an unwanted run did
   if (!findings.clean()) {
