@@ -952,7 +952,7 @@ static void test_faults() {
   abort.issue(commit_cmd(0, 1));
   check_eq((abort.reg(QN_REG_H_FLAGS) >> 8) & 0x3F, QN_SKIP_FAULT, "abort skip");
 
-  // abort before and after the COMMIT decision
+  // abort before the COMMIT decision
   StepBench early;
   early.prepare(std::vector<float>(16, 1.0f), 2.0f, 0.5f);
   early.clear_irq();
