@@ -436,7 +436,7 @@ The AXI subordinate takes at most one burst per ID, answers it with exactly ARLE
 RLAST on the last, interleaves IDs freely, holds R stable while RREADY is low and raises ARREADY
 within two cycles. Every load is one burst of one to eight beats (LOAD or LOAD_CVT, no 4 KiB edge)
 and writes its own eight scratchpad words at tag × 8. Ring fetches of one to eight beats come at
-random. The scratchpad write port grants within two cycles. All 32 slots are kept, because the slot
+random, and the fetching level from the command processor is a free input. The scratchpad write port grants within two cycles. All 32 slots are kept, because the slot
 count is a shared constant.
 
 An AXI read returns exactly once in the following sense, and all of it is proved unbounded. An
@@ -472,7 +472,9 @@ exactly once) is bounded at 16 cycles, which covers about two loads.
    * - Watched-slot bound
      - A watched slot is never busy without an outstanding burst for more than 8 cycles.
    * - Ring fetch
-     - Fetch beats come back only for an open fetch, with the last flag on the last requested beat.
+     - Fetch beats come back only for an open fetch whose AR went out, with the last flag on the
+       last requested beat. A fetch AR goes up only for an open fetch, once, and only if fetching was
+       on in the cycle before. A withdrawn fetch never had its AR up.
    * - Load accounting
      - Each load asks for exactly the beats it needs, completes once and in order with its own tag,
        after all its beats, with the first error response, and writes each of its words exactly once.
@@ -625,29 +627,33 @@ CPU time that GNU time recorded for the task. The run took 1,062 s of wall time 
      - reached
      - 17 s (7 s)
    * - qn_dma_rd prove
-     - AR form, no AR for a busy ID, slot life, ring fetch (72 assertions, two per slot)
+     - AR form, no AR for a busy ID, slot life, ring fetch (74 assertions, two per slot)
      - abc pdr
      - unbounded
-     - limit reached, earlier pass
-     - 6 min, earlier 5 min 13 s (1 min 40 s)
+     - pass
+     - 39 s (33 s), earlier limit reached under load
    * - qn_dma_rd release
      - Slot release of a watched slot and its induction lemmas (7 assertions)
      - k-induction
      - unbounded
      - pass
-     - 5 s (2 s)
+     - 2 s (1 s)
    * - qn_dma_rd full
      - The prove task, load accounting and the watched-slot bound
      - abc bmc3
      - 16
      - pass
-     - 1 min 51 s (52 s)
+     - 20 s (15 s)
    * - qn_dma_rd reach
      - Witness: a two-word LOAD_CVT completes after a ring fetch, with another load open
      - abc bmc3
      - 40
      - reached
-     - 22 s (9 s)
+     - 4 s (4 s)
+
+The qn_dma_rd rows come from a later run of its four tasks and the two qn_cmd_sb tasks, two at a
+time on a shared machine, after the harness gained the fetching level and the withdrawn fetch. In
+that run qn_cmd_sb prove passed in 2 min 58 s (2 min 49 s) and qn_cmd_sb reach was reached in 4 s.
 
 The three tasks that reached the limit got about a third of a core each. enter_two reached frame 141
 of 147 after 2 min 20 s of CPU. Run alone afterwards on the same machine, at a load average of 21,

@@ -11,6 +11,7 @@ module qn_dma_rd_formal (
     input wire       fetch,
     input wire [2:0] fetch_len_choice,
     input wire [2:0] fetch_addr_choice,
+    input wire       fetch_on,
 
     // subordinate choices
     input wire       arready,
@@ -46,6 +47,7 @@ module qn_dma_rd_formal (
   wire         dma_cmd_fetch_ready;
   wire         dma_cmd_fetch_valid;
   wire         dma_cmd_fetch_last;
+  wire         dma_cmd_fetch_withdraw;
   wire [  5:0] axi_arid;
   wire [ 39:0] axi_araddr;
   wire [  7:0] axi_arlen;
@@ -186,44 +188,46 @@ module qn_dma_rd_formal (
   end
 
   qn_dma_rd u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ld_valid             (ld_valid),
-      .ld_ready             (ld_ready),
-      .ld_cmd               (ld_cmd),
-      .ld_tag               (load_seq),
-      .dma_cmd_rd_done      (dma_cmd_rd_done),
-      .dma_cmd_rd_tag       (dma_cmd_rd_tag),
-      .dma_cmd_rd_err       (dma_cmd_rd_err),
-      .cmd_dma_fetch_valid  (fetch_valid),
-      .dma_cmd_fetch_ready  (dma_cmd_fetch_ready),
-      .cmd_dma_fetch_addr   (fetch_addr),
-      .cmd_dma_fetch_beats  (fetch_beats),
-      .dma_cmd_fetch_valid  (dma_cmd_fetch_valid),
-      .dma_cmd_fetch_data   (),
-      .dma_cmd_fetch_resp   (),
-      .dma_cmd_fetch_last   (dma_cmd_fetch_last),
-      .axi_arid             (axi_arid),
-      .axi_araddr           (axi_araddr),
-      .axi_arlen            (axi_arlen),
-      .axi_arsize           (axi_arsize),
-      .axi_arburst          (axi_arburst),
-      .axi_arvalid          (axi_arvalid),
-      .axi_arready          (arready),
-      .axi_rid              (rid),
-      .axi_rdata            (256'd0),
-      .axi_rresp            (rresp),
-      .axi_rlast            (rlast),
-      .axi_rvalid           (rvalid),
-      .axi_rready           (axi_rready),
-      .dma_spad_wr_req      (dma_spad_wr_req),
-      .dma_spad_wr_addr     (dma_spad_wr_addr),
-      .dma_spad_wr_data     (),
-      .spad_dma_wr_gnt      (grant),
-      .dma_upd_scr_word     (),
-      .dma_upd_scr_nonfinite(),
-      .rd_slot_busy         (rd_slot_busy),
-      .rd_busy              ()
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ld_valid              (ld_valid),
+      .ld_ready              (ld_ready),
+      .ld_cmd                (ld_cmd),
+      .ld_tag                (load_seq),
+      .dma_cmd_rd_done       (dma_cmd_rd_done),
+      .dma_cmd_rd_tag        (dma_cmd_rd_tag),
+      .dma_cmd_rd_err        (dma_cmd_rd_err),
+      .cmd_dma_fetch_valid   (fetch_valid),
+      .dma_cmd_fetch_ready   (dma_cmd_fetch_ready),
+      .cmd_dma_fetch_addr    (fetch_addr),
+      .cmd_dma_fetch_beats   (fetch_beats),
+      .cmd_dma_fetch_on      (fetch_on),
+      .dma_cmd_fetch_withdraw(dma_cmd_fetch_withdraw),
+      .dma_cmd_fetch_valid   (dma_cmd_fetch_valid),
+      .dma_cmd_fetch_data    (),
+      .dma_cmd_fetch_resp    (),
+      .dma_cmd_fetch_last    (dma_cmd_fetch_last),
+      .axi_arid              (axi_arid),
+      .axi_araddr            (axi_araddr),
+      .axi_arlen             (axi_arlen),
+      .axi_arsize            (axi_arsize),
+      .axi_arburst           (axi_arburst),
+      .axi_arvalid           (axi_arvalid),
+      .axi_arready           (arready),
+      .axi_rid               (rid),
+      .axi_rdata             (256'd0),
+      .axi_rresp             (rresp),
+      .axi_rlast             (rlast),
+      .axi_rvalid            (rvalid),
+      .axi_rready            (axi_rready),
+      .dma_spad_wr_req       (dma_spad_wr_req),
+      .dma_spad_wr_addr      (dma_spad_wr_addr),
+      .dma_spad_wr_data      (),
+      .spad_dma_wr_gnt       (grant),
+      .dma_upd_scr_word      (),
+      .dma_upd_scr_nonfinite (),
+      .rd_slot_busy          (rd_slot_busy),
+      .rd_busy               ()
   );
 
   // loads in flight, indexed by tag
@@ -272,19 +276,31 @@ module qn_dma_rd_formal (
     end
   end
 
-  // fetch beats asked for and returned
+  // fetch beats asked for and returned, and whether the fetch has been put on AR
   reg       fetch_open;
+  reg       fetch_sent;
   reg [3:0] fetch_left;
+  reg       fetch_on_before;
+  wire      fetch_rise = axi_arvalid && axi_arid == FETCH_ID && !ar_stall;
   always @(posedge clk) begin
     if (!rst_n) begin
-      fetch_open <= 1'b0;
+      fetch_open      <= 1'b0;
+      fetch_sent      <= 1'b0;
+      fetch_on_before <= 1'b0;
     end else begin
+      fetch_on_before <= fetch_on;
       if (fetch_take) begin
         fetch_open <= 1'b1;
+        fetch_sent <= 1'b0;
         fetch_left <= fetch_beats;
-      end else if (dma_cmd_fetch_valid) begin
-        fetch_left <= fetch_left - 4'd1;
-        if (dma_cmd_fetch_last) fetch_open <= 1'b0;
+      end else if (dma_cmd_fetch_withdraw) begin
+        fetch_open <= 1'b0;
+      end else begin
+        if (fetch_rise) fetch_sent <= 1'b1;
+        if (dma_cmd_fetch_valid) begin
+          fetch_left <= fetch_left - 4'd1;
+          if (dma_cmd_fetch_last) fetch_open <= 1'b0;
+        end
       end
     end
   end
@@ -387,11 +403,13 @@ module qn_dma_rd_formal (
       end
 `endif
 
-      // ring fetch beats
+      // ring fetch beats, and a fetch put on AR only with fetching on or dropped before it
       if (dma_cmd_fetch_valid) begin
-        assert(fetch_open);
+        assert(fetch_open && fetch_sent);
         assert(dma_cmd_fetch_last == (fetch_left == 4'd1));
       end
+      if (fetch_rise) assert(fetch_open && !fetch_sent && fetch_on_before);
+      if (dma_cmd_fetch_withdraw) assert(fetch_open && !fetch_sent && !outstanding[FETCH_ID]);
 `endif
     end
   end

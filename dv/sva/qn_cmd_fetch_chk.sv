@@ -5,6 +5,9 @@ module qn_cmd_fetch_chk (
     input logic        enable,
     input logic        stop,
     input logic        fetch_on,
+    input logic        fetch_withdraw,
+    input logic        plan_valid,
+    input logic        request_valid,
     input logic [39:8] ring_base,
     input logic [ 4:0] ring_log2,
     input logic [ 5:0] queue_count,
@@ -87,6 +90,12 @@ module qn_cmd_fetch_chk (
   assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && fetch_ready |->
       (fetch_addr - {ring_base, 8'd0}) < (40'd16 << ring_log2))
   else $error("qn_cmd_fetch: ring fetch outside the ring at the current base");
+
+  // a request the DMA drops is the only burst left, so its record comes off the write side
+  a_withdraw_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_withdraw |->
+      burst_count == 3'd1 && !plan_valid && !request_valid && !plan_fire)
+  else $error("qn_cmd_fetch: DMA withdrew a request that is not the only burst");
   // verilator lint_on SYNCASYNCNET
 
 endmodule

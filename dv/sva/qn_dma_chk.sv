@@ -31,6 +31,10 @@ module qn_dma_chk (
     input logic [  1:0] axi_bresp,
     input logic         axi_bvalid,
     input logic         axi_bready,
+    input logic         cmd_dma_fetch_valid,
+    input logic         dma_cmd_fetch_ready,
+    input logic         cmd_dma_fetch_on,
+    input logic         dma_cmd_fetch_withdraw,
     input logic         dma_spad_wr_req,
     input logic [ 12:0] dma_spad_wr_addr,
     input logic [255:0] dma_spad_wr_data,
@@ -136,6 +140,44 @@ module qn_dma_chk (
 
   a_ar_id :
   assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |-> int'(axi_arid) <= FetchId);
+
+  // Ring fetches: every AR of ID 32 that is put up belongs to a taken request that has seen
+  // fetching on in every cycle since it was taken, and a withdrawn request never reached AR.
+  logic ar_held;
+  logic ring_rise;
+  logic ring_waiting;
+  logic ring_stale;
+  assign ring_rise = axi_arvalid && int'(axi_arid) == FetchId && !ar_held;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_held      <= 1'b0;
+      ring_waiting <= 1'b0;
+      ring_stale   <= 1'b0;
+    end else begin
+      ar_held <= axi_arvalid && !axi_arready;
+      if (cmd_dma_fetch_valid && dma_cmd_fetch_ready) ring_waiting <= 1'b1;
+      else if (ring_rise || dma_cmd_fetch_withdraw) ring_waiting <= 1'b0;
+      if (cmd_dma_fetch_valid && dma_cmd_fetch_ready) ring_stale <= 1'b0;
+      else if (ring_waiting && !cmd_dma_fetch_on) ring_stale <= 1'b1;
+    end
+  end
+
+  a_ring_ar_on :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_rise |-> $past(cmd_dma_fetch_on))
+  else $error("qn_dma: ring fetch put on AR with fetching off");
+
+  a_ring_ar_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_rise |-> !ring_stale)
+  else $error("qn_dma: ring fetch put on AR after fetching stopped while it waited");
+
+  a_ring_ar_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_rise |-> ring_waiting)
+  else $error("qn_dma: ring AR without a waiting request");
+
+  a_ring_withdraw :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_fetch_withdraw |->
+      ring_waiting && !ring_rise)
+  else $error("qn_dma: ring request withdrawn that was not waiting");
 
   a_wstrb :
   assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> axi_wstrb == '1);

@@ -11,6 +11,12 @@ module qn_dma_rd_chk (
     input logic [ 5:0] r_id_s0,
     input logic        dma_cmd_fetch_valid,
     input logic        fetch_busy,
+    input logic        fetch_pend,
+    input logic        fetch_issue,
+    input logic        cmd_dma_fetch_on,
+    input logic        dma_cmd_fetch_withdraw,
+    input logic        ar_skid_valid,
+    input logic [ 5:0] ar_skid_id,
     input logic [ 3:0] entry_count,
     input logic        dma_spad_wr_req
 );
@@ -31,6 +37,19 @@ module qn_dma_rd_chk (
 
   a_fetch_beat_expected :
   assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_fetch_valid |-> $past(fetch_busy));
+
+  a_fetch_issue_on :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_issue |-> cmd_dma_fetch_on)
+  else $error("qn_dma_rd: ring fetch issued with fetching off");
+
+  // a ring fetch never waits in the skid register, where it could not be dropped
+  a_fetch_no_skid :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_skid_valid |-> ar_skid_id != 6'd32);
+
+  a_withdraw_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_fetch_withdraw |-> $past(
+      fetch_pend
+  ) && !fetch_pend && !fetch_busy);
 
   a_entries :
   assert property (@(posedge clk) disable iff (!rst_n) entry_count <= 4'd8);

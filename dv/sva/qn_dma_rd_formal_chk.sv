@@ -12,6 +12,7 @@ module qn_dma_rd_formal_chk (
     input logic [ 3:0] cmd_dma_fetch_beats,
     input logic        dma_cmd_fetch_valid,
     input logic        dma_cmd_fetch_last,
+    input logic        dma_cmd_fetch_withdraw,
     input logic [ 5:0] axi_arid,
     input logic [39:0] axi_araddr,
     input logic [ 7:0] axi_arlen,
@@ -79,6 +80,8 @@ module qn_dma_rd_formal_chk (
       if (fetch_take) begin
         fetch_open <= 1'b1;
         fetch_left <= cmd_dma_fetch_beats;
+      end else if (dma_cmd_fetch_withdraw) begin
+        fetch_open <= 1'b0;
       end else if (dma_cmd_fetch_valid) begin
         fetch_left <= fetch_left - 4'd1;
         if (dma_cmd_fetch_last) fetch_open <= 1'b0;

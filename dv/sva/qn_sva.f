@@ -26,4 +26,5 @@ dv/sva/qn_vseq_port_chk.sv
 dv/sva/qn_wb_b_chk.sv
 dv/sva/qn_wb_chk.sv
 dv/sva/qn_wb_transpose_chk.sv
+dv/sva/qn_top_chk.sv
 dv/sva/qn_cover_chk.sv

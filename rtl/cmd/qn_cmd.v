@@ -32,6 +32,8 @@ module qn_cmd (
     dma_cmd_fetch_ready,
     cmd_dma_fetch_addr,
     cmd_dma_fetch_beats,
+    cmd_dma_fetch_on,
+    dma_cmd_fetch_withdraw,
     dma_cmd_fetch_valid,
     dma_cmd_fetch_data,
     dma_cmd_fetch_resp,
@@ -117,6 +119,8 @@ module qn_cmd (
   input wire dma_cmd_fetch_ready;
   output wire [QN_AXI_AW-1:0] cmd_dma_fetch_addr;
   output wire [FETCH_BEATS_W-1:0] cmd_dma_fetch_beats;
+  output wire cmd_dma_fetch_on;
+  input wire dma_cmd_fetch_withdraw;
   input wire dma_cmd_fetch_valid;
   input wire [QN_AXI_DW-1:0] dma_cmd_fetch_data;
   input wire [RESP_W-1:0] dma_cmd_fetch_resp;
@@ -253,6 +257,8 @@ module qn_cmd (
       .fetch_ready     (dma_cmd_fetch_ready),
       .fetch_addr      (cmd_dma_fetch_addr),
       .fetch_beats     (cmd_dma_fetch_beats),
+      .fetch_on        (cmd_dma_fetch_on),
+      .fetch_withdraw  (dma_cmd_fetch_withdraw),
       .beat_valid      (dma_cmd_fetch_valid),
       .beat_data       (dma_cmd_fetch_data),
       .beat_resp       (dma_cmd_fetch_resp),

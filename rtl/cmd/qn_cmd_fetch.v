@@ -4,8 +4,9 @@
 // back. Bursts cover whole beats inside one 256-byte block, and halves before the fetch start or
 // past the requested count are thrown away. Once a beat is lost (error response, fetching
 // disabled or soft reset) every later beat is dropped until nothing is outstanding, and the next
-// burst starts again at the tail. When fetching stops, a planned burst and a request the DMA has
-// not taken are withdrawn, so no ring read leaves with a stale base or start.
+// burst starts again at the tail. When fetching stops, a planned burst, a request the DMA has not
+// taken and a taken request the DMA has not yet put on AR are withdrawn, so no ring read leaves
+// with a stale base or start.
 module qn_cmd_fetch (
     clk,
     rst_n,
@@ -28,6 +29,8 @@ module qn_cmd_fetch (
     fetch_ready,
     fetch_addr,
     fetch_beats,
+    fetch_on,
+    fetch_withdraw,
     beat_valid,
     beat_data,
     beat_resp,
@@ -91,6 +94,8 @@ module qn_cmd_fetch (
   input wire fetch_ready;
   output reg [QN_AXI_AW-1:0] fetch_addr;
   output reg [BEATS_W-1:0] fetch_beats;
+  output wire fetch_on;
+  input wire fetch_withdraw;
   input wire beat_valid;
   input wire [QN_AXI_DW-1:0] beat_data;
   input wire [RESP_W-1:0] beat_resp;
@@ -109,7 +114,6 @@ module qn_cmd_fetch (
   reg                       dropping;
   reg                       restore_wait;
   reg                       tail_moved;
-  wire                      fetch_on;
 
   reg                       plan_valid;
   reg                       plan_gap;
@@ -120,6 +124,7 @@ module qn_cmd_fetch (
   reg  [        SIZE_W-1:0] plan_size;
   reg                       request_valid;
   reg  [        SIZE_W-1:0] request_size;
+  reg  [        SIZE_W-1:0] taken_size;
   wire                      withdraw_plan;
   wire                      withdraw_request;
   wire [     BURST_PTR_W:0] withdraw_count;
@@ -185,11 +190,14 @@ module qn_cmd_fetch (
       (room != {COUNT_W{1'b0}});
   assign request_load = fetch_on && plan_valid && !request_valid;
 
-  // withdrawn bursts are the newest records, so they come off the write side
+  // Withdrawn bursts are the newest records, so they come off the write side. The DMA drops its
+  // taken request in the first cycle with fetching off and reports it a cycle later, when the plan
+  // and the request are gone and dropping holds off the next plan, so its record is then the only
+  // one left.
   assign withdraw_plan = !fetch_on && plan_valid;
   assign withdraw_request = !fetch_on && request_valid;
   assign withdraw_count = {{BURST_PTR_W{1'b0}}, withdraw_plan} +
-      {{BURST_PTR_W{1'b0}}, withdraw_request};
+      {{BURST_PTR_W{1'b0}}, withdraw_request} + {{BURST_PTR_W{1'b0}}, fetch_withdraw};
 
   // A request is offered only while fetching is on, so the DMA never takes one that is about to
   // be withdrawn.
@@ -256,6 +264,7 @@ module qn_cmd_fetch (
       fetch_ptr     <= {INDEX_W{1'b0}};
       request_valid <= 1'b0;
       request_size  <= {SIZE_W{1'b0}};
+      taken_size    <= {SIZE_W{1'b0}};
       fetch_addr    <= {QN_AXI_AW{1'b0}};
       fetch_beats   <= {BEATS_W{1'b0}};
     end else begin
@@ -286,6 +295,7 @@ module qn_cmd_fetch (
       end else if ((fetch_valid && fetch_ready) || withdraw_request) begin
         request_valid <= 1'b0;
       end
+      if (fetch_valid && fetch_ready) taken_size <= request_size;
     end
   end
 
@@ -316,6 +326,7 @@ module qn_cmd_fetch (
       reserved <= reserved +
           (request_load ? {{(COUNT_W - SIZE_W) {1'b0}}, plan_size} : {COUNT_W{1'b0}}) -
           (withdraw_request ? {{(COUNT_W - SIZE_W) {1'b0}}, request_size} : {COUNT_W{1'b0}}) -
+          (fetch_withdraw ? {{(COUNT_W - SIZE_W) {1'b0}}, taken_size} : {COUNT_W{1'b0}}) -
           (beat_valid ? {{(COUNT_W - QN_CMDQ_PUSH_W) {1'b0}}, take_count} : {COUNT_W{1'b0}});
 
       // Bursts still on their way when fetching is disabled are dropped even if their beats

@@ -5,6 +5,8 @@
 // word. LOAD_CVT beats are rounded to BF16 and the first half of each word waits in a small
 // per-slot RAM until its partner beat arrives. Words go through a landing FIFO to the scratchpad
 // write port, and every load entry counts its words still to be written so loads complete in order.
+// A ring fetch waits in its own slot until the AR register is free, and it is dropped there if
+// fetching stops first.
 module qn_dma_rd (
     input  wire         clk,
     input  wire         rst_n,
@@ -21,6 +23,8 @@ module qn_dma_rd (
     output reg          dma_cmd_fetch_ready,
     input  wire [ 39:0] cmd_dma_fetch_addr,
     input  wire [  3:0] cmd_dma_fetch_beats,
+    input  wire         cmd_dma_fetch_on,
+    output reg          dma_cmd_fetch_withdraw,
     output reg          dma_cmd_fetch_valid,
     output reg  [255:0] dma_cmd_fetch_data,
     output reg  [  1:0] dma_cmd_fetch_resp,
@@ -195,21 +199,24 @@ module qn_dma_rd (
   end
   wire              free_any = !(&rd_slot_busy);
 
-  // AR issue does not wait for ARREADY. An issued request goes to the AR register or, while
-  // that one is stalled, to a skid register, so ARREADY only steers those two.
+  // A load burst does not wait for ARREADY. It goes to the AR register or, while that one is
+  // stalled, to a skid register, so ARREADY only steers those two. A ring fetch waits in its slot
+  // for a free AR register instead, because until ARVALID rises it can still be dropped.
   reg               ar_skid_valid;
   reg  [  ID_W-1:0] ar_skid_id;
   reg  [ADDR_W-1:0] ar_skid_addr;
   reg  [ LEN_W-1:0] ar_skid_len;
 
   wire              ar_open = !axi_arvalid || axi_arready;
-  wire              fetch_issue = !ar_skid_valid && fetch_pend;
+  wire              fetch_select = !ar_skid_valid && fetch_pend;
+  wire              fetch_issue = fetch_select && ar_open && cmd_dma_fetch_on;
+  wire              fetch_drop = fetch_pend && !cmd_dma_fetch_on;
   assign burst_ready = !ar_skid_valid && !fetch_pend && free_any && !agen_abort;
   wire              burst_fire = burst_valid && burst_ready;
   wire              ar_issue = fetch_issue || burst_fire;
-  wire [  ID_W-1:0] issue_id = fetch_issue ? FETCH_ID : {{(ID_W - SLOT_W) {1'b0}}, free_slot};
-  wire [ADDR_W-1:0] issue_addr = fetch_issue ? fetch_addr : {burst_addr, {UNIT_LSB{1'b0}}};
-  wire [BEAT_W-1:0] issue_beats = fetch_issue ? fetch_beats : burst_beats;
+  wire [  ID_W-1:0] issue_id = fetch_select ? FETCH_ID : {{(ID_W - SLOT_W) {1'b0}}, free_slot};
+  wire [ADDR_W-1:0] issue_addr = fetch_select ? fetch_addr : {burst_addr, {UNIT_LSB{1'b0}}};
+  wire [BEAT_W-1:0] issue_beats = fetch_select ? fetch_beats : burst_beats;
   wire [ LEN_W-1:0] issue_len = {{(LEN_W - BEAT_W) {1'b0}}, issue_beats - 1'b1};
 
   always @(posedge clk or negedge rst_n) begin
@@ -510,15 +517,17 @@ module qn_dma_rd (
   // fetch request
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_busy          <= 1'b0;
-      fetch_pend          <= 1'b0;
-      dma_cmd_fetch_ready <= 1'b0;
+      fetch_busy             <= 1'b0;
+      fetch_pend             <= 1'b0;
+      dma_cmd_fetch_ready    <= 1'b0;
+      dma_cmd_fetch_withdraw <= 1'b0;
     end else begin
       if (fetch_take) fetch_busy <= 1'b1;
-      else if (fetch_end) fetch_busy <= 1'b0;
+      else if (fetch_end || fetch_drop) fetch_busy <= 1'b0;
       if (fetch_take) fetch_pend <= 1'b1;
-      else if (fetch_issue) fetch_pend <= 1'b0;
-      dma_cmd_fetch_ready <= !fetch_take && !(fetch_busy && !fetch_end);
+      else if (fetch_issue || fetch_drop) fetch_pend <= 1'b0;
+      dma_cmd_fetch_ready    <= !fetch_take && !(fetch_busy && !fetch_end && !fetch_drop);
+      dma_cmd_fetch_withdraw <= fetch_drop;
     end
   end
 

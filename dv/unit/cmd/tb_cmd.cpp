@@ -969,6 +969,7 @@ void Bench::clear_inputs() {
   d->dma_cmd_fetch_last = 0;
   d->dma_cmd_fetch_resp = 0;
   d->dma_cmd_fetch_ready = 0;
+  d->dma_cmd_fetch_withdraw = 0;
   d->dma_cmd_ready = d->dist_cmd_ready = d->vseq_cmd_ready = d->upd_cmd_ready = 0;
   d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
   d->wb_cmd_vec_done = d->upd_cmd_done = 0;
@@ -1272,6 +1273,7 @@ int run_tail_rewrite(VerilatedContext* ctx, bool move_base) {
   d->dma_cmd_fetch_last = 0;
   d->dma_cmd_fetch_resp = 0;
   d->dma_cmd_fetch_ready = 1;
+  d->dma_cmd_fetch_withdraw = 0;
   d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
   d->vseq_cmd_ready = 1;
   d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
@@ -1365,26 +1367,42 @@ int run_tail_rewrite(VerilatedContext* ctx, bool move_base) {
   return errors;
 }
 
-// Directed cases around a restart of fetching. The DMA model takes one ring burst at a time and
-// returns its beats 100 cycles later, so the burst planned after the first one waits at the
-// fetch port. The ring holds RELUs from index 12 to 23 whose A address tells their ring slot.
+// Directed cases around a restart of fetching. The DMA model takes one ring burst at a time,
+// puts it on AR in the next cycle unless fetching is off then, and returns its beats 100 cycles
+// later, so the burst planned after the first one waits at the fetch port. The ring holds RELUs
+// from index 12 to 23 whose A address tells their ring slot.
 //  - enable: ENABLE falls 30 cycles after the first request, RING_BASE moves, ENABLE rises.
 //  - soft_reset: a soft reset starts 30 cycles after the first request.
+//  - enable_wait, soft_reset_wait: as enable and soft_reset, but ARREADY is low for the first 40
+//    cycles of the taken burst, so fetching stops while it waits for AR. The DMA model drops it
+//    and reports it withdrawn in the next cycle, as qn_dma_rd does.
 //  - restore_held, restore_write: the unit leaves reset with tail 0 and gets tail 12 written two
 //    cycles after the release, as qn_regs does after a soft reset, with ENABLE held at 1 across
 //    the reset or written to 1 right behind the tail.
 // No request may be taken with fetching off, every request taken must lie in the ring at the
 // base of that time, and the slots dispatched must be 12 to 23 of the current ring, each once.
-enum Restart { R_ENABLE, R_SOFT_RESET, R_RESTORE_HELD, R_RESTORE_WRITE };
+enum Restart {
+  R_ENABLE,
+  R_SOFT_RESET,
+  R_RESTORE_HELD,
+  R_RESTORE_WRITE,
+  R_ENABLE_WAIT,
+  R_SOFT_RESET_WAIT
+};
 
 int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
-  static const char* const kNames[] = {"enable", "soft_reset", "restore_held", "restore_write"};
+  static const char* const kNames[] = {"enable",        "soft_reset",  "restore_held",
+                                       "restore_write", "enable_wait", "soft_reset_wait"};
   auto dut = std::make_unique<Vqn_cmd>(ctx);
   Vqn_cmd* d = dut.get();
   const char* name = kNames[mode];
   const uint64_t old_base = 0x190000, new_base = 0x191000;
   const int size = 64, tail = 12, head = 24, latency = 100;
   const bool restore = mode == R_RESTORE_HELD || mode == R_RESTORE_WRITE;
+  const bool ar_wait = mode == R_ENABLE_WAIT || mode == R_SOFT_RESET_WAIT;
+  const bool toggle = mode == R_ENABLE || mode == R_ENABLE_WAIT;
+  const bool soft_reset = mode == R_SOFT_RESET || mode == R_SOFT_RESET_WAIT;
+  const uint64_t ar_stall = ar_wait ? 40 : 0;
   int errors = 0;
   uint64_t cycle = 0;
 
@@ -1402,11 +1420,14 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
   struct Pending {
     uint64_t addr;
     int beats;
+    uint64_t issue_at;
     uint64_t ready_at;
   };
   std::deque<Pending> bursts;
   std::deque<std::pair<uint64_t, int>> completions;
   std::vector<int> dispatched;
+  bool withdraw = false;
+  int withdrawn = 0;
 
   auto tick = [&]() {
     d->clk = 1;
@@ -1430,6 +1451,7 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
   d->dma_cmd_fetch_last = 0;
   d->dma_cmd_fetch_resp = 0;
   d->dma_cmd_fetch_ready = 1;
+  d->dma_cmd_fetch_withdraw = 0;
   d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
   d->vseq_cmd_ready = 1;
   d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
@@ -1458,13 +1480,15 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
   for (int step = 0; step < 1200 && !soft_reset_done; step++) {
     uint64_t since = cycle - first_request;
     bool enable = true;
-    if (mode == R_ENABLE && requested && since >= 30 && since < 36) enable = false;
-    if (mode == R_ENABLE && requested && since == 33) base = new_base;
-    if (mode == R_SOFT_RESET && requested && since >= 30) enable = false;
+    if (toggle && requested && since >= 30 && since < 36) enable = false;
+    if (toggle && requested && since == 33) base = new_base;
+    if (soft_reset && requested && since >= 30) enable = false;
     if (mode == R_RESTORE_WRITE && cycle - release < 3) enable = false;
     d->regs_cmd_enable = enable;
     d->regs_cmd_ring_base = (uint32_t)(base >> 8);
-    d->regs_cmd_soft_reset = mode == R_SOFT_RESET && requested && since == 30;
+    d->regs_cmd_soft_reset = soft_reset && requested && since == 30;
+    d->dma_cmd_fetch_withdraw = withdraw;
+    withdraw = false;
     d->regs_cmd_tail_wr = restore && cycle - release == 2;
     d->regs_cmd_tail_wdata = tail;
 
@@ -1494,6 +1518,15 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
     }
 
     d->eval();
+
+    // a burst not yet on AR is dropped when fetching is off
+    if (!bursts.empty() && cycle <= bursts.back().issue_at && !d->cmd_dma_fetch_on) {
+      bursts.pop_back();
+      dma_busy = false;
+      withdraw = true;
+      withdrawn++;
+    }
+
     if (d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready) {
       uint64_t addr = d->cmd_dma_fetch_addr;
       bool stopped = d->cmd_regs_soft_reset_busy;
@@ -1517,7 +1550,9 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
       }
       requested = true;
       dma_busy = true;
-      bursts.push_back(Pending{addr, (int)d->cmd_dma_fetch_beats, cycle + latency});
+      uint64_t issue_at = cycle + 1 + ar_stall;
+      bursts.push_back(
+          Pending{addr, (int)d->cmd_dma_fetch_beats, issue_at, cycle + ar_stall + latency});
     }
     if (last_beat) dma_busy = false;
     if (d->cmd_vseq_valid && d->vseq_cmd_ready) {
@@ -1535,13 +1570,17 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
     tick();
   }
 
-  if (mode == R_SOFT_RESET) {
-    // the drain waits for the first burst only
+  if (withdrawn != (ar_wait ? 1 : 0)) {
+    printf("  [%s] %d bursts withdrawn, expected %d\n", name, withdrawn, ar_wait ? 1 : 0);
+    errors++;
+  }
+  if (soft_reset) {
+    // the drain waits for the first burst only if it is on AR
     if (!soft_reset_done || tail_loaded != tail) {
       printf("  [%s] soft reset %s, tail %d\n", name, soft_reset_done ? "done" : "not done",
              tail_loaded);
       errors++;
-    } else if (cycle - first_request > (uint64_t)latency + 20) {
+    } else if (cycle - first_request > (ar_wait ? 30 + ar_stall : (uint64_t)latency + 20)) {
       printf("  [%s] soft reset took %llu cycles after the first request\n", name,
              (unsigned long long)(cycle - first_request));
       errors++;
@@ -1563,7 +1602,7 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
     }
   }
   d->final();
-  printf("%-13s      %s  dispatched %zu\n", name, errors ? "FAIL" : "PASS", dispatched.size());
+  printf("%-15s    %s  dispatched %zu\n", name, errors ? "FAIL" : "PASS", dispatched.size());
   return errors;
 }
 
@@ -1594,7 +1633,7 @@ int main(int argc, char** argv) {
   int failed = 0;
   if (run_tail_rewrite(ctx.get(), false)) failed++;
   if (run_tail_rewrite(ctx.get(), true)) failed++;
-  const int restarts = 4;
+  const int restarts = 6;
   for (int mode = 0; mode < restarts; mode++)
     if (run_fetch_restart(ctx.get(), (Restart)mode)) failed++;
   for (const Scenario& s : list) {

@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <random>
 #include <set>
@@ -151,6 +152,7 @@ class Testbench {
   void phase_interlock();
   void phase_records();
   void phase_fetch();
+  void phase_fetch_stop(bool ar_blocked);
   void phase_soak(int count);
 
  private:
@@ -212,6 +214,14 @@ class Testbench {
     bool last;
   };
   std::deque<FetchBeat> fetch_expect_;
+
+  // fetching level of the command unit, and the ring fetches seen on AR
+  bool fetch_on_ = true;
+  bool stop_after_take_ = false;
+  bool ar_held_ = false;
+  std::deque<Fetch> fetch_taken_;
+  int fetch_withdrawn_ = 0;
+  std::vector<Fetch> ring_ars_;
   std::deque<Record> rec_todo_;
   bool rec_valid_ = false;
   std::deque<Record> rec_open_;
@@ -249,6 +259,7 @@ class Testbench {
   void idle_inputs() {
     top_->cmd_dma_valid = 0;
     top_->cmd_dma_fetch_valid = 0;
+    top_->cmd_dma_fetch_on = 1;
     top_->upd_dma_rec_valid = 0;
     top_->spad_dma_rd_gnt = 0;
     top_->spad_dma_rd_valid = 0;
@@ -480,6 +491,10 @@ class Testbench {
     int rd_addr = top_->dma_spad_rd_addr;
     bool cmd_take = top_->cmd_dma_valid && top_->dma_cmd_ready;
     bool fetch_take = top_->cmd_dma_fetch_valid && top_->dma_cmd_fetch_ready;
+    bool fetch_withdraw = top_->dma_cmd_fetch_withdraw;
+    bool ring_rise = top_->axi_arvalid && top_->axi_arid == 32 && !ar_held_;
+    Fetch ring_ar{top_->axi_araddr, int(top_->axi_arlen) + 1};
+    ar_held_ = top_->axi_arvalid && !top_->axi_arready;
     bool fetch_beat = top_->dma_cmd_fetch_valid;
     Word fetch_data;
     for (int i = 0; i < 8; i++) fetch_data[i] = top_->dma_cmd_fetch_data[i];
@@ -513,7 +528,10 @@ class Testbench {
       fail("assertion failed");
       context_->gotError(false);
     }
-    if (!rst_n_) return;
+    if (!rst_n_) {
+      ar_held_ = false;
+      return;
+    }
 
     // screening pulse of the word granted last cycle
     if (scr_expected_) {
@@ -604,13 +622,30 @@ class Testbench {
     }
 
     // ring fetch
+    if (ring_rise) ring_ars_.push_back(ring_ar);
+    if (fetch_withdraw) {
+      // the withdrawn request is the newest taken one, and none of its beats may have come
+      fetch_withdrawn_++;
+      if (fetch_taken_.empty() || fetch_expect_.size() < size_t(fetch_taken_.back().beats)) {
+        fail("ring fetch withdrawn with no waiting request");
+      } else {
+        for (int b = 0; b < fetch_taken_.back().beats; b++) fetch_expect_.pop_back();
+        fetch_taken_.pop_back();
+      }
+    }
     if (fetch_take) {
       Fetch f = fetch_todo_.front();
       fetch_todo_.pop_front();
       fetch_valid_ = false;
+      fetch_taken_.push_back(f);
+      if (fetch_taken_.size() > 1) fetch_taken_.pop_front();
       for (int b = 0; b < f.beats; b++) {
         uint64_t unit = f.addr / kUnitBytes + uint64_t(b);
         fetch_expect_.push_back({mem_word(unit), unit_error(unit, true), b == f.beats - 1});
+      }
+      if (stop_after_take_) {
+        fetch_on_ = false;
+        stop_after_take_ = false;
       }
     }
     if (fetch_beat) {
@@ -684,9 +719,10 @@ class Testbench {
     top_->cmd_dma_valid = cmd_valid_;
     for (int i = 0; i < 4; i++) top_->cmd_dma_cmd[i] = words[i];
 
-    // fetch driver
+    // fetch driver: the command unit offers a request only while fetching is on
     if (!fetch_valid_ && !fetch_todo_.empty() && chance(50)) fetch_valid_ = true;
-    top_->cmd_dma_fetch_valid = fetch_valid_;
+    top_->cmd_dma_fetch_on = fetch_on_;
+    top_->cmd_dma_fetch_valid = fetch_valid_ && fetch_on_;
     if (fetch_valid_) {
       top_->cmd_dma_fetch_addr = fetch_todo_.front().addr;
       top_->cmd_dma_fetch_beats = uint8_t(fetch_todo_.front().beats);
@@ -1323,6 +1359,85 @@ void Testbench::phase_fetch() {
   clear_errors();
 }
 
+// A ring request the DMA has taken but not put on AR when fetching stops. The command unit model
+// takes fetching off in the cycle after the DMA takes a request in the old ring and, some cycles
+// later, turns it on again with one request in a ring at a new base. With ar_blocked, ARREADY is
+// held low behind a load burst, so the old request is still waiting for AR while fetching stops,
+// the base moves and fetching starts again, and ARREADY returns only after that. The old request
+// must never reach AR and must be withdrawn once, and the new one must go out once.
+void Testbench::phase_fetch_stop(bool ar_blocked) {
+  begin(ar_blocked ? "fetch_stop_blocked" : "fetch_stop", 100000);
+  const Fetch old_fetch{(kRingArea + 0x100 + 2) * kUnitBytes, 2};
+  const Fetch new_fetch{(kRingArea + 0x400) * kUnitBytes, 4};
+  mem_->config.ar_stall = ar_blocked ? 100 : 0;
+  if (ar_blocked) {
+    Cmd c;
+    c.op = kLoad;
+    c.fmt = kRaw;
+    c.len0 = 15;
+    c.sstr1 = 16;
+    c.mstr1 = 16;
+    c.mem = kLoadArea + 0x900000;
+    c.spad = 3000;
+    add(c);
+  }
+  for (auto& c : program_) reference(c);
+  ring_ars_.clear();
+  fetch_taken_.clear();
+  fetch_withdrawn_ = 0;
+
+  bool timed_out = false;
+  auto tick_until = [&](const std::function<bool()>& done, uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !done() && !timed_out; i++) tick();
+    if (!done() && !timed_out) {
+      fail("watchdog: directed step did not finish");
+      timed_out = true;
+    }
+  };
+  auto wait = [&](int cycles) {
+    for (int i = 0; i < cycles; i++) tick();
+  };
+
+  if (ar_blocked) {
+    tick_until([&] { return bool(top_->axi_arvalid); }, 2000);
+    fetch_todo_.push_back(old_fetch);
+    tick_until([&] { return fetch_todo_.empty(); }, 2000);
+    wait(5);
+    fetch_on_ = false;
+  } else {
+    stop_after_take_ = true;
+    fetch_todo_.push_back(old_fetch);
+    tick_until([&] { return !fetch_on_; }, 2000);
+  }
+  wait(8);
+  fetch_todo_.push_back(new_fetch);
+  fetch_on_ = true;
+  if (ar_blocked) {
+    wait(20);
+    mem_->config.ar_stall = 20;
+  }
+  tick_until([&] { return drained(); }, 20000);
+  wait(8);
+  compare();
+
+  auto text = [](const Fetch& f) {
+    char buf[48];
+    snprintf(buf, sizeof buf, " 0x%llx/%d", (unsigned long long)f.addr, f.beats);
+    return std::string(buf);
+  };
+  if (ring_ars_.size() != 1 || ring_ars_[0].addr != new_fetch.addr ||
+      ring_ars_[0].beats != new_fetch.beats) {
+    std::string seen;
+    for (const Fetch& f : ring_ars_) seen += text(f);
+    fail("ring ARs" + (seen.empty() ? std::string(" none") : seen) + ", expected only" +
+         text(new_fetch));
+  }
+  if (fetch_withdrawn_ != 1)
+    fail(std::to_string(fetch_withdrawn_) + " ring requests withdrawn, expected 1");
+  finish();
+  mem_->config.ar_stall = 20;
+}
+
 // Random mix of everything with memory overlaps between loads and stores
 void Testbench::phase_soak(int count) {
   begin("soak", 2000000);
@@ -1371,6 +1486,8 @@ int main_body(Testbench& tb, int soak) {
   tb.phase_interlock();
   tb.phase_records();
   tb.phase_fetch();
+  tb.phase_fetch_stop(false);
+  tb.phase_fetch_stop(true);
   tb.phase_soak(soak);
   return tb.failures;
 }

@@ -1,0 +1,40 @@
+// Bound checker for qn_top
+module qn_top_chk (
+    input logic        clk,
+    input logic        unit_rst_n,
+    input logic        regs_cmd_enable,
+    input logic [39:8] regs_cmd_ring_base,
+    input logic [ 4:0] regs_cmd_ring_log2,
+    input logic [ 5:0] axi_arid,
+    input logic [39:0] axi_araddr,
+    input logic        axi_arvalid,
+    input logic        axi_arready
+);
+
+  localparam logic [5:0] FetchId = 6'd32;
+
+  logic ar_held;
+  logic ring_rise;
+  assign ring_rise = axi_arvalid && axi_arid == FetchId && !ar_held;
+
+  // verilator lint_off SYNCASYNCNET
+  // The checker samples the unit reset synchronously while the units reset asynchronously.
+  always_ff @(posedge clk) begin
+    if (!unit_rst_n) ar_held <= 1'b0;
+    else ar_held <= axi_arvalid && !axi_arready;
+  end
+
+  a_ring_ar_enabled :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) ring_rise |-> $past(regs_cmd_enable))
+  else $error("qn_top: ring fetch put on AR after ENABLE fell");
+
+  // firmware moves RING_BASE and RING_LOG2 only while ENABLE is 0
+  a_ring_ar_in_ring :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) ring_rise |->
+      (axi_araddr - {regs_cmd_ring_base, 8'd0}) < (40'd16 << regs_cmd_ring_log2))
+  else $error("qn_top: ring fetch at %h outside the ring at the current base", axi_araddr);
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+
+bind qn_top qn_top_chk u_chk (.*);
