@@ -296,14 +296,11 @@ pnr:
 PNR_REPORTS = $(BUILD)/flow/$(UNIT)_n$(ARRAY_DIM)/reports/asap7/$(UNIT)_n$(ARRAY_DIM)/base
 .PHONY: pnr-corners
 pnr-corners:
-	@test -f $(PNR_REPORTS)/5_route_drc.rpt || { echo "pnr-corners: no router DRC report of $(UNIT)"; exit 1; }
-	@drc=$$(grep -c '^violation type' $(PNR_REPORTS)/5_route_drc.rpt); \
-	  echo "router DRC violations: $$drc"; \
-	  $(MAKE) -s $(FLOW_ARGS) run RUN_SCRIPT=$(ROOT)/syn/pnr_corners.tcl > $(PNR_REPORTS)/pnr_corners.log 2>&1; \
+	@test -d $(PNR_REPORTS) || { echo "pnr-corners: no layout of $(UNIT)"; exit 1; }
+	@$(MAKE) -s $(FLOW_ARGS) run RUN_SCRIPT=$(ROOT)/syn/pnr_corners.tcl > $(PNR_REPORTS)/pnr_corners.log 2>&1; \
 	  status=$$?; \
-	  grep -E '^(unrouted|WC|BC|pnr-corners)' $(PNR_REPORTS)/pnr_corners.log; \
-	  test $$status -eq 0 || { echo "pnr-corners: timing script exited $$status"; exit 1; }; \
-	  test $$drc -eq 0 || { echo "pnr-corners: router DRC violations"; exit 1; }
+	  grep -E '^(router|unrouted|WC|BC|pnr-corners)' $(PNR_REPORTS)/pnr_corners.log; \
+	  test $$status -eq 0 || { echo "pnr-corners: sign-off script exited $$status"; exit 1; }
 
 # Gate-level checks of synthesized netlists (outside CI): make gls UNIT=qn_upd with NETLIST= for
 # another netlist, or make gls UNIT=qn_top ARRAY_DIM=4 on the netlists of make synth UNIT=qn_top,

@@ -1,15 +1,33 @@
-# Sign-off of a finished layout: every net routed, and no negative setup or hold slack at either
-# corner with the extracted parasitics. Any miss, or a check that finds nothing to read, exits 1.
+# Sign-off of a finished layout: no router DRC violation, every net routed, and no negative setup
+# or hold slack at either corner with the extracted parasitics. Any miss, or a check that finds
+# nothing to read, exits 1.
 source $::env(SCRIPTS_DIR)/load.tcl
-foreach file {6_final.odb 6_final.sdc 6_final.spef} {
-  if {![file exists $::env(RESULTS_DIR)/$file]} {
-    puts "pnr-corners: no $file"
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+foreach file [list $drc_report $::env(RESULTS_DIR)/6_final.odb $::env(RESULTS_DIR)/6_final.sdc \
+  $::env(RESULTS_DIR)/6_final.spef] {
+  if {![file exists $file]} {
+    puts "pnr-corners: no [file tail $file]"
     exit 1
   }
 }
+set failures 0
+
+# Router DRC report, one "violation type" line per violation
+set violations 0
+set report [open $drc_report]
+while {[gets $report line] >= 0} {
+  if {[string match "violation type*" $line]} {
+    incr violations
+  }
+}
+close $report
+puts "router DRC violations: $violations"
+if {$violations > 0} {
+  incr failures
+}
+
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
-set failures 0
 
 # Signal nets with more than one pin and no wire
 set block [ord::get_db_block]
