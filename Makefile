@@ -264,7 +264,7 @@ synth-timing: $(TOP_GLUE)
 	  MACRO_LIBS="$(filter %.lib,$(call flow_value,ADDITIONAL_LIBS))" \
 	  sta -no_splash -exit -threads $(JOBS) $(ROOT)/syn/top_timing.tcl > $(TOP_REPORTS)/top_timing.rpt.log 2>&1; \
 	  status=$$?; grep -v '^Warning 1212' $(TOP_REPORTS)/top_timing.rpt.log > $(TOP_REPORTS)/top_timing.rpt; \
-	  sed -n '/^\(Ten worst\|Scratchpad grant slack\|Other paths\|Units\|Failed\)/,/^$$/p' \
+	  sed -n '/^\(Ten worst\|Scratchpad grant slack\|Other paths\|Reset release slack\|Units\|Failed\)/,/^$$/p' \
 	    $(TOP_REPORTS)/top_timing.rpt; \
 	  test $$status -eq 0 || { grep -q '^Failed' $(TOP_REPORTS)/top_timing.rpt || tail -5 $(TOP_REPORTS)/top_timing.rpt; exit 1; }
 
@@ -283,7 +283,7 @@ synth-timing:
 	  openroad -exit -no_splash -threads $(JOBS) $(ROOT)/syn/synth_timing.tcl > $(SYNTH_TIMING).log 2>&1 \
 	  || { tail -20 $(SYNTH_TIMING).log; exit 1; }
 	grep -v STA-1111 $(SYNTH_TIMING).log > $(SYNTH_TIMING)
-	@sed -n '/^Unbuffered netlist/,$$p' $(SYNTH_TIMING) | grep -E '^(Unbuffered|Buffered|worst|tns)'
+	@sed -n '/^Unbuffered netlist/,$$p' $(SYNTH_TIMING) | grep -E '^(Unbuffered|Buffered|worst|tns|reset)'
 endif
 
 pnr:

@@ -35,9 +35,34 @@ report_worst_slack -max -digits 1
 # below show logic depth rather than one huge slew. The cells are not placed, so there are no
 # wires, and without -pre_placement the resizer only upsizes the drivers.
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-set_max_fanout 16 [current_design]
+set max_fanout 16
+set_max_fanout $max_fanout [current_design]
 repair_design -pre_placement
 write_verilog $results/1_3_buffered.v
+
+# The reset ports are buffered like any other input, so the release is timed through the trees
+# that placement would build. A reset net left above the cap means the resizer skipped it.
+set reset_nets [get_nets -quiet {rst_n unit_rst_n}]
+set reset_pins [get_pins -quiet -hierarchical -filter "name == RESETN || name == SETN" *]
+set reset_nets [concat $reset_nets [get_nets -quiet -of_objects $reset_pins]]
+set reset_fanout 0
+foreach net $reset_nets {
+  set driver [get_cells -quiet -of_objects \
+    [get_pins -quiet -of_objects $net -filter "direction == output"]]
+  if {[llength $driver] > 0 && [string match TIE* [get_property $driver ref_name]]} {
+    continue
+  }
+  set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  if {$loads > $reset_fanout} {
+    set reset_fanout $loads
+  }
+}
+puts "Reset nets"
+puts "reset pins [llength $reset_pins], largest fan-out of a reset net $reset_fanout"
+if {$reset_fanout > $max_fanout} {
+  puts "reset nets above the fan-out cap of $max_fanout"
+  exit 1
+}
 
 puts "Buffered netlist"
 report_worst_slack -max -digits 1
@@ -53,3 +78,12 @@ report_checks -path_delay max -from [all_inputs] -fields {fanout} -digits 1
 
 puts "To outputs"
 report_checks -path_delay max -to [all_outputs] -fields {fanout} -digits 1
+
+puts "Reset release"
+set paths [find_timing_paths -path_delay max -to $reset_pins -sort_by_slack]
+if {[llength $paths] == 0} {
+  puts "reset release slack none"
+} else {
+  puts [format "reset release slack %.1f" [get_property [lindex $paths 0] slack]]
+}
+report_checks -path_delay max -to $reset_pins -fields {fanout} -digits 1

@@ -84,11 +84,27 @@ foreach cell [get_cells *] {
   }
 }
 
-# Flop D pins and macro inputs end the paths of each unit. The set and reset pins are left out
-# because the reset nets are not buffered before placement.
+# Flop D, set and reset pins and macro inputs end the paths of each unit. Each unit run buffers
+# its reset ports to the same fan-out cap as its other nets, so the release is timed through
+# those trees.
+foreach name $instances {
+  set resets($name) {}
+}
+set all_resets {}
 foreach pin [all_registers -data_pins] {
-  if {[get_name $pin] eq "D"} {
-    lappend ends([unit_of [get_full_name $pin]]) $pin
+  set name [unit_of [get_full_name $pin]]
+  switch -- [get_name $pin] {
+    D {
+      lappend ends($name) $pin
+    }
+    RESETN -
+    SETN {
+      lappend ends($name) $pin
+      if {[info exists module_of($name)]} {
+        lappend resets($name) $pin
+        lappend all_resets $pin
+      }
+    }
   }
 }
 foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*" *] {
@@ -247,6 +263,50 @@ puts "Other paths"
 puts [format "%-24s %10s" writeback_stall_enable $stall_slack]
 puts [format "%-24s %10s" from_top_inputs [worst_slack -from [all_inputs]]]
 puts [format "%-24s %10s" to_top_outputs [worst_slack -to [all_outputs]]]
+puts ""
+
+# Reset release, the recovery check at every set and reset pin
+set paths [find_timing_paths -path_delay max -to $all_resets -sort_by_slack \
+  -group_path_count $path_count]
+puts "Worst reset release path"
+if {[llength $paths] == 0} {
+  puts "none"
+  lappend failures "no reset release path"
+}
+sta::report_path_ends [lrange $paths 0 0]
+foreach record [path_records $paths] {
+  lassign $record slack units endpoint
+  set name [unit_of $endpoint]
+  if {![info exists release($name)]} {
+    set release($name) [list $slack [lindex $units 0] $endpoint]
+  }
+}
+foreach name $instances {
+  if {![info exists release($name)] && [llength $resets($name)] > 0} {
+    set paths [find_timing_paths -path_delay max -to $resets($name) -sort_by_slack]
+    foreach record [path_records [lrange $paths 0 0]] {
+      lassign $record slack units endpoint
+      set release($name) [list $slack [lindex $units 0] $endpoint]
+    }
+  }
+}
+
+puts "Reset release slack"
+puts [format "%-11s %10s %10s  %-11s %s" instance async_flops slack_ps from endpoint]
+foreach name $instances {
+  if {[info exists release($name)]} {
+    lassign $release($name) slack from endpoint
+  } else {
+    lassign {none - -} slack from endpoint
+    lappend failures "no reset release path into $name"
+  }
+  set flops {}
+  foreach pin $resets($name) {
+    lappend flops [regsub {/[^/]+$} [get_full_name $pin] {}]
+  }
+  puts [format "%-11s %10d %10s  %-11s %s" $name [llength [lsort -unique $flops]] $slack $from \
+    $endpoint]
+}
 puts ""
 
 # What is left once every path across a unit boundary is cut stays inside one unit.
