@@ -129,7 +129,7 @@ proc slack_of {path} {
 }
 
 proc worst_slack {args} {
-  set paths [find_timing_paths -path_delay max {*}$args]
+  set paths [find_timing_paths -path_delay max -sort_by_slack {*}$args]
   if {[llength $paths] == 0} {
     return none
   }
@@ -159,12 +159,14 @@ proc path_records {paths} {
 }
 
 # Each filtered search costs about a full timing update, so one search with many endpoints serves
-# every unit, and a unit gets its own search only when none of its endpoints made the list.
+# every unit, and a unit gets its own search only when none of its endpoints made the list. The
+# reset pins form a path group of their own (asynchronous), and find_timing_paths lists the groups
+# one after the other, so every search sorts by slack across them.
 set path_count 5000
 set failures {}
 
 # Between units
-set paths [find_timing_paths -path_delay max -through $all_outputs -to $all_ends \
+set paths [find_timing_paths -path_delay max -through $all_outputs -to $all_ends -sort_by_slack \
   -group_path_count $path_count]
 puts "Worst path between units"
 if {[llength $paths] == 0} {
@@ -208,7 +210,7 @@ foreach name $instances {
 set spad_inputs [get_pins {u_spad/rd_addr* u_spad/wr_addr*}]
 set spad_grants [get_pins {u_spad/rd_gnt* u_spad/wr_gnt*}]
 set paths [find_timing_paths -path_delay max -through $spad_inputs -through $spad_grants \
-  -to $all_ends -group_path_count $path_count]
+  -to $all_ends -sort_by_slack -group_path_count $path_count]
 puts "Worst scratchpad grant path"
 if {[llength $paths] == 0} {
   puts "none"
@@ -248,7 +250,7 @@ foreach pin $ends(u_wb) {
 puts "Writeback stall enable"
 set paths {}
 if {[llength $stall_starts] > 0 && [llength $stall_ends] > 0} {
-  set paths [find_timing_paths -path_delay max -from $stall_starts -to $stall_ends]
+  set paths [find_timing_paths -path_delay max -from $stall_starts -to $stall_ends -sort_by_slack]
 }
 set stall_slack none
 if {[llength $paths] == 0} {
@@ -312,7 +314,8 @@ puts ""
 # What is left once every path across a unit boundary is cut stays inside one unit.
 set_false_path -through $all_inputs
 set_false_path -through $all_outputs
-foreach path [find_timing_paths -path_delay max -to $all_ends -group_path_count $path_count] {
+foreach path [find_timing_paths -path_delay max -to $all_ends -sort_by_slack \
+  -group_path_count $path_count] {
   set name [unit_of [get_full_name [get_property $path endpoint]]]
   if {![info exists inside($name)]} {
     set inside($name) [slack_of $path]
