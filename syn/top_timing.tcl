@@ -84,11 +84,27 @@ foreach cell [get_cells *] {
   }
 }
 
-# Flop D pins and macro inputs end the paths of each unit. The set and reset pins are left out
-# because the reset nets are not buffered before placement.
+# Flop D, set and reset pins and macro inputs end the paths of each unit. Each unit run buffers
+# its reset ports to the same fan-out cap as its other nets, so the release is timed through
+# those trees.
+foreach name $instances {
+  set resets($name) {}
+}
+set all_resets {}
 foreach pin [all_registers -data_pins] {
-  if {[get_name $pin] eq "D"} {
-    lappend ends([unit_of [get_full_name $pin]]) $pin
+  set name [unit_of [get_full_name $pin]]
+  switch -- [get_name $pin] {
+    D {
+      lappend ends($name) $pin
+    }
+    RESETN -
+    SETN {
+      lappend ends($name) $pin
+      if {[info exists module_of($name)]} {
+        lappend resets($name) $pin
+        lappend all_resets $pin
+      }
+    }
   }
 }
 foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*" *] {
@@ -113,7 +129,7 @@ proc slack_of {path} {
 }
 
 proc worst_slack {args} {
-  set paths [find_timing_paths -path_delay max {*}$args]
+  set paths [find_timing_paths -path_delay max -sort_by_slack {*}$args]
   if {[llength $paths] == 0} {
     return none
   }
@@ -143,12 +159,14 @@ proc path_records {paths} {
 }
 
 # Each filtered search costs about a full timing update, so one search with many endpoints serves
-# every unit, and a unit gets its own search only when none of its endpoints made the list.
+# every unit, and a unit gets its own search only when none of its endpoints made the list. The
+# reset pins form a path group of their own (asynchronous), and find_timing_paths lists the groups
+# one after the other, so every search sorts by slack across them.
 set path_count 5000
 set failures {}
 
 # Between units
-set paths [find_timing_paths -path_delay max -through $all_outputs -to $all_ends \
+set paths [find_timing_paths -path_delay max -through $all_outputs -to $all_ends -sort_by_slack \
   -group_path_count $path_count]
 puts "Worst path between units"
 if {[llength $paths] == 0} {
@@ -192,7 +210,7 @@ foreach name $instances {
 set spad_inputs [get_pins {u_spad/rd_addr* u_spad/wr_addr*}]
 set spad_grants [get_pins {u_spad/rd_gnt* u_spad/wr_gnt*}]
 set paths [find_timing_paths -path_delay max -through $spad_inputs -through $spad_grants \
-  -to $all_ends -group_path_count $path_count]
+  -to $all_ends -sort_by_slack -group_path_count $path_count]
 puts "Worst scratchpad grant path"
 if {[llength $paths] == 0} {
   puts "none"
@@ -232,7 +250,7 @@ foreach pin $ends(u_wb) {
 puts "Writeback stall enable"
 set paths {}
 if {[llength $stall_starts] > 0 && [llength $stall_ends] > 0} {
-  set paths [find_timing_paths -path_delay max -from $stall_starts -to $stall_ends]
+  set paths [find_timing_paths -path_delay max -from $stall_starts -to $stall_ends -sort_by_slack]
 }
 set stall_slack none
 if {[llength $paths] == 0} {
@@ -249,10 +267,55 @@ puts [format "%-24s %10s" from_top_inputs [worst_slack -from [all_inputs]]]
 puts [format "%-24s %10s" to_top_outputs [worst_slack -to [all_outputs]]]
 puts ""
 
+# Reset release, the recovery check at every set and reset pin
+set paths [find_timing_paths -path_delay max -to $all_resets -sort_by_slack \
+  -group_path_count $path_count]
+puts "Worst reset release path"
+if {[llength $paths] == 0} {
+  puts "none"
+  lappend failures "no reset release path"
+}
+sta::report_path_ends [lrange $paths 0 0]
+foreach record [path_records $paths] {
+  lassign $record slack units endpoint
+  set name [unit_of $endpoint]
+  if {![info exists release($name)]} {
+    set release($name) [list $slack [lindex $units 0] $endpoint]
+  }
+}
+foreach name $instances {
+  if {![info exists release($name)] && [llength $resets($name)] > 0} {
+    set paths [find_timing_paths -path_delay max -to $resets($name) -sort_by_slack]
+    foreach record [path_records [lrange $paths 0 0]] {
+      lassign $record slack units endpoint
+      set release($name) [list $slack [lindex $units 0] $endpoint]
+    }
+  }
+}
+
+puts "Reset release slack"
+puts [format "%-11s %10s %10s  %-11s %s" instance async_flops slack_ps from endpoint]
+foreach name $instances {
+  if {[info exists release($name)]} {
+    lassign $release($name) slack from endpoint
+  } else {
+    lassign {none - -} slack from endpoint
+    lappend failures "no reset release path into $name"
+  }
+  set flops {}
+  foreach pin $resets($name) {
+    lappend flops [regsub {/[^/]+$} [get_full_name $pin] {}]
+  }
+  puts [format "%-11s %10d %10s  %-11s %s" $name [llength [lsort -unique $flops]] $slack $from \
+    $endpoint]
+}
+puts ""
+
 # What is left once every path across a unit boundary is cut stays inside one unit.
 set_false_path -through $all_inputs
 set_false_path -through $all_outputs
-foreach path [find_timing_paths -path_delay max -to $all_ends -group_path_count $path_count] {
+foreach path [find_timing_paths -path_delay max -to $all_ends -sort_by_slack \
+  -group_path_count $path_count] {
   set name [unit_of [get_full_name [get_property $path endpoint]]]
   if {![info exists inside($name)]} {
     set inside($name) [slack_of $path]
