@@ -17,6 +17,8 @@ line in each of cmd, dma, spad, dist, array, wb, vec, upd and regs and at most f
 while lines of other units are left. The draw uses ``shuf`` with a byte stream derived from a fixed
 seed, so the same RTL always gives the same table. The table is committed before the first run.
 Rows m31 to m34 were written by hand afterwards (see Rows written by hand).
+m04 left the table because its line (the request load of qn_cmd_fetch.v) was rewritten around
+fetch_on, and m35 was drawn with ``draw.sh --append 1`` in its place.
 
 .. list-table::
    :header-rows: 1
