@@ -43,8 +43,10 @@ fetch_on, and m35 was drawn with ``draw.sh --append 1`` in its place.
 Each row names the shortest test we know that kills it, so a fault of one unit does not wait for
 the whole top-level suite. A unit with its own testbench is caught by that testbench (for example
 ``make -f dv/unit/spad/Makefile run``). The FP blocks of rtl/common are caught by the array
-testbench and qn_fifo by the DMA testbench. regs and upd have no testbench of their own and are
-caught by single top-level tests (``make -C dv/tb run TEST=regs``). The test of a row may be
+testbench and qn_fifo by the DMA testbench. upd has no testbench of its own, so its rows name
+single top-level tests (``make -C dv/tb run TEST=conv_layer``). The drawn regs row m20 names the
+top-level test regs, and the rows of qn_regs written by hand use the register testbench
+(``make -f dv/unit/regs/Makefile run``). The test of a row may be
 changed when a shorter one is found. Whoever moves a line or renames a signal on it updates the
 line number or the names of its row, and the fault itself stays the same. A row leaves the table
 only when its line has gone from the RTL. Replacements are added with ``draw.sh --append N``, which keeps the existing rows,
@@ -144,6 +146,52 @@ qn_wb_b has no group adders, and the N = 4 distributor testbench reaches the FC 
 ragged passes in well under a minute. On one job each row took 28 s to 37 s to build and run
 against its copy (132 s for the four), and the baseline gains the two N = 4 runs, about 42 s for
 the distributor and under a second for the writeback.
+
+The abort that passes a COMMIT, the CTRL writes held off during a soft reset, the ring term of
+STATUS.BUSY and the withdrawal of ring fetches when fetching stops got these eight:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+   * - m36
+     - qn_cmd_dispatch.v, ``step_opening``
+     - The abort waits out every barrier, as before this release, so it stops at a COMMIT and
+       lands after the decision instead of skipping the step.
+   * - m37
+     - qn_cmd_fetch.v, ``withdraw_count``
+     - The burst record of a request that the DMA drops before AR is never taken back, so the
+       fetch unit never becomes idle again.
+   * - m38
+     - qn_cmd_fetch.v, ``fetch_valid``
+     - A loaded request is offered while fetching is off, so the DMA can take it in the cycle it
+       is withdrawn.
+   * - m39
+     - qn_cmd_fetch.v, reset value of ``restore_wait``
+     - With ENABLE held across a soft reset, fetching starts from tail 0 before the kept tail is
+       written back.
+   * - m40
+     - qn_cmd_fetch.v, ``tail_moved``
+     - Only a tail load holds off the next plan, so a plan right after a tail write starts from the
+       old tail.
+   * - m41
+     - qn_dma_rd.v, ``fetch_issue``
+     - A ring fetch waiting in its slot still goes to AR when fetching stops, in the same cycle as
+       it is reported withdrawn.
+   * - m42
+     - qn_regs.v, ``busy``
+     - ``&&`` in place of ``||``, so STATUS.BUSY, PERF_CYC and IDLE need both the ring term and the
+       busy flag of the command processor.
+   * - m43
+     - qn_regs.v, guard of the ENABLE and SOFT_RESET writes
+     - The guard tests only the drain flag of the command processor, so a CTRL write in the request
+       cycle or during the unit reset and the tail write-back goes through.
+
+m36 runs the top-level test ctrl_abort_commit, because the command testbench accepts an abort
+record wherever it comes and so does not check where the abort lands. The other rows run the
+command, DMA and register testbenches.
 
 Running
 -------
