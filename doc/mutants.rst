@@ -16,7 +16,7 @@ dv/mutants/draw.sh draws 30 lines once, 15 of control logic and 15 of datapath, 
 line in each of cmd, dma, spad, dist, array, wb, vec, upd and regs and at most five per unit
 while lines of other units are left. The draw uses ``shuf`` with a byte stream derived from a fixed
 seed, so the same RTL always gives the same table. The table is committed before the first run.
-Rows m31 to m34 were written by hand afterwards (see Rows written by hand).
+Rows m31 to m34 and m36 to m43 were written by hand afterwards (see Rows written by hand).
 m04 left the table because its line (the request load of qn_cmd_fetch.v) was rewritten around
 fetch_on, and m35 was drawn with ``draw.sh --append 1`` in its place.
 
@@ -192,6 +192,18 @@ STATUS.BUSY and the withdrawal of ring fetches when fetching stops got these eig
 m36 runs the top-level test ctrl_abort_commit, because the command testbench accepts an abort
 record wherever it comes and so does not check where the abort lands. The other rows run the
 command, DMA and register testbenches.
+
+All eight are killed. m37, m39 and m40 fail the restart cases of the command testbench. After a
+dropped request m37 dispatches nothing and its soft reset never ends, and m39 and m40 start fetching
+at tail 0 instead of the kept tail 12. m42 fails the IDLE, PERF_CYC and STATUS.BUSY checks of the
+register testbench and m43 its soft reset checks. m36, m38 and m41 stop first on a checker assertion
+that states all or part of the mended line again (a_abort_passes_commit, a_request_on and
+a_fetch_issue_on). So we ran their copies once more with a large ``+verilator+error+limit``, which
+lets a run go on past failed assertions, and the tests then fail on their own checks.
+ctrl_abort_commit finds the step committed (masters and BF16 copies changed, LS_EXP not lowered),
+the DMA testbench sees the withdrawn fetch on AR and its beats in fetch_stop, and the command
+testbench stops making progress in five of its random runs with ENABLE toggles and soft resets. On
+two jobs each unit row took 7 s to 10 s to build and run against its copy, and m36 took 63 s.
 
 Running
 -------
