@@ -1231,6 +1231,24 @@ read with a word number computed per lane across the whole 8 kbit buffer, which 
 of 8,192 bits and kept ABC busy past 80 minutes. A slot lane only ever reads word i or N + i, and
 a preload lane word 2i or 2i + 1, so each lane now picks one of two words.
 
+Reset release
+~~~~~~~~~~~~~
+
+The rst_n port of qn_top asserts asynchronously and is released through the two synchronizers of
+qn_rst_ctrl, so syn/constraint.sdc cuts it in qn_top and qn_rst_ctrl alone. Every other unit takes
+its rst_n and unit_rst_n from a synchronizer flop, so the SDC gives those ports the budgets of a
+data input, and the recovery and removal checks of the flop reset pins (RESETN and SETN of
+DFFASRHQNx1_ASAP7_75t_R) are timed in every unit run and layout. ``make synth-timing`` buffers the
+reset nets like any other net and fails when one of them keeps more than 16 loads. The stitched
+top timing ends paths at the reset pins as well and prints the worst recovery slack into each unit.
+
+At N = 4 (``make synth UNIT=qn_top ARRAY_DIM=4``) the release of unit_rst_n reaches the nine units
+behind it with +647.8 ps to +661.2 ps, the worst into a set pin of a scratchpad bank arbiter, and
+core_rst_n reaches qn_regs with +1,608.4 ps. The unit_rst_n output of qn_rst_ctrl is one INVx1
+that drives the first buffers of all ten units and takes 849 ps of that path, because the unit
+run of qn_rst_ctrl sees no load on its output. A layout of the top would buffer this net.
+Removal is not checked in the stitched run, which times the slow corner only.
+
 Layout of the register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1259,9 +1277,9 @@ Layout of the update unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make pnr UNIT=qn_upd`` took the update unit, with its shared FP32 units and four-word buffers,
-through the whole flow, and ``make pnr-corners`` read the figures from the final database with its
-extracted parasitics. The run used the RTL before the widths of rtl/upd were named and its FIFOs
-took their pointers from qn_fifo_ptr, two changes that keep the logic.
+through the whole flow from the RTL of this release, with the reset ports timed as described in
+Reset release below. ``make pnr-corners`` read the figures from the final database with its
+extracted parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -1269,27 +1287,33 @@ took their pointers from qn_fifo_ptr, two changes that keep the logic.
    * - Result
      - Figure
    * - Cells and area
-     - 42,707 cells, 5,579 µm² (5,756 flops), 40,329 cells after synthesis
+     - 42,591 cells, 5,573 µm²
    * - Routing
-     - every net routed, 0 router DRC violations after five passes (8,794, 779, 447, 34, 0)
+     - every net routed (41,052 signal nets), 0 router DRC violations after detailed routing
    * - Setup slack (WC / BC)
-     - +121.6 ps / +636.9 ps, worst from the NORM state register through the operand select to
-       the alignment stage of the shared adder
+     - +83.9 ps / +634.6 ps
    * - Hold slack (WC / BC)
-     - +59.8 ps / +25.8 ps
+     - +62.5 ps / +27.1 ps
+   * - Reset release, rst_n and unit_rst_n (WC)
+     - recovery +937.8 ps and +706.4 ps, removal +87.0 ps and +88.3 ps
    * - Peak memory, run time
-     - 12.9 GB in detailed routing on five threads, about two hours on the shared machine
+     - 13.7 GB in detailed routing on eight threads, 58 minutes for the whole flow
 
-The first detailed-routing pass of this run was killed for memory while other builds shared the
-machine, and the route step was run again from the same global route. The earlier runs of the
-unit, before its FP32 units were shared, reached 74,523 cells after global route and did not fit
-the router in memory.
+The earlier runs of the unit, before its FP32 units were shared, reached 74,523 cells after global
+route and did not fit the router in memory.
 
-Until this release ``make pnr-corners`` took the first path that OpenSTA returned for each corner,
-which is the worst of one path group and not of the design. It now sorts by slack. On this layout
-the old script printed +732.8 ps for the WC setup slack (a recovery check of the reset) where the
-worst path has +121.6 ps. A new run of ``make pnr UNIT=qn_regs`` read with the fixed script gave
-the qn_regs figures above again, unchanged.
+Sign-off of a layout
+~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` ends with ``make pnr-corners``, which runs syn/pnr_corners.tcl on the final database.
+It counts the router's DRC violations from 5_route_drc.rpt, counts the signal nets with two or more
+pins and no wire, and reads the worst setup and hold slack at WC and BC with the extracted
+parasitics, each sorted by slack across path groups. The target fails when a report or a corner's
+paths are missing, when any count is above zero or when any slack is negative, and it keeps the
+exit status of the script. On a qn_rst_ctrl layout made with a 200 ps clock (WC setup −87.3 ps) the
+target exits with an error, as it does with 6_final.spef or 5_route_drc.rpt removed, with a DRC
+report of seven violations and with two wires destroyed. The target before this release printed
+the same figures and exited 0 on the 200 ps layout.
 
 ``make elab`` also fails when an output port shares a net with an asynchronous reset, which is how
 axi_bready used to be driven.
