@@ -100,6 +100,13 @@ class QnApb {
     if (error) fault("PSLVERR on write of " + hex(addr));
   }
 
+  // A read whose setup cycle comes `distance` cycles after the access cycle of the transfer
+  // before it, so 1 is back to back.
+  uint32_t read_after(uint32_t addr, int distance) {
+    for (int cycle = 1; cycle < distance; cycle++) tick_();
+    return read(addr);
+  }
+
   bool failed() const { return !faults_.empty(); }
   const std::vector<std::string>& faults() const { return faults_; }
   void fault(const std::string& text) {

@@ -17,6 +17,7 @@
 // Reporting
 //   mem.idle(), mem.failed(), mem.violations(), mem.clear_violations()
 //   mem.stats, mem.report()
+//   mem.read_log (every accepted AR while config.log_reads is set)
 
 #ifndef QN_AXI_MEM_H
 #define QN_AXI_MEM_H
@@ -114,7 +115,16 @@ class QnAxiMem {
     bool check_ring_boundary = true;
     int ring_id = 32;
     bool verbose = false;
+    bool log_reads = false;
     size_t max_reports = 20;
+  };
+
+  // cycle counts the edges up to and including the one that accepted the AR
+  struct ReadRecord {
+    uint64_t cycle;
+    int id;
+    uint64_t addr;
+    int len;
   };
 
   struct Stats {
@@ -140,6 +150,7 @@ class QnAxiMem {
 
   Config config;
   Stats stats;
+  std::vector<ReadRecord> read_log;
 
   QnAxiMem(const QnAxiPort& port, uint64_t seed) : port_(port), rng_(seed) { reset(); }
 
@@ -529,6 +540,7 @@ class QnAxiMem {
     read_order_.push_back(reads_[s.arid].back().serial);
     stats.ar_count++;
     if (s.arid == config.ring_id) stats.ring_bursts++;
+    if (config.log_reads) read_log.push_back({cycle_, s.arid, s.araddr, s.arlen});
     stats.outstanding_reads++;
     if (stats.outstanding_reads > stats.max_outstanding_reads)
       stats.max_outstanding_reads = stats.outstanding_reads;
