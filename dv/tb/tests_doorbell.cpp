@@ -1,0 +1,299 @@
+// Ring fetches around ENABLE and a soft reset, and STATUS.BUSY right after a doorbell
+
+#include <cinttypes>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "qn_tb.h"
+
+namespace {
+
+constexpr uint64_t kRing = 0x190000;
+constexpr uint64_t kMovedRing = 0x191000;
+constexpr uint64_t kResetRing = 0x192000;
+constexpr uint64_t kBusyRing = 0x193000;
+constexpr uint64_t kData = 0x1A0000;
+constexpr uint64_t kOut = 0x1A1000;
+constexpr uint32_t kFirst = 12;
+constexpr uint32_t kFetchLatency = 100;
+constexpr uint32_t kResetLatency = 300;
+constexpr uint64_t kDisableDelay = 30;
+
+std::string hex(uint64_t value) {
+  char text[24];
+  snprintf(text, sizeof text, "0x%" PRIx64, value);
+  return text;
+}
+
+void write_command(Harness& tb, uint64_t addr, const QnCmd& cmd) {
+  tb.write_mem(addr, Harness::to_model(cmd).bytes.data(), 16);
+}
+
+std::string describe(const QnAxiMem::ReadRecord& fetch) {
+  return "AR at " + hex(fetch.addr) + " of " + std::to_string(fetch.len + 1) +
+         " beats accepted at cycle " + std::to_string(fetch.cycle);
+}
+
+// ring fetches accepted after edge `from` up to edge `to`
+std::vector<QnAxiMem::ReadRecord> ring_fetches(Harness& tb, uint64_t from, uint64_t to) {
+  std::vector<QnAxiMem::ReadRecord> fetches;
+  for (const auto& record : tb.mem->read_log)
+    if (record.id == tb.mem->config.ring_id && record.cycle > from && record.cycle <= to)
+      fetches.push_back(record);
+  return fetches;
+}
+
+void print_fetches(Harness& tb, uint64_t from) {
+  for (const auto& fetch : ring_fetches(tb, from, UINT64_MAX))
+    tb.note("ring fetch " + describe(fetch));
+}
+
+// An AR accepted at the edge where a CTRL write takes effect was presented while the old value
+// still held, so the window leaves out its first edge and takes in its last.
+void expect_no_fetch(Harness& tb, uint64_t from, uint64_t to, const std::string& when) {
+  auto fetches = ring_fetches(tb, from, to);
+  if (!fetches.empty())
+    throw TestFailure("ring fetch " + when + ": " + describe(fetches.front()) + ", " +
+                      std::to_string(fetches.front().cycle - from) + " cycles after edge " +
+                      std::to_string(from));
+}
+
+// Every ring fetch after edge `from` up to edge `to` lies inside the ring, and the first one
+// reads the beat of the tail.
+void expect_fetches_in_ring(Harness& tb, uint64_t from, uint64_t to, uint64_t base,
+                            uint32_t log2, uint32_t tail, const std::string& when) {
+  auto fetches = ring_fetches(tb, from, to);
+  tb.check(!fetches.empty(), "no ring fetch " + when);
+  uint64_t end = base + (16ull << log2);
+  uint64_t tail_beat = base + 16ull * (tail & ~1u);
+  tb.check(fetches.front().addr == tail_beat,
+           "first ring fetch " + when + ": expected the beat of RING_TAIL " +
+               std::to_string(tail) + " at " + hex(tail_beat) + ", seen " +
+               describe(fetches.front()));
+  for (const auto& fetch : fetches) {
+    uint64_t last = fetch.addr + 32ull * (fetch.len + 1);
+    tb.check(fetch.addr >= base && last <= end, "ring fetch " + when + " outside the ring at " +
+                                                    hex(base) + ": " + describe(fetch));
+  }
+}
+
+// Rings the doorbell on both sides and waits for the ring fetch it starts, which must still be
+// outstanding kDisableDelay cycles after the doorbell.
+uint64_t doorbell_and_wait(Harness& tb, uint32_t head, int latency) {
+  tb.mem->config.read_latency = latency;
+  tb.mem->config.ar_stall = 0;
+  tb.mem->config.latency_jitter = 0;
+  tb.mem->config.log_reads = true;
+  tb.write_reg(QN_REG_RING_HEAD, head);
+  uint64_t doorbell = tb.cycles;
+  while (ring_fetches(tb, doorbell, UINT64_MAX).empty()) {
+    tb.check(tb.cycles < doorbell + kDisableDelay, "no ring fetch within " +
+                                                       std::to_string(kDisableDelay) +
+                                                       " cycles of the doorbell");
+    tb.tick();
+  }
+  tb.run_cycles(doorbell + kDisableDelay - tb.cycles);
+  tb.check(tb.mem->stats.outstanding_reads > 0, "the first ring fetch returned too early");
+  return doorbell;
+}
+
+}  // namespace
+
+// Firmware clears ENABLE about 30 cycles after the doorbell, with the first ring fetch still
+// outstanding, moves RING_BASE and sets ENABLE again. The old ring holds NOPs at the tail and
+// the moved ring holds one-word stores, so the memory comparison shows which commands ran.
+QN_TEST(ring_fetch_enable) {
+  constexpr uint32_t kRingLog2 = 6, kCommands = 12;
+  tb.setup_ring(kRing, kRingLog2);
+  tb.write_reg(QN_REG_RING_TAIL, kFirst - 1);
+  tb.write_reg(QN_REG_RING_HEAD, kFirst - 1);
+  tb.ring->set_head(kFirst - 1);
+
+  // source words for the stores, loaded by a LOAD at index 11 so the tail ends at 12
+  std::vector<uint16_t> data(16 * kCommands);
+  for (auto& value : data) value = tb.random_bf16(1.0f);
+  tb.write_mem(kData, data.data(), data.size() * 2);
+  tb.store_region(kOut, 32 * kCommands);
+  tb.enable();
+  tb.push({qn_load(QN_FMT_BF16, 0, kData, kCommands)});
+  tb.wait_idle_or_fail(200000, "the load");
+
+  for (uint32_t i = 0; i < kCommands; i++) {
+    write_command(tb, kRing + 16 * (kFirst + i), qn_nop());
+    write_command(tb, kMovedRing + 16 * (kFirst + i), qn_store(i, kOut + 32 * i, 1));
+  }
+
+  uint32_t first_tail = tb.model->apb_read(QN_REG_RING_TAIL);
+  uint64_t doorbell = doorbell_and_wait(tb, kFirst + kCommands, kFetchLatency);
+  tb.write_reg(QN_REG_CTRL, 0);
+  uint64_t disabled = tb.cycles;
+  tb.write_reg(QN_REG_RING_BASE_LO, uint32_t(kMovedRing));
+  tb.enable();
+  uint64_t enabled = tb.cycles;
+  uint32_t tail = tb.model->apb_read(QN_REG_RING_TAIL);
+  tb.wait_idle_or_fail(200000, "ENABLE set again");
+
+  print_fetches(tb, doorbell);
+  expect_fetches_in_ring(tb, doorbell, disabled, kRing, kRingLog2, first_tail,
+                         "after the doorbell");
+  expect_no_fetch(tb, disabled, enabled, "while ENABLE was 0");
+  expect_fetches_in_ring(tb, enabled, UINT64_MAX, kMovedRing, kRingLog2, tail,
+                         "after ENABLE was set again");
+
+  tb.run_model();
+  tb.check_all();
+}
+
+// The same with CTRL.SOFT_RESET about 30 cycles after the doorbell. The 14 NOPs wrap round the
+// ring of 16, so they take at least two bursts.
+QN_TEST(ring_fetch_soft_reset) {
+  constexpr uint32_t kRingLog2 = 4, kCommands = 14;
+  constexpr uint32_t kMask = (1u << kRingLog2) - 1;
+  tb.setup_ring(kResetRing, kRingLog2);
+  tb.write_reg(QN_REG_RING_TAIL, kFirst);
+  tb.write_reg(QN_REG_RING_HEAD, kFirst);
+  tb.ring->set_head(kFirst);
+  for (uint32_t i = 0; i < kCommands; i++)
+    write_command(tb, tb.ring->slot_addr(kFirst + i), qn_nop());
+  tb.enable();
+
+  uint64_t doorbell = doorbell_and_wait(tb, (kFirst + kCommands) & kMask, kResetLatency);
+  tb.write_reg(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  uint64_t reset = tb.cycles;
+  uint64_t limit = reset + 20000;
+  while (tb.apb->read(QN_REG_STATUS) & QN_STAT_SOFT_RESET) {
+    tb.check(tb.cycles < limit, "soft reset never finished");
+    tb.run_cycles(8);
+  }
+  tb.note("soft reset took " + std::to_string(tb.cycles - reset) + " cycles");
+  tb.check(tb.mem->idle(), "AXI transactions outstanding after the soft reset finished");
+  print_fetches(tb, doorbell);
+  expect_fetches_in_ring(tb, doorbell, reset, kResetRing, kRingLog2, kFirst, "after the doorbell");
+  expect_no_fetch(tb, reset, tb.cycles, "during the soft reset");
+
+  // BUSY fell when the soft reset cleared ENABLE, which the model does not see
+  tb.check(tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_SOFT_RESET, "SOFT_RESET cause not raised");
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+  tb.check_regs();
+
+  uint32_t tail = tb.model->apb_read(QN_REG_RING_TAIL);
+  tb.enable();
+  uint64_t enabled = tb.cycles;
+  tb.wait_idle_or_fail(200000, "ENABLE set after the soft reset");
+
+  print_fetches(tb, reset);
+  expect_no_fetch(tb, reset, enabled, "between the soft reset and ENABLE");
+  expect_fetches_in_ring(tb, enabled, UINT64_MAX, kResetRing, kRingLog2, tail,
+                         "after the soft reset");
+
+  tb.run_model();
+  tb.check_all();
+}
+
+namespace {
+
+// A NOP at RING_HEAD and the doorbell. The model is left unrun, so its STATUS is the one right
+// after the write.
+void ring_nop(Harness& tb) {
+  QnCmd nop = qn_nop();
+  tb.model->push_command(Harness::to_model(nop));
+  tb.ring->write(nop);
+  tb.ring->doorbell();
+}
+
+// STATUS read `distance` cycles after the write just finished, against the model. A mismatch
+// is kept, so one run shows every distance.
+void expect_busy(Harness& tb, int distance, const std::string& after,
+                 std::vector<std::string>& mismatches) {
+  uint64_t written = tb.cycles;
+  uint32_t status = tb.apb->read_after(QN_REG_STATUS, distance);
+  tb.check(tb.cycles == written + distance + 1, "the STATUS read after " + after + " took " +
+                                                    std::to_string(tb.cycles - written) +
+                                                    " cycles");
+  uint32_t expected = tb.model->apb_read(QN_REG_STATUS);
+  tb.check(expected & QN_STAT_BUSY, "the model has no unfetched command after " + after);
+  if (status != expected)
+    mismatches.push_back("STATUS read with its setup cycle " + std::to_string(distance) +
+                         " cycles after the access cycle of " + after + ": expected " +
+                         hex(expected) + ", seen " + hex(status));
+}
+
+// BUSY falls and IDLE is raised once the NOP has run
+void expect_idle(Harness& tb, const std::string& after) {
+  tb.wait_idle_or_fail(200000, after);
+  tb.run_model();
+  uint32_t status = tb.apb->read(QN_REG_STATUS);
+  tb.check(!(status & QN_STAT_BUSY), "BUSY still set after " + after);
+  tb.check(tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_IDLE, "IDLE not raised after " + after);
+  tb.check_regs();
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+}
+
+}  // namespace
+
+// A doorbell, a CTRL.ENABLE write and a CTRL.HALT_CLEAR write, each followed by a STATUS read
+// 1 to 4 cycles behind it
+QN_TEST(busy_after_doorbell) {
+  constexpr uint32_t kRingLog2 = 4;
+  tb.setup_ring(kBusyRing, kRingLog2);
+  tb.enable();
+  std::vector<std::string> mismatches;
+
+  for (int distance = 1; distance <= 4; distance++) {
+    ring_nop(tb);
+    expect_busy(tb, distance, "the RING_HEAD write", mismatches);
+    expect_idle(tb, "the doorbell");
+  }
+
+  // PERF_CYC counts the cycles with BUSY set, so it matches the reads above
+  for (int distance = 1; distance <= 4; distance++) {
+    tb.apb->write(QN_REG_PERF_CTRL, 1);
+    ring_nop(tb);
+    uint32_t busy_cycles = tb.apb->read_after(QN_REG_PERF_CYC_LO, distance);
+    if (busy_cycles != uint32_t(distance - 1))
+      mismatches.push_back("PERF_CYC_LO read with its setup cycle " + std::to_string(distance) +
+                           " cycles after the access cycle of the RING_HEAD write: expected " +
+                           std::to_string(distance - 1) + ", seen " +
+                           std::to_string(busy_cycles));
+    expect_idle(tb, "the doorbell");
+  }
+
+  for (int distance = 1; distance <= 4; distance++) {
+    tb.write_reg(QN_REG_CTRL, 0);
+    ring_nop(tb);
+    tb.run_cycles(16);
+    tb.check(!(tb.apb->read(QN_REG_STATUS) & QN_STAT_BUSY), "BUSY set with ENABLE 0");
+    tb.check_regs();
+    tb.write_reg(QN_REG_CTRL, QN_CTRL_ENABLE);
+    expect_busy(tb, distance, "the CTRL.ENABLE write", mismatches);
+    expect_idle(tb, "ENABLE");
+  }
+
+  // A ring fetch error halts fetching with the NOP still unfetched.
+  for (int distance = 1; distance <= 4; distance++) {
+    uint64_t beat = tb.ring->slot_addr(tb.ring->head()) & ~31ull;
+    tb.mem->add_error(beat, 32, QnAxiMem::SLVERR, true, false);
+    tb.model->add_error_range(beat, beat + 31, QnAxiMem::SLVERR, true, false);
+    ring_nop(tb);
+    tb.wait_idle_or_fail(200000, "the ring fetch error");
+    tb.run_model();
+    uint32_t status = tb.apb->read(QN_REG_STATUS);
+    tb.check((status & QN_STAT_HALTED) && !(status & QN_STAT_BUSY),
+             "expected HALTED without BUSY after the ring fetch error, seen STATUS " + hex(status));
+    tb.check_regs();
+    tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+
+    tb.mem->clear_errors();
+    tb.model->clear_error_ranges();
+    tb.write_reg(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_HALT_CLEAR);
+    expect_busy(tb, distance, "the CTRL.HALT_CLEAR write", mismatches);
+    expect_idle(tb, "HALT_CLEAR");
+    tb.write_reg(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_PEND_CLEAR);
+  }
+
+  tb.check_all();
+  for (const auto& mismatch : mismatches) tb.note(mismatch);
+  tb.check(mismatches.empty(), std::to_string(mismatches.size()) + " reads differ, first: " +
+                                   (mismatches.empty() ? "" : mismatches.front()));
+}

@@ -67,7 +67,8 @@ The stream tests generate a legal mixed command stream from +seed and check it s
 segment. `+trace_stream` prints every command with the ring index and what the model did with it,
 `+serial_stream` waits for idle after every command, and with it `+overlap_from=I +overlap_to=J`
 lets only commands I to J-1 overlap, which narrows a failure down to the commands that must run
-together. `+axi_verbose` prints every AW and AR the memory accepts.
+together. `+axi_verbose` prints every AW and AR the memory accepts, and a test that sets
+`config.log_reads` finds every accepted AR with its cycle in `read_log`.
 
 The skip latency tests read the write ports of the scratchpad through the public signals listed
 in qn_tb.vlt. `make modelcheck` also runs the train200 stream on the model and compares its loss
@@ -95,6 +96,9 @@ build/tb/numpy_<test>_n<N>_<pid>/checks.txt.
 | regs_collide | W1C of IRQ_STATUS in the cycle hardware sets the cause, PEND_CLEAR against the pending flag at 46 offsets |
 | regs_read_setup | Reads of IRQ_STATUS and PERF_CYC_LO whose register changes at the edge that ends the setup cycle (not seen) or at the edge that starts it (seen) |
 | regs_read_access | A read of IRQ_STATUS whose cause is set at the edge that ends the access cycle (not seen), and reads right behind a write or a W1C |
+| ring_fetch_enable | ENABLE cleared while the first of the two ring fetches of a doorbell is outstanding, RING_BASE moved, ENABLE set again. No ring fetch while ENABLE is 0, and every later one lies in the moved ring and starts at RING_TAIL |
+| ring_fetch_soft_reset | The same with CTRL.SOFT_RESET. No ring fetch from the request until ENABLE is set again |
+| busy_after_doorbell | STATUS read 1 to 4 cycles behind a doorbell, a CTRL.ENABLE write and a CTRL.HALT_CLEAR write after a ring fetch error, PERF_CYC_LO behind a doorbell, BUSY falling and IDLE once the NOP has run |
 | skip_latency | STEP_SKIPPED against the scratchpad write of the first flagged word, for CONV_BWD, MSE_GRAD, a load and an overflow |
 | skip_latency_wgrad | The same for CONV_WGRAD (outside the default list) |
 | sigmoid_sweep | SIGMOID and SIGMOID_BWD on 131,073 points of [−16, 16] against double precision (263,000 cycles, about 100 s at N = 16, so outside the default list) |
