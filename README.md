@@ -79,8 +79,9 @@ Outside CI, `make synth UNIT=<unit> ARRAY_DIM=16` and `make pnr UNIT=<unit>` run
 on ASAP7 from `$FLOW_HOME`, one unit at a time. `make synth UNIT=qn_top` synthesizes every unit
 once (the PE mapped once), buffers each netlist and times the stitched design in one OpenSTA run,
 with a table of cells, area and worst slack per unit and the worst paths between units.
-`make pnr` ends with `make pnr-corners`, which prints the router's DRC count and the worst setup
-and hold slack at the slow (WC) and fast (BC) corners. `make gls UNIT=qn_upd` and `make gls UNIT=qn_top ARRAY_DIM=4` run the gate-level checks
+`make pnr` ends with `make pnr-corners`, which prints the router's DRC count, the unrouted nets and
+the worst setup and hold slack at the slow (WC) and fast (BC) corners, and fails unless all are
+clean. `make gls UNIT=qn_upd` and `make gls UNIT=qn_top ARRAY_DIM=4` run the gate-level checks
 on a synthesized netlist.
 
 ## Results
@@ -110,6 +111,10 @@ measured yet (see Known issues).
 | Customer corner cases: NaN in the last lane of the last tile, kernel equal to its map and one larger, SLVERR inside the master store burst, rst_n during COMMIT, every bad commit table entry, loss-scale limits | pass at N = 16 (rst_n during COMMIT at N = 16 only) and N = 4 | `make test` (corner_*) |
 | Registers: reset values, access types, PSLVERR, interrupt causes with enables, counters, same-cycle APB and hardware updates, reads that sample the register in their setup cycle (updates at the end of the setup and of the access cycle not seen) | pass | `make test` (regs, regs_*) and `make test-unit` (dv/unit/regs) |
 | Random mixed command streams (every command kind, overlapping scratchpad regions, stores and reloads that hit the same memory beats again between checks, soft resets while commands run including a running COMMIT, random AXI timing, malformed commands, SLVERR and DECERR inside and outside steps, ring fetch errors, non-finite and overflowing gradients) | bit-exact against the model with a scratchpad and master check every 30 commands, sampled array results within the NumPy bound. 135 runs at N = 4 and 20 at N = 16 passed with the final generator | `make test` (stream_*), `make -C dv/tb long` (stream_soak_reset) |
+| CTRL.ABORT inside a COMMIT: as COMMITTING rises, 8 cycles later, and after the record write has started | the first two skip the step with cause [10] and keep the masters, the last commits and sets the pending flag, against the model. The first two fail on the previous RTL | `make test` (ctrl_abort_commit) |
+| CTRL.ENABLE, or a second SOFT_RESET, written while a soft reset drains behind a convolution | the write is ignored, and after the resume only the commands from RING_TAIL to RING_HEAD run, each once, against the model. Both tests fail on the previous RTL | `make test` (ctrl_soft_reset_enable, ctrl_soft_reset_repeat) |
+| Ring fetches when ENABLE is cleared and set again with a moved RING_BASE, and across a soft reset, while a fetch is planned | no ring fetch is accepted on AXI while ENABLE is 0 or the soft reset runs, and the later fetches lie in the current ring from RING_TAIL. Both tests fail on the previous RTL | `make test` (ring_fetch_enable, ring_fetch_soft_reset) |
+| STATUS read 1 to 4 cycles after a RING_HEAD, CTRL.ENABLE or CTRL.HALT_CLEAR write that leaves commands to fetch | BUSY 1 in every read, HALTED as written, PERF_CYC counting from the write, IDLE when the ring drains. Fails on the previous RTL (BUSY 0 up to two cycles late) | `make test` (busy_after_doorbell), `make test-unit` (dv/unit/regs) |
 | Firmware moving RING_TAIL or RING_BASE while a ring fetch is outstanding (ENABLE cleared and set again before the beats return) | only the commands at the new tail run, against the model. Both tests fail on the previous RTL | `make test` (review_tail_move_in_flight, review_base_move_in_flight) |
 | Writeback unit testbench with mode B (FC_BWD) columns: BF16 and FP32, ACC, partial columns, one to four neuron groups, slow and frozen ports, FC_BWD commands with and without the distributor's gap between them | pass at N = 16 and N = 4, column write rate 1.000 words a cycle with and without the gap | `make test-unit` (unit-wb-16, unit-wb-4) |
 | Writeback transpose tile store in 16 skewed register-file banks (4 at N = 4) against a C++ transpose: wide, combining and passed groups, a group filling while the previous one is read, random stalls | pass at N = 16 and N = 4, back-to-back groups with no gap (272 vectors in 272 cycles at N = 16) | `make test-unit` (unit-wbt-16, unit-wbt-4) |
@@ -119,10 +124,11 @@ measured yet (see Known issues).
 | CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 48 s, elab 74 s, test 460 s (9 min 42 s together), coverage 297 s, formal 316 s (22 tasks), mutants 733 s. Whole run 32 min 20 s, about two minutes over the aim (the Icarus X start of the top shared the machine for its first seven minutes) | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Register file on ASAP7 at 533 MHz, laid out alone | 5,066 cells, 615 µm², every net routed with 0 router DRC violations. Setup slack +406.8 ps (WC) and +697.7 ps (BC), hold slack +64.0 ps (WC) and +34.2 ps (BC) | `make pnr UNIT=qn_regs` |
-| Update unit on ASAP7 at 533 MHz, laid out alone | 42,707 cells, 5,579 µm², every net routed with 0 router DRC violations after five detailed-routing passes (12.9 GB peak). Setup slack +121.6 ps (WC) and +636.9 ps (BC), hold slack +59.8 ps (WC) and +25.8 ps (BC). Laid out from the RTL before the widths of rtl/upd were named and the FIFO pointers moved into qn_fifo_ptr | `make pnr UNIT=qn_upd` |
+| Update unit on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 42,591 cells, 5,573 µm², every net routed with 0 router DRC violations (13.7 GB peak, 58 minutes on 8 cores). Setup slack +83.9 ps (WC) and +634.6 ps (BC), hold slack +62.5 ps (WC) and +27.1 ps (BC), reset recovery +706.4 ps and removal +87.0 ps (WC) | `make pnr UNIT=qn_upd` |
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
 | Whole top at N = 4 from the stitched synthesis (1,121,777 cells and 50 macros in its timing report): X start in Icarus with the ASAP7 cell functions and the macro models | every control output of qn_top known after reset release; without reset 710 unknown output samples, so it fails as it must (Icarus compile 631 s and 6.0 GB) | `make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart` |
-| The whole design at N = 16 on ASAP7, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run (target 533 MHz) | no negative setup slack. Worst path between units +274 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +382 ps (qn_dist) and +383 ps (qn_upd), writeback stall enable +941 ps, top inputs +359 ps and outputs +732 ps. 2,826,584 cells and 470,739 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
+| The whole design at N = 4 on ASAP7 from this release's RTL, as below, with the flop reset pins as timing ends | no negative setup slack. Worst path between units +288.4 ps (scratchpad grant path into qn_dist), worst inside a unit +383.4 ps (qn_upd), reset release into every unit at least +647.8 ps. 1,121,778 cells | `make synth UNIT=qn_top ARRAY_DIM=4` |
+| The whole design at N = 16 on ASAP7, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run (target 533 MHz). Run on the RTL before this release's command-path mends, with flop data pins and macro inputs as the only ends | no negative setup slack. Worst path between units +274 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +382 ps (qn_dist) and +383 ps (qn_upd), writeback stall enable +941 ps, top inputs +359 ps and outputs +732 ps. 2,826,584 cells and 470,739 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
@@ -137,7 +143,12 @@ measured yet (see Known issues).
 | CONV_BWD with K ≥ 12 runs at less than half the CONV_FWD rate (23.5% against 53.2% at K = 12, 16-channel 32×32 layer, N = 16, distributor testbench) | From K = 12 on the kernel transposer moves one output channel a unit and needs N scratchpad reads for every kernel word, which the two read ports cannot give in the four cycles the word is used. Without stalls CONV_BWD comes within two points of CONV_FWD up to K = 8, and K = 9 reaches 87% of it. |
 | A CONV_WGRAD pass with fewer than 4N slots still costs a whole sweep of the map (3 input channels at K = 3: 0.356 of the array rate at N = 16, 2 channels 0.259 on the distributor testbench) | Every pass is now one block and one sweep. A slot in sequential order owns one phase accumulator of its PE and takes one term per quad, so a short pass leaves phases idle. Packing more terms into such a pass would change the accumulation order of the specification. |
 | The top-level timing has no wires and an ideal clock, and its worst path, the scratchpad grant path, keeps +274 ps for them | The grant path runs from a requester's register through the bank hash, the 16 bank arbiters and the grant OR of qn_spad to the requester's next state, and qn_spad is 98,386 µm² with 32 macros. The unit run of qn_spad alone still shows −671 ps, because there the path runs from an input port to an output port against two half-cycle budgets. A balanced grant OR (about 100 ps) and bank numbers registered in the requesters (about 180 ps) are the fixes if layout shows it short. |
-| Only qn_regs and qn_upd have been laid out to the end | The other units are above 60,000 cells or carry macros and were not started, one layout at a time on a 23 GB machine. qn_vec (265,593 cells in the top-level synthesis) will need to be laid out as its sub-units. The qn_upd run was killed once for memory in its first detailed-routing pass while other builds ran, and finished from its own global route. |
+| Only qn_regs and qn_upd have been laid out to the end | The other units are above 60,000 cells or carry macros and were not started, one layout at a time on a 23 GB machine. qn_vec (265,593 cells in the top-level synthesis) will need to be laid out as its sub-units. |
+| The unit_rst_n output of qn_rst_ctrl is one INVx1 that drives the first reset buffers of ten units | The unit run of qn_rst_ctrl sees no load on its output, so nothing sizes the driver. It takes 849 ps of the worst reset release path at N = 4, which still has +647.8 ps. A layout of the top would buffer the net. |
+| STATUS.BUSY can read 1 for up to two cycles after a write that takes the last unfetched commands away (ENABLE cleared, RING_HEAD written back to RING_TAIL) | The ring term of qn_regs follows the pointers at once, but the command unit's own busy flag, which it is ORed with, carries the ring term a further two cycles. BUSY never falls early. Not tested at the top level. |
+| RING_TAIL is not reduced when RING_LOG2 makes the ring smaller | The specification keeps RING_TAIL modulo the ring size. A tail left above the new size reads back unreduced, and fetching would start outside the ring. The busy term compares the pointers modulo the ring size. Found by reading the RTL, not tested. |
+| An abort and an error completion that meet outside a step leave ERR_INDEX at the abort's index | The completion is recorded first and the abort a cycle later, so the younger index stays, while the same-cycle table keeps the older command for two faults. The table does not name the abort. Found by reading the RTL, not tested. |
+| A ring fetch whose AR is presented at the edge at which ENABLE falls is still accepted | The AR was raised with fetching on and cannot be withdrawn under AXI. Its beats are dropped with those of every fetch outstanding when ENABLE falls, so no command runs from it. |
 | The whole N = 4 top has not run a test against the model at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4` compiles the stitched netlists of `make synth UNIT=qn_top ARRAY_DIM=4` in Icarus and passes the X start, but its Verilator harness build of the whole top (about 10 GB and an hour, estimated from partial runs) has not been run. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, conv_layer passes against the model (`make gls ... RTL_PARTS=...`, on the RTL at the start of this release's work). Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | The COMMIT length is proved for tables of up to two entries of 16 elements only, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 decides pass 2 only in runs that start in it, so a larger table needs a further cut for every entry. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
@@ -146,4 +157,4 @@ measured yet (see Known issues).
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
 | Some assertions of qn_wb_transpose_chk restate the RTL they check | Its bank read and collision checks follow from the lines that drive them, so they cannot fail first. The checker also asserts that a forwarded word belongs to the group being read, which they do not imply. |
 | Only the writeback unit testbench runs FC_BWD commands without the distributor's gap | The top-level distributor keeps its gap, so two mode B column completions in one cycle occur in the unit testbench only (directed pairs at N = 4). |
-| rtl/top/qn_top.v has 803 lines against the split rule of about 600 lines of logic | It holds no logic, only the declarations of 197 nets between the units and the eleven unit instances, so splitting it would only move wiring into another level. Every other RTL file has fewer than 600 lines that are not blank or comments. |
+| rtl/top/qn_top.v has 809 lines against the split rule of about 600 lines of logic | It holds no logic, only the declarations of 199 nets between the units and the eleven unit instances, so splitting it would only move wiring into another level. Every other RTL file has fewer than 600 lines that are not blank or comments. |
