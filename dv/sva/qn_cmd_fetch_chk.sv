@@ -82,7 +82,7 @@ module qn_cmd_fetch_chk (
   )));
 
   a_request_on :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> enable && !stop)
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> enable && !stop && !halted)
   else $error("qn_cmd_fetch: ring fetch offered with fetching off");
 
   // firmware moves RING_BASE and RING_LOG2 only while ENABLE is 0

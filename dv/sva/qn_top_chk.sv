@@ -3,6 +3,7 @@ module qn_top_chk (
     input logic        clk,
     input logic        unit_rst_n,
     input logic        regs_cmd_enable,
+    input logic        cmd_regs_halted,
     input logic [39:8] regs_cmd_ring_base,
     input logic [ 4:0] regs_cmd_ring_log2,
     input logic [ 5:0] axi_arid,
@@ -27,6 +28,10 @@ module qn_top_chk (
   a_ring_ar_enabled :
   assert property (@(posedge clk) disable iff (!unit_rst_n) ring_rise |-> $past(regs_cmd_enable))
   else $error("qn_top: ring fetch put on AR after ENABLE fell");
+
+  a_ring_ar_running :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) ring_rise |-> !$past(cmd_regs_halted))
+  else $error("qn_top: ring fetch put on AR after fetching halted");
 
   // firmware moves RING_BASE and RING_LOG2 only while ENABLE is 0
   a_ring_ar_in_ring :

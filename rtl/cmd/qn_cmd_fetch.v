@@ -4,9 +4,9 @@
 // back. Bursts cover whole beats inside one 256-byte block, and halves before the fetch start or
 // past the requested count are thrown away. Once a beat is lost (error response, fetching
 // disabled or soft reset) every later beat is dropped until nothing is outstanding, and the next
-// burst starts again at the tail. When fetching stops, a planned burst, a request the DMA has not
-// taken and a taken request the DMA has not yet put on AR are withdrawn, so no ring read leaves
-// with a stale base or start.
+// burst starts again at the tail. When fetching stops (ENABLE cleared, soft reset or fetch error),
+// a planned burst, a request the DMA has not taken and a taken request the DMA has not yet put on
+// AR are withdrawn, so no ring read leaves with a stale base or start or after a halt.
 module qn_cmd_fetch (
     clk,
     rst_n,
@@ -166,7 +166,7 @@ module qn_cmd_fetch (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ring_mask = ~({INDEX_W{1'b1}} << ring_log2);
-  assign fetch_on = enable && !stop && !restore_wait;
+  assign fetch_on = enable && !stop && !restore_wait && !halted;
   assign idle = (burst_count == {(BURST_PTR_W + 1) {1'b0}});
   assign ring_pending = (head_masked != (tail & plan_mask));
 
@@ -185,7 +185,7 @@ module qn_cmd_fetch (
   // Start, commands available and distance to the block end are registered from the cycle
   // before, so a plan waits one more cycle after the last one has updated the fetch pointer.
   // Room can only have grown since, because arrivals move reserved entries into the queue.
-  assign plan_fire = fetch_on && !halted && !dropping && !tail_moved && !plan_valid &&
+  assign plan_fire = fetch_on && !dropping && !tail_moved && !plan_valid &&
       !plan_gap && (burst_count != BURSTS_FULL) && (available_q != {SIZE_W{1'b0}}) &&
       (room != {COUNT_W{1'b0}});
   assign request_load = fetch_on && plan_valid && !request_valid;
@@ -217,7 +217,7 @@ module qn_cmd_fetch (
   assign take_high = beat_odd_start ? (beat_remaining != {SIZE_W{1'b0}}) :
       (beat_remaining >= SIZE_TWO);
   assign take_count = {1'b0, take_low} + {1'b0, take_high};
-  assign beat_accept = fetch_on && !dropping && !halted;
+  assign beat_accept = fetch_on && !dropping;
   assign beat_ok = !beat_resp[RESP_ERROR];
   assign high_index = (beat_index + {{(INDEX_W - 1) {1'b0}}, take_low}) & ring_mask;
 

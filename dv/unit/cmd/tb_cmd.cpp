@@ -1606,6 +1606,213 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
   return errors;
 }
 
+// Directed cases around a ring fetch error. The ring holds RELUs whose A address tells their ring
+// slot. The DMA model takes one ring burst at a time, again in the cycle that carries the last
+// beat of the one before (as qn_dma_rd does), puts it on AR in the next cycle unless fetching is
+// off then, and returns its beats 300 cycles later. Beats at the error address get SLVERR until
+// HALT_CLEAR is written, which firmware does once the command processor is idle.
+//  - halt_first: tail 0, head 40, error on the first beat of the burst of slots 0 to 15. The burst
+//    of 16 to 31 waits at the fetch port, untaken, when fetching halts.
+//  - halt_last: tail 12, head 40, error on the last beat of the burst of 12 to 15. The DMA takes
+//    the burst of 16 to 31 with that beat and must drop it, and the burst of 32 to 39 is planned.
+// No request may be taken or put on AR while halted, fetching must resume at the first lost slot
+// after HALT_CLEAR, and the slots dispatched must be tail to 39, each once, with one fetch error.
+int run_fetch_halt(VerilatedContext* ctx, bool last_beat_error) {
+  auto dut = std::make_unique<Vqn_cmd>(ctx);
+  Vqn_cmd* d = dut.get();
+  const char* name = last_beat_error ? "halt_last" : "halt_first";
+  const uint64_t base = 0x190000;
+  const int size = 64, head = 40, latency = 300;
+  const int tail = last_beat_error ? 12 : 0;
+  const int lost = last_beat_error ? 14 : 0;
+  const uint64_t error_addr = base + 16 * lost;
+  const int withdrawn_want = last_beat_error ? 1 : 0;
+  int errors = 0;
+  uint64_t cycle = 0;
+
+  std::vector<Cmd> ring(size);
+  for (int i = 0; i < size; i++) {
+    ring[i].set(0, 8, OP_RELU);
+    ring[i].set(16, 13, 32 * i);
+    ring[i].set(42, 13, 32 * i + 16);
+  }
+
+  struct Pending {
+    uint64_t addr;
+    int beats;
+    uint64_t issue_at;
+    uint64_t ready_at;
+  };
+  std::deque<Pending> bursts;
+  std::deque<std::pair<uint64_t, int>> completions;
+  std::vector<int> dispatched;
+  std::vector<std::pair<int, int>> faults;
+  bool withdraw = false, dma_busy = false, error_armed = true, halt_clear = false;
+  bool resumed = false;
+  int withdrawn = 0;
+
+  auto tick = [&]() {
+    d->clk = 1;
+    d->eval();
+    d->clk = 0;
+    d->eval();
+    cycle++;
+  };
+
+  d->clk = 0;
+  d->regs_cmd_ring_base = (uint32_t)(base >> 8);
+  d->regs_cmd_ring_log2 = 6;
+  d->regs_cmd_head = head;
+  d->regs_cmd_tail_wr = 0;
+  d->regs_cmd_tail_wdata = 0;
+  d->regs_cmd_enable = 0;
+  d->regs_cmd_abort = 0;
+  d->regs_cmd_halt_clear = 0;
+  d->regs_cmd_soft_reset = 0;
+  d->dma_cmd_fetch_valid = 0;
+  d->dma_cmd_fetch_last = 0;
+  d->dma_cmd_fetch_resp = 0;
+  d->dma_cmd_fetch_ready = 1;
+  d->dma_cmd_fetch_withdraw = 0;
+  d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
+  d->vseq_cmd_ready = 1;
+  d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
+  d->wb_cmd_vec_done = d->upd_cmd_done = 0;
+  d->dma_cmd_rd_err = d->dma_cmd_wr_err = 0;
+  d->dma_idle = 1;
+  d->upd_idle = 1;
+  d->rst_n = 0;
+  d->eval();
+  for (int i = 0; i < 4; i++) tick();
+  d->rst_n = 1;
+  d->eval();
+  tick();
+  d->regs_cmd_tail_wr = 1;
+  d->regs_cmd_tail_wdata = tail;
+  tick();
+  d->regs_cmd_tail_wr = 0;
+  tick();
+
+  int idle_cycles = 0;
+  for (int step = 0; step < 4000 && idle_cycles < 20; step++) {
+    d->regs_cmd_enable = 1;
+    d->regs_cmd_halt_clear = halt_clear;
+    if (halt_clear) error_armed = false;
+    halt_clear = false;
+    d->dma_cmd_fetch_withdraw = withdraw;
+    withdraw = false;
+
+    // beats of the oldest burst
+    d->dma_cmd_fetch_valid = 0;
+    d->dma_cmd_fetch_last = 0;
+    d->dma_cmd_fetch_resp = 0;
+    bool last_beat = false;
+    if (!bursts.empty() && bursts.front().ready_at <= cycle) {
+      Pending& b = bursts.front();
+      int first = (int)((b.addr - base) / 16);
+      for (int half = 0; half < 2; half++)
+        for (int i = 0; i < 4; i++) d->dma_cmd_fetch_data[half * 4 + i] = ring[first + half].w[i];
+      d->dma_cmd_fetch_valid = 1;
+      d->dma_cmd_fetch_last = (b.beats == 1);
+      if (error_armed && b.addr == error_addr) d->dma_cmd_fetch_resp = 2;
+      last_beat = (b.beats == 1);
+      b.addr += 32;
+      if (--b.beats == 0) bursts.pop_front();
+    }
+    d->dma_cmd_fetch_ready = !dma_busy || last_beat;
+    d->dma_idle = !dma_busy;
+
+    d->wb_cmd_vec_done = 0;
+    if (!completions.empty() && completions.front().first <= cycle) {
+      d->wb_cmd_vec_done = 1;
+      d->wb_cmd_vec_tag = completions.front().second;
+      completions.pop_front();
+    }
+
+    d->eval();
+
+    // a burst not yet on AR goes up in its issue cycle or is dropped when fetching is off
+    if (!bursts.empty() && cycle <= bursts.back().issue_at) {
+      if (!d->cmd_dma_fetch_on) {
+        bursts.pop_back();
+        dma_busy = false;
+        withdraw = true;
+        withdrawn++;
+      } else if (cycle == bursts.back().issue_at && d->cmd_regs_halted) {
+        printf("  [%s] cycle %llu: ring fetch at %llx put on AR after the halt\n", name,
+               (unsigned long long)cycle, (unsigned long long)bursts.back().addr);
+        errors++;
+      }
+    }
+
+    if (d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready) {
+      uint64_t addr = d->cmd_dma_fetch_addr;
+      if (d->cmd_regs_halted) {
+        printf("  [%s] cycle %llu: request at %llx taken while halted\n", name,
+               (unsigned long long)cycle, (unsigned long long)addr);
+        errors++;
+      }
+      if (!error_armed && !resumed) {
+        resumed = true;
+        if (addr != base + 16 * (lost & ~1)) {
+          printf("  [%s] first request after HALT_CLEAR at %llx, expected %llx\n", name,
+                 (unsigned long long)addr, (unsigned long long)(base + 16 * (lost & ~1)));
+          errors++;
+        }
+      }
+      dma_busy = true;
+      bursts.push_back(Pending{addr, (int)d->cmd_dma_fetch_beats, cycle + 1, cycle + latency});
+    } else if (last_beat) {
+      dma_busy = false;
+    }
+
+    if (d->cmd_vseq_valid && d->vseq_cmd_ready) {
+      dispatched.push_back((int)((d->cmd_vseq_cmd[0] >> 16) & 0x1FFF) / 32);
+      if (dispatched.size() > (size_t)(head - tail)) break;
+      completions.push_back({cycle + 2, (int)d->cmd_vseq_tag});
+    }
+    if (d->cmd_regs_err_valid)
+      faults.push_back({(int)d->cmd_regs_err_index, (int)d->cmd_regs_err_cause});
+
+    // firmware clears the halt once the command processor is idle
+    bool quiet = !d->cmd_regs_busy && bursts.empty() && completions.empty();
+    if (error_armed && d->cmd_regs_halted && quiet && !faults.empty()) halt_clear = true;
+    idle_cycles = (!error_armed && quiet) ? idle_cycles + 1 : 0;
+    tick();
+  }
+
+  if (withdrawn != withdrawn_want) {
+    printf("  [%s] %d bursts withdrawn, expected %d\n", name, withdrawn, withdrawn_want);
+    errors++;
+  }
+  if (faults.size() != 1 || faults[0].first != lost || faults[0].second != C_FETCH_SLVERR) {
+    printf("  [%s] %zu faults", name, faults.size());
+    for (auto& f : faults) printf(" (index %d cause %02x)", f.first, f.second);
+    printf(", expected index %d cause %02x\n", lost, C_FETCH_SLVERR);
+    errors++;
+  }
+  if (error_armed) {
+    printf("  [%s] HALT_CLEAR never written\n", name);
+    errors++;
+  }
+  std::vector<int> want;
+  for (int i = tail; i < head; i++) want.push_back(i);
+  if (dispatched != want) {
+    printf("  [%s] dispatched slots", name);
+    for (int i : dispatched) printf(" %d", i);
+    printf(", expected %d to %d\n", tail, head - 1);
+    errors++;
+  }
+  if ((int)d->cmd_regs_tail != head || d->cmd_regs_busy) {
+    printf("  [%s] tail %d busy %d at the end, expected tail %d and idle\n", name,
+           (int)d->cmd_regs_tail, (int)d->cmd_regs_busy, head);
+    errors++;
+  }
+  d->final();
+  printf("%-15s    %s  dispatched %zu\n", name, errors ? "FAIL" : "PASS", dispatched.size());
+  return errors;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1636,14 +1843,16 @@ int main(int argc, char** argv) {
   const int restarts = 6;
   for (int mode = 0; mode < restarts; mode++)
     if (run_fetch_restart(ctx.get(), (Restart)mode)) failed++;
+  if (run_fetch_halt(ctx.get(), false)) failed++;
+  if (run_fetch_halt(ctx.get(), true)) failed++;
   for (const Scenario& s : list) {
     Bench bench(s, ctx.get());
     if (bench.run()) failed++;
   }
   if (failed) {
-    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 2 + restarts);
+    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 4 + restarts);
     return 1;
   }
-  printf("PASS: %zu runs\n", list.size() + 2 + restarts);
+  printf("PASS: %zu runs\n", list.size() + 4 + restarts);
   return 0;
 }
