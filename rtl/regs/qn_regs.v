@@ -267,9 +267,10 @@ module qn_regs #(
       if (write_ok) begin
         case (offset)
           QN_REG_CTRL: begin
-            // a soft reset owns ENABLE and SOFT_RESET until its tail is written back
+            // A soft reset owns ENABLE and SOFT_RESET until its tail is written back. Its request
+            // clears ENABLE at once, because the flush clears it only a cycle later.
             if (!soft_resetting) begin
-              regs_cmd_enable     <= apb_pwdata[QN_CTRL_ENABLE];
+              regs_cmd_enable     <= apb_pwdata[QN_CTRL_ENABLE] && !apb_pwdata[QN_CTRL_SOFT_RESET];
               regs_cmd_soft_reset <= apb_pwdata[QN_CTRL_SOFT_RESET];
             end
             regs_cmd_abort      <= apb_pwdata[QN_CTRL_ABORT];
@@ -332,7 +333,7 @@ module qn_regs #(
         end
       endcase
 
-      // the soft reset clears ENABLE in its flush cycle
+      // the soft reset clears ENABLE again in its flush cycle
       if (cmd_regs_enable_clear) begin
         regs_cmd_enable <= 1'b0;
       end

@@ -246,16 +246,17 @@ void access_types(Bench& b) {
 
   // CTRL keeps ENABLE, and the other bits are one-cycle pulses that read as 0
   Vqn_regs* t = b.top();
-  b.write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_ABORT | QN_CTRL_SOFT_RESET | QN_CTRL_HALT_CLEAR |
-                           QN_CTRL_PEND_CLEAR);
-  b.check(t->regs_cmd_abort && t->regs_cmd_soft_reset && t->regs_cmd_halt_clear &&
-              t->regs_upd_pend_clear,
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_ABORT | QN_CTRL_HALT_CLEAR | QN_CTRL_PEND_CLEAR);
+  b.check(t->regs_cmd_abort && t->regs_cmd_halt_clear && t->regs_upd_pend_clear,
           "CTRL pulses missing after the write");
   b.check(t->regs_cmd_enable, "CTRL.ENABLE not set");
   b.expect(b.read(QN_REG_CTRL), QN_CTRL_ENABLE, "CTRL read");
-  b.check(!t->regs_cmd_abort && !t->regs_cmd_soft_reset && !t->regs_cmd_halt_clear &&
-              !t->regs_upd_pend_clear,
+  b.check(!t->regs_cmd_abort && !t->regs_cmd_halt_clear && !t->regs_upd_pend_clear,
           "CTRL pulses longer than one cycle");
+  b.write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  b.check(t->regs_cmd_soft_reset, "CTRL.SOFT_RESET pulse missing after the write");
+  b.expect(b.read(QN_REG_CTRL), 0, "CTRL read after SOFT_RESET");
+  b.check(!t->regs_cmd_soft_reset, "CTRL.SOFT_RESET pulse longer than one cycle");
   b.write(QN_REG_CTRL, 0);
   b.expect(b.read(QN_REG_PERF_CTRL), 0, "PERF_CTRL read");
 }
@@ -535,6 +536,41 @@ void soft_reset_ctrl(Bench& b) {
   b.write(QN_REG_CTRL, 0);
 }
 
+// CTRL = ENABLE | SOFT_RESET writes ENABLE as 0 at the edge of the write, so no ring fetch is
+// issued and a CTRL read right behind it returns ENABLE 0, although the command processor clears
+// ENABLE only in its flush cycle, the access cycle of that read.
+void soft_reset_enable(Bench& b) {
+  Vqn_regs* t = b.top();
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE | QN_CTRL_SOFT_RESET);
+  b.check(t->regs_cmd_soft_reset, "SOFT_RESET request");
+  b.check(!t->regs_cmd_enable, "CTRL.ENABLE set at the edge of ENABLE | SOFT_RESET");
+  uint32_t ctrl = b.read(
+      QN_REG_CTRL, [&] { b.check(!t->regs_cmd_enable, "CTRL.ENABLE set before the flush"); },
+      [t] {
+        t->cmd_regs_soft_reset_busy = 1;
+        t->cmd_regs_enable_clear = 1;
+      });
+  b.expect(ctrl, 0, "CTRL read right after ENABLE | SOFT_RESET");
+  b.check(!t->regs_cmd_enable, "CTRL.ENABLE after the flush");
+
+  // drain, tail load, unit reset and release
+  t->cmd_regs_tail_load = 1;
+  t->cmd_regs_tail_value = 3;
+  b.tick();
+  b.check(!t->regs_cmd_enable, "CTRL.ENABLE during the drain");
+  b.tick();
+  t->cmd_regs_soft_reset_busy = 0;
+  t->unit_rst_n = 0;
+  b.tick();
+  t->unit_rst_n = 1;
+  b.tick();
+  b.tick();
+  b.check(t->regs_cmd_tail_wr && t->regs_cmd_tail_wdata == 3, "kept tail written back");
+  b.check(!t->regs_cmd_enable, "CTRL.ENABLE after the soft reset");
+  b.tick();
+}
+
 void errors(Bench& b) {
   Vqn_regs* t = b.top();
   t->cmd_regs_err_valid = 1;
@@ -693,6 +729,7 @@ int main(int argc, char** argv) {
   loss_scale(bench);
   ring_tail(bench);
   soft_reset_ctrl(bench);
+  soft_reset_enable(bench);
   errors(bench);
   status_busy(bench);
   if (bench.errors()) {
