@@ -18,6 +18,7 @@ module qn_cmd_fetch_chk (
     input logic [ 4:0] next_size,
     input logic        fetch_valid,
     input logic        fetch_ready,
+    input logic        fetch_take,
     input logic [39:0] fetch_addr,
     input logic [ 3:0] fetch_beats,
     input logic        beat_valid,
@@ -74,7 +75,7 @@ module qn_cmd_fetch_chk (
   else $error("qn_cmd_fetch: burst shape");
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && !fetch_ready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && fetch_on && !fetch_ready |=>
       !fetch_on || (fetch_valid && $stable(
       fetch_addr
   ) && $stable(
@@ -82,12 +83,16 @@ module qn_cmd_fetch_chk (
   )));
 
   a_request_on :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid |-> enable && !stop && !halted)
-  else $error("qn_cmd_fetch: ring fetch offered with fetching off");
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_take |-> enable && !stop && !halted)
+  else $error("qn_cmd_fetch: ring fetch taken with fetching off");
+
+  a_request_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && !fetch_on |=> !fetch_valid)
+  else $error("qn_cmd_fetch: ring fetch still offered after fetching stopped");
 
   // firmware moves RING_BASE and RING_LOG2 only while ENABLE is 0
   a_request_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && fetch_ready |->
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_take |->
       (fetch_addr - {ring_base, 8'd0}) < (40'd16 << ring_log2))
   else $error("qn_cmd_fetch: ring fetch outside the ring at the current base");
 

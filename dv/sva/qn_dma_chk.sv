@@ -33,7 +33,8 @@ module qn_dma_chk (
     input logic         axi_bready,
     input logic         cmd_dma_fetch_valid,
     input logic         dma_cmd_fetch_ready,
-    input logic         cmd_dma_fetch_on,
+    input logic         regs_dma_enable,
+    input logic         cmd_dma_fetch_run,
     input logic         dma_cmd_fetch_withdraw,
     input logic         dma_spad_wr_req,
     input logic [ 12:0] dma_spad_wr_addr,
@@ -142,11 +143,16 @@ module qn_dma_chk (
   assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |-> int'(axi_arid) <= FetchId);
 
   // Ring fetches: every AR of ID 32 that is put up belongs to a taken request that has seen
-  // fetching on in every cycle since it was taken, and a withdrawn request never reached AR.
+  // fetching on in every cycle since it was taken, and a withdrawn request never reached AR. A
+  // request is taken only while ENABLE and the run term of the command processor are both set.
+  logic ring_on;
+  logic ring_take;
   logic ar_held;
   logic ring_rise;
   logic ring_waiting;
   logic ring_stale;
+  assign ring_on = regs_dma_enable && cmd_dma_fetch_run;
+  assign ring_take = cmd_dma_fetch_valid && ring_on && dma_cmd_fetch_ready;
   assign ring_rise = axi_arvalid && int'(axi_arid) == FetchId && !ar_held;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,15 +161,15 @@ module qn_dma_chk (
       ring_stale   <= 1'b0;
     end else begin
       ar_held <= axi_arvalid && !axi_arready;
-      if (cmd_dma_fetch_valid && dma_cmd_fetch_ready) ring_waiting <= 1'b1;
+      if (ring_take) ring_waiting <= 1'b1;
       else if (ring_rise || dma_cmd_fetch_withdraw) ring_waiting <= 1'b0;
-      if (cmd_dma_fetch_valid && dma_cmd_fetch_ready) ring_stale <= 1'b0;
-      else if (ring_waiting && !cmd_dma_fetch_on) ring_stale <= 1'b1;
+      if (ring_take) ring_stale <= 1'b0;
+      else if (ring_waiting && !ring_on) ring_stale <= 1'b1;
     end
   end
 
   a_ring_ar_on :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_rise |-> $past(cmd_dma_fetch_on))
+  assert property (@(posedge clk) disable iff (!rst_n) ring_rise |-> $past(ring_on))
   else $error("qn_dma: ring fetch put on AR with fetching off");
 
   a_ring_ar_fresh :

@@ -32,7 +32,7 @@ module qn_cmd (
     dma_cmd_fetch_ready,
     cmd_dma_fetch_addr,
     cmd_dma_fetch_beats,
-    cmd_dma_fetch_on,
+    cmd_dma_fetch_run,
     dma_cmd_fetch_withdraw,
     dma_cmd_fetch_valid,
     dma_cmd_fetch_data,
@@ -119,7 +119,7 @@ module qn_cmd (
   input wire dma_cmd_fetch_ready;
   output wire [QN_AXI_AW-1:0] cmd_dma_fetch_addr;
   output wire [FETCH_BEATS_W-1:0] cmd_dma_fetch_beats;
-  output wire cmd_dma_fetch_on;
+  output wire cmd_dma_fetch_run;
   input wire dma_cmd_fetch_withdraw;
   input wire dma_cmd_fetch_valid;
   input wire [QN_AXI_DW-1:0] dma_cmd_fetch_data;
@@ -257,7 +257,7 @@ module qn_cmd (
       .fetch_ready     (dma_cmd_fetch_ready),
       .fetch_addr      (cmd_dma_fetch_addr),
       .fetch_beats     (cmd_dma_fetch_beats),
-      .fetch_on        (cmd_dma_fetch_on),
+      .fetch_run       (cmd_dma_fetch_run),
       .fetch_withdraw  (dma_cmd_fetch_withdraw),
       .beat_valid      (dma_cmd_fetch_valid),
       .beat_data       (dma_cmd_fetch_data),

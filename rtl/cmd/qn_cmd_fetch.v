@@ -6,7 +6,8 @@
 // disabled or soft reset) every later beat is dropped until nothing is outstanding, and the next
 // burst starts again at the tail. When fetching stops (ENABLE cleared, soft reset or fetch error),
 // a planned burst, a request the DMA has not taken and a taken request the DMA has not yet put on
-// AR are withdrawn, so no ring read leaves with a stale base or start or after a halt.
+// AR are withdrawn, so no ring read leaves with a stale base or start or after a halt. The DMA
+// forms fetch_on from ENABLE and our fetch_run as we do, and takes a request only while it is on.
 module qn_cmd_fetch (
     clk,
     rst_n,
@@ -29,7 +30,7 @@ module qn_cmd_fetch (
     fetch_ready,
     fetch_addr,
     fetch_beats,
-    fetch_on,
+    fetch_run,
     fetch_withdraw,
     beat_valid,
     beat_data,
@@ -94,7 +95,7 @@ module qn_cmd_fetch (
   input wire fetch_ready;
   output reg [QN_AXI_AW-1:0] fetch_addr;
   output reg [BEATS_W-1:0] fetch_beats;
-  output wire fetch_on;
+  output wire fetch_run;
   input wire fetch_withdraw;
   input wire beat_valid;
   input wire [QN_AXI_DW-1:0] beat_data;
@@ -114,6 +115,8 @@ module qn_cmd_fetch (
   reg                       dropping;
   reg                       restore_wait;
   reg                       tail_moved;
+  wire                      fetch_on;
+  wire                      fetch_take;
 
   reg                       plan_valid;
   reg                       plan_gap;
@@ -166,7 +169,8 @@ module qn_cmd_fetch (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ring_mask = ~({INDEX_W{1'b1}} << ring_log2);
-  assign fetch_on = enable && !stop && !restore_wait && !halted;
+  assign fetch_run = !stop && !restore_wait && !halted;
+  assign fetch_on = enable && fetch_run;
   assign idle = (burst_count == {(BURST_PTR_W + 1) {1'b0}});
   assign ring_pending = (head_masked != (tail & plan_mask));
 
@@ -199,9 +203,10 @@ module qn_cmd_fetch (
   assign withdraw_count = {{BURST_PTR_W{1'b0}}, withdraw_plan} +
       {{BURST_PTR_W{1'b0}}, withdraw_request} + {{BURST_PTR_W{1'b0}}, fetch_withdraw};
 
-  // A request is offered only while fetching is on, so the DMA never takes one that is about to
-  // be withdrawn.
-  assign fetch_valid = request_valid && fetch_on;
+  // The request goes out as registered, and the DMA takes it only while fetching is on, so it
+  // never takes one that is about to be withdrawn. Both sides form fetch_on from the same flops.
+  assign fetch_valid = request_valid;
+  assign fetch_take = request_valid && fetch_on && fetch_ready;
   assign beat_span = {1'b0, plan_size} + {{SIZE_W{1'b0}}, plan_start[0]} + {{SIZE_W{1'b0}}, 1'b1};
   assign ring_offset = {
     {(QN_AXI_AW - INDEX_W + BEAT_INDEX_LSB - BEAT_BYTES_LOG2) {1'b0}},
@@ -292,10 +297,10 @@ module qn_cmd_fetch (
         request_size  <= plan_size;
         fetch_addr    <= {ring_base, {RING_BASE_LSB{1'b0}}} + ring_offset;
         fetch_beats   <= beat_span[SIZE_W-1:1];
-      end else if ((fetch_valid && fetch_ready) || withdraw_request) begin
+      end else if (fetch_take || withdraw_request) begin
         request_valid <= 1'b0;
       end
-      if (fetch_valid && fetch_ready) taken_size <= request_size;
+      if (fetch_take) taken_size <= request_size;
     end
   end
 

@@ -58,7 +58,8 @@ module qn_dma (
     output wire         dma_cmd_fetch_ready,
     input  wire [ 39:0] cmd_dma_fetch_addr,
     input  wire [  3:0] cmd_dma_fetch_beats,
-    input  wire         cmd_dma_fetch_on,
+    input  wire         regs_dma_enable,
+    input  wire         cmd_dma_fetch_run,
     output wire         dma_cmd_fetch_withdraw,
     output wire         dma_cmd_fetch_valid,
     output wire [255:0] dma_cmd_fetch_data,
@@ -105,6 +106,11 @@ module qn_dma (
   /* verilator lint_on UNUSEDSIGNAL */
   wire         wr_busy;
 
+  // Fetching on, formed from ENABLE here as the command processor forms it for its own side of
+  // the handshake. The request comes from a flop, so neither unit has a path from input to output.
+  wire         fetch_on = regs_dma_enable && cmd_dma_fetch_run;
+  wire         fetch_valid = cmd_dma_fetch_valid && fetch_on;
+
   qn_dma_hazard u_hazard (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -133,11 +139,11 @@ module qn_dma (
       .dma_cmd_rd_done       (dma_cmd_rd_done),
       .dma_cmd_rd_tag        (dma_cmd_rd_tag),
       .dma_cmd_rd_err        (dma_cmd_rd_err),
-      .cmd_dma_fetch_valid   (cmd_dma_fetch_valid),
+      .cmd_dma_fetch_valid   (fetch_valid),
       .dma_cmd_fetch_ready   (dma_cmd_fetch_ready),
       .cmd_dma_fetch_addr    (cmd_dma_fetch_addr),
       .cmd_dma_fetch_beats   (cmd_dma_fetch_beats),
-      .cmd_dma_fetch_on      (cmd_dma_fetch_on),
+      .cmd_dma_fetch_on      (fetch_on),
       .dma_cmd_fetch_withdraw(dma_cmd_fetch_withdraw),
       .dma_cmd_fetch_valid   (dma_cmd_fetch_valid),
       .dma_cmd_fetch_data    (dma_cmd_fetch_data),
@@ -211,7 +217,7 @@ module qn_dma (
     if (!rst_n) dma_idle <= 1'b0;
     else
       dma_idle <= !hazard_busy && !rd_busy && !wr_busy && !(cmd_dma_valid && dma_cmd_ready) &&
-                  !(cmd_dma_fetch_valid && dma_cmd_fetch_ready) &&
+                  !(fetch_valid && dma_cmd_fetch_ready) &&
                   !(upd_dma_rec_valid && dma_upd_rec_ready);
   end
 

@@ -167,7 +167,7 @@ module qn_top #(
   wire                    dma_cmd_fetch_ready;
   wire [   QN_AXI_AW-1:0] cmd_dma_fetch_addr;
   wire [             3:0] cmd_dma_fetch_beats;
-  wire                    cmd_dma_fetch_on;
+  wire                    cmd_dma_fetch_run;
   wire                    dma_cmd_fetch_withdraw;
   wire                    dma_cmd_fetch_valid;
   wire [            DW-1:0] dma_cmd_fetch_data;
@@ -383,7 +383,7 @@ module qn_top #(
       .dma_cmd_fetch_ready     (dma_cmd_fetch_ready),
       .cmd_dma_fetch_addr      (cmd_dma_fetch_addr),
       .cmd_dma_fetch_beats     (cmd_dma_fetch_beats),
-      .cmd_dma_fetch_on        (cmd_dma_fetch_on),
+      .cmd_dma_fetch_run       (cmd_dma_fetch_run),
       .dma_cmd_fetch_withdraw  (dma_cmd_fetch_withdraw),
       .dma_cmd_fetch_valid     (dma_cmd_fetch_valid),
       .dma_cmd_fetch_data      (dma_cmd_fetch_data),
@@ -472,7 +472,8 @@ module qn_top #(
       .dma_cmd_fetch_ready   (dma_cmd_fetch_ready),
       .cmd_dma_fetch_addr    (cmd_dma_fetch_addr),
       .cmd_dma_fetch_beats   (cmd_dma_fetch_beats),
-      .cmd_dma_fetch_on      (cmd_dma_fetch_on),
+      .regs_dma_enable       (regs_cmd_enable),
+      .cmd_dma_fetch_run     (cmd_dma_fetch_run),
       .dma_cmd_fetch_withdraw(dma_cmd_fetch_withdraw),
       .dma_cmd_fetch_valid   (dma_cmd_fetch_valid),
       .dma_cmd_fetch_data    (dma_cmd_fetch_data),

@@ -120,6 +120,12 @@ struct Judge {
 
 int64_t ceil_div(int64_t a, int64_t b) { return (a + b - 1) / b; }
 
+// The DMA forms fetching on from ENABLE and the run term of qn_cmd, and takes a request only then.
+bool fetch_on(const Vqn_cmd* d) { return d->regs_cmd_enable && d->cmd_dma_fetch_run; }
+bool fetch_take(const Vqn_cmd* d) {
+  return d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready && fetch_on(d);
+}
+
 Judge judge(const Cmd& c) {
   Judge j;
   int op = c.op();
@@ -1140,13 +1146,13 @@ void Bench::drive() {
 
   int busy_units = 0;
   for (auto& r : running_) busy_units |= 1 << r.unit;
-  d->dma_idle = !(busy_units & 1) && bursts_.empty() && !d->cmd_dma_fetch_valid;
+  d->dma_idle = !(busy_units & 1) && bursts_.empty() && !(d->cmd_dma_fetch_valid && fetch_on(d));
   d->upd_idle = !(busy_units & 8);
 
   d->eval();
 
   // handshakes of this cycle
-  if (d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready) check_fetch_request();
+  if (fetch_take(d)) check_fetch_request();
   const bool valid[4] = {(bool)d->cmd_dma_valid, (bool)d->cmd_dist_valid,
                          (bool)d->cmd_vseq_valid, (bool)d->cmd_upd_valid};
   const bool ready[4] = {(bool)d->dma_cmd_ready, (bool)d->dist_cmd_ready,
@@ -1328,7 +1334,7 @@ int run_tail_rewrite(VerilatedContext* ctx, bool move_base) {
     }
 
     d->eval();
-    if (d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready) {
+    if (fetch_take(d)) {
       uint64_t ready_at = requested ? cycle + 3 : cycle + 12;
       if (!requested) first_request = cycle;
       requested = true;
@@ -1520,14 +1526,14 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
     d->eval();
 
     // a burst not yet on AR is dropped when fetching is off
-    if (!bursts.empty() && cycle <= bursts.back().issue_at && !d->cmd_dma_fetch_on) {
+    if (!bursts.empty() && cycle <= bursts.back().issue_at && !fetch_on(d)) {
       bursts.pop_back();
       dma_busy = false;
       withdraw = true;
       withdrawn++;
     }
 
-    if (d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready) {
+    if (fetch_take(d)) {
       uint64_t addr = d->cmd_dma_fetch_addr;
       bool stopped = d->cmd_regs_soft_reset_busy;
       if (!enable || stopped) {
@@ -1733,7 +1739,7 @@ int run_fetch_halt(VerilatedContext* ctx, bool last_beat_error) {
 
     // a burst not yet on AR goes up in its issue cycle or is dropped when fetching is off
     if (!bursts.empty() && cycle <= bursts.back().issue_at) {
-      if (!d->cmd_dma_fetch_on) {
+      if (!fetch_on(d)) {
         bursts.pop_back();
         dma_busy = false;
         withdraw = true;
@@ -1745,7 +1751,7 @@ int run_fetch_halt(VerilatedContext* ctx, bool last_beat_error) {
       }
     }
 
-    if (d->cmd_dma_fetch_valid && d->dma_cmd_fetch_ready) {
+    if (fetch_take(d)) {
       uint64_t addr = d->cmd_dma_fetch_addr;
       if (d->cmd_regs_halted) {
         printf("  [%s] cycle %llu: request at %llx taken while halted\n", name,

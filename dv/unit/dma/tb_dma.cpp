@@ -215,8 +215,10 @@ class Testbench {
   };
   std::deque<FetchBeat> fetch_expect_;
 
-  // fetching level of the command unit, and the ring fetches seen on AR
+  // Fetching level, and the ring fetches seen on AR. The DMA forms it from ENABLE and the run
+  // term of the command unit, and stop_run_ picks which of the two falls when it is off.
   bool fetch_on_ = true;
+  bool stop_run_ = false;
   bool stop_after_take_ = false;
   bool ar_held_ = false;
   std::deque<Fetch> fetch_taken_;
@@ -259,7 +261,8 @@ class Testbench {
   void idle_inputs() {
     top_->cmd_dma_valid = 0;
     top_->cmd_dma_fetch_valid = 0;
-    top_->cmd_dma_fetch_on = 1;
+    top_->regs_dma_enable = 1;
+    top_->cmd_dma_fetch_run = 1;
     top_->upd_dma_rec_valid = 0;
     top_->spad_dma_rd_gnt = 0;
     top_->spad_dma_rd_valid = 0;
@@ -490,7 +493,8 @@ class Testbench {
     bool rd_grant = top_->dma_spad_rd_req && top_->spad_dma_rd_gnt;
     int rd_addr = top_->dma_spad_rd_addr;
     bool cmd_take = top_->cmd_dma_valid && top_->dma_cmd_ready;
-    bool fetch_take = top_->cmd_dma_fetch_valid && top_->dma_cmd_fetch_ready;
+    bool fetch_take = top_->cmd_dma_fetch_valid && top_->dma_cmd_fetch_ready &&
+                      top_->regs_dma_enable && top_->cmd_dma_fetch_run;
     bool fetch_withdraw = top_->dma_cmd_fetch_withdraw;
     bool ring_rise = top_->axi_arvalid && top_->axi_arid == 32 && !ar_held_;
     Fetch ring_ar{top_->axi_araddr, int(top_->axi_arlen) + 1};
@@ -719,10 +723,11 @@ class Testbench {
     top_->cmd_dma_valid = cmd_valid_;
     for (int i = 0; i < 4; i++) top_->cmd_dma_cmd[i] = words[i];
 
-    // fetch driver: the command unit offers a request only while fetching is on
+    // fetch driver: the command unit offers its request whether fetching is on or not
     if (!fetch_valid_ && !fetch_todo_.empty() && chance(50)) fetch_valid_ = true;
-    top_->cmd_dma_fetch_on = fetch_on_;
-    top_->cmd_dma_fetch_valid = fetch_valid_ && fetch_on_;
+    top_->regs_dma_enable = fetch_on_ || stop_run_;
+    top_->cmd_dma_fetch_run = fetch_on_ || !stop_run_;
+    top_->cmd_dma_fetch_valid = fetch_valid_;
     if (fetch_valid_) {
       top_->cmd_dma_fetch_addr = fetch_todo_.front().addr;
       top_->cmd_dma_fetch_beats = uint8_t(fetch_todo_.front().beats);
@@ -1364,12 +1369,14 @@ void Testbench::phase_fetch() {
 // later, turns it on again with one request in a ring at a new base. With ar_blocked, ARREADY is
 // held low behind a load burst, so the old request is still waiting for AR while fetching stops,
 // the base moves and fetching starts again, and ARREADY returns only after that. The old request
-// must never reach AR and must be withdrawn once, and the new one must go out once.
+// must never reach AR and must be withdrawn once, and the new one, offered while fetching is still
+// off, must go out once. ENABLE falls in fetch_stop and the run term in fetch_stop_blocked.
 void Testbench::phase_fetch_stop(bool ar_blocked) {
   begin(ar_blocked ? "fetch_stop_blocked" : "fetch_stop", 100000);
   const Fetch old_fetch{(kRingArea + 0x100 + 2) * kUnitBytes, 2};
   const Fetch new_fetch{(kRingArea + 0x400) * kUnitBytes, 4};
   mem_->config.ar_stall = ar_blocked ? 100 : 0;
+  stop_run_ = ar_blocked;
   if (ar_blocked) {
     Cmd c;
     c.op = kLoad;
@@ -1409,8 +1416,8 @@ void Testbench::phase_fetch_stop(bool ar_blocked) {
     fetch_todo_.push_back(old_fetch);
     tick_until([&] { return !fetch_on_; }, 2000);
   }
-  wait(8);
   fetch_todo_.push_back(new_fetch);
+  wait(8);
   fetch_on_ = true;
   if (ar_blocked) {
     wait(20);
