@@ -983,8 +983,9 @@ dispatches to four in-order unit queues.
    * - ring fetch
      - cmd_dma_fetch_valid, dma_cmd_fetch_ready, cmd_dma_fetch_addr[39:0], cmd_dma_fetch_beats[3:0];
        beats return on dma_cmd_fetch_valid, dma_cmd_fetch_data[255:0], dma_cmd_fetch_resp[1:0],
-       dma_cmd_fetch_last, always accepted; cmd_dma_fetch_on (fetching enabled, not stopped by a
-       soft reset), dma_cmd_fetch_withdraw (pulse: a taken request was dropped before its AR)
+       dma_cmd_fetch_last, always accepted; cmd_dma_fetch_run (flop terms: not stopped by a soft
+       reset, not waiting for the kept tail, not halted), dma_cmd_fetch_withdraw (pulse: a taken
+       request was dropped before its AR)
    * - update queue extras
      - cmd_upd_skip (COMMIT that must skip: malformed or discarded), cmd_upd_index[15:0] (ring index
        of the command, for ERR_INDEX of a table fault)
@@ -1021,10 +1022,14 @@ B responses (stores). axi_bready comes from a flop that is low in reset and rise
 the unit reset is released, so the port is not part of the reset tree. No write can be outstanding
 in that cycle.
 
-The read engine takes one ring fetch at a time. A taken fetch waits in its own slot until the AR
+The read engine takes one ring fetch at a time. Fetching is on while regs_dma_enable (CTRL.ENABLE
+straight from qn_regs) and cmd_dma_fetch_run are both high. qn_dma and qn_cmd each form that AND
+from the same flops, and a request is taken only in a cycle in which it is on, so neither unit has
+a path from an input port to an output port. A taken fetch waits in its own slot until the AR
 register is free, and unlike a load burst it never waits in the skid register, so it can still be
-dropped. If qn_cmd lowers cmd_dma_fetch_on (ENABLE cleared or a soft reset stopping the fetcher)
-while the fetch waits, qn_dma_rd drops it and pulses dma_cmd_fetch_withdraw in the next cycle.
+dropped. If fetching goes off (ENABLE cleared, a soft reset stopping the fetcher or a fetch error
+halting it) while the fetch waits, qn_dma_rd drops it and pulses dma_cmd_fetch_withdraw in the
+next cycle.
 qn_cmd then takes the burst record off and gives its queue room back, as it does for a request the
 DMA has not taken. A fetch whose ARVALID is already up runs to its last beat, and qn_cmd discards
 its beats. This way no ring read goes out with the base or start of an earlier ENABLE period.

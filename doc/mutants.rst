@@ -16,9 +16,10 @@ dv/mutants/draw.sh draws 30 lines once, 15 of control logic and 15 of datapath, 
 line in each of cmd, dma, spad, dist, array, wb, vec, upd and regs and at most five per unit
 while lines of other units are left. The draw uses ``shuf`` with a byte stream derived from a fixed
 seed, so the same RTL always gives the same table. The table is committed before the first run.
-Rows m31 to m34 and m36 to m43 were written by hand afterwards (see Rows written by hand).
+Rows m31 to m34, m36, m37, m39 to m46 were written by hand afterwards (see Rows written by hand).
 m04 left the table because its line (the request load of qn_cmd_fetch.v) was rewritten around
-fetch_on, and m35 was drawn with ``draw.sh --append 1`` in its place.
+fetch_on, and m35 was drawn with ``draw.sh --append 1`` in its place. m38 left because the fetch
+handshake moved its gate from qn_cmd_fetch.v into qn_dma.v, where m44 tests it.
 
 .. list-table::
    :header-rows: 1
@@ -148,7 +149,8 @@ against its copy (132 s for the four), and the baseline gains the two N = 4 runs
 the distributor and under a second for the writeback.
 
 The abort that passes a COMMIT, the CTRL writes held off during a soft reset, the ring term of
-STATUS.BUSY and the withdrawal of ring fetches when fetching stops got these eight:
+STATUS.BUSY, the withdrawal of ring fetches when fetching stops or halts, and the soft reset
+request that clears ENABLE got these ten:
 
 .. list-table::
    :header-rows: 1
@@ -164,10 +166,6 @@ STATUS.BUSY and the withdrawal of ring fetches when fetching stops got these eig
      - qn_cmd_fetch.v, ``withdraw_count``
      - The burst record of a request that the DMA drops before AR is never taken back, so the
        fetch unit never becomes idle again.
-   * - m38
-     - qn_cmd_fetch.v, ``fetch_valid``
-     - A loaded request is offered while fetching is off, so the DMA can take it in the cycle it
-       is withdrawn.
    * - m39
      - qn_cmd_fetch.v, reset value of ``restore_wait``
      - With ENABLE held across a soft reset, fetching starts from tail 0 before the kept tail is
@@ -188,22 +186,35 @@ STATUS.BUSY and the withdrawal of ring fetches when fetching stops got these eig
      - qn_regs.v, guard of the ENABLE and SOFT_RESET writes
      - The guard tests only the drain flag of the command processor, so a CTRL write in the request
        cycle or during the unit reset and the tail write-back goes through.
+   * - m44
+     - qn_dma.v, ``fetch_valid``
+     - The DMA takes a ring request while fetching is off, so a request loaded before ENABLE fell
+       still reaches AR.
+   * - m45
+     - qn_cmd_fetch.v, ``fetch_run``
+     - A halt after a fetch error does not stop fetching, so a request planned before the error
+       still reaches AR.
+   * - m46
+     - qn_regs.v, ENABLE write of CTRL
+     - A CTRL write of ENABLE together with SOFT_RESET leaves ENABLE set until the flush cycle, so
+       one more ring fetch can start.
 
 m36 runs the top-level test ctrl_abort_commit, because the command testbench accepts an abort
 record wherever it comes and so does not check where the abort lands. The other rows run the
 command, DMA and register testbenches.
 
-All eight are killed. m37, m39 and m40 fail the restart cases of the command testbench. After a
+All ten are killed. m37, m39 and m40 fail the restart cases of the command testbench. After a
 dropped request m37 dispatches nothing and its soft reset never ends, and m39 and m40 start fetching
 at tail 0 instead of the kept tail 12. m42 fails the IDLE, PERF_CYC and STATUS.BUSY checks of the
-register testbench and m43 its soft reset checks. m36, m38 and m41 stop first on a checker assertion
-that states all or part of the mended line again (a_abort_passes_commit, a_request_on and
-a_fetch_issue_on). So we ran their copies once more with a large ``+verilator+error+limit``, which
-lets a run go on past failed assertions, and the tests then fail on their own checks.
-ctrl_abort_commit finds the step committed (masters and BF16 copies changed, LS_EXP not lowered),
-the DMA testbench sees the withdrawn fetch on AR and its beats in fetch_stop, and the command
-testbench stops making progress in five of its random runs with ENABLE toggles and soft resets. On
-two jobs each unit row took 7 s to 10 s to build and run against its copy, and m36 took 63 s.
+register testbench, m43 its soft reset checks and m46 its soft_reset_enable case. m36, m41, m44 and
+m45 stop first on a checker assertion that states all or part of the mended line again
+(a_abort_passes_commit, a_fetch_issue_on, a_ring_withdraw and a_request_on). So we ran their copies
+once more with a large ``+verilator+error+limit``, which lets a run go on past failed assertions,
+and the tests then fail on their own checks. ctrl_abort_commit finds the step committed (masters
+and BF16 copies changed, LS_EXP not lowered), the DMA testbench sees the withdrawn fetch on AR and
+its beats in fetch_stop (m41) and withdrawals with no waiting request (m44), and the command
+testbench sees a request taken and put on AR after the halt in halt_first and halt_last (m45). On
+two jobs each unit row took 7 s to 16 s to build and run against its copy, and m36 took 63 s.
 
 Running
 -------

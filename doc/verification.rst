@@ -1780,11 +1780,62 @@ that check it. Where a test was run on the RTL before the change, the row says h
        a_record_one_owner of qn_dist_chk
    * - Files past about 600 lines of logic
      - qn_upd split into qn_upd_record and qn_upd_fpu
-     - The update unit proofs and tests. rtl/top/qn_top.v stays at 803 lines of net declarations
-       and unit instances (README, Known issues)
+     - The update unit proofs and tests. rtl/top/qn_top.v stays above the limit with net
+       declarations and unit instances alone (README, Known issues)
    * - CI step times
      - Measured on a clean clone alone on 8 cores
      - Continuous integration, Step times
+
+Command path and reset timing
+-----------------------------
+
+The faults below were found in the command path and the flow of the feature-complete block. Each
+test failed on the RTL or flow before its change and passes after it. The tests of the first
+four rows are black-box tests written from the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Change
+     - Tests
+   * - CTRL.ABORT written while a COMMIT was undecided waited for the COMMIT to end, so the step
+       committed and the abort set the pending-fault flag
+     - The abort waits out a STEP_BEGIN in the scoreboard but passes a COMMIT (qn_cmd_dispatch)
+     - ctrl_abort_commit (the step committed, e stayed 16), unit-cmd with a_abort_passes_commit,
+       mutant m36
+   * - CTRL.ENABLE written during a soft reset's drain was taken, and fetching started from tail 0
+       before the kept tail was written back, so the ring ran round and commands ran twice
+     - ENABLE and SOFT_RESET writes are ignored while STATUS.SOFT_RESET is 1 (qn_regs), and the
+       fetcher waits for the kept tail (qn_cmd_fetch)
+     - ctrl_soft_reset_enable, ctrl_soft_reset_repeat (a_in_order fired), unit-regs, unit-cmd
+       (restore_held, restore_write), mutants m39, m40 and m43
+   * - A ring fetch planned or taken before ENABLE fell, or before the soft reset stopped
+       fetching, went to AXI afterwards at the old RING_BASE
+     - Planned and untaken requests are withdrawn when fetching goes off, and a request taken by
+       qn_dma_rd but not yet on ARVALID is dropped and reported withdrawn
+     - ring_fetch_enable (AR at 0x190100 after ENABLE was set again), ring_fetch_soft_reset (AR
+       281 cycles into the soft reset), unit-cmd (enable, soft_reset, enable_wait,
+       soft_reset_wait), unit-dma (fetch_stop, fetch_stop_blocked), qn_top_chk, mutants m37, m41
+       and m44
+   * - STATUS.BUSY followed a doorbell two cycles late and an ENABLE or HALT_CLEAR write one cycle
+       late
+     - qn_regs ORs a ring term from the pointers as written into the command unit's busy flag and
+       uses it for STATUS.BUSY, PERF_CYC and IDLE
+     - busy_after_doorbell (8 mismatches), unit-regs status_busy (27 errors), mutant m42
+   * - A request planned before a ring fetch error was still fetched after the halt, and
+       CTRL = ENABLE | SOFT_RESET left ENABLE set for a cycle
+     - fetch_run includes the halt, and a CTRL write that requests a soft reset writes ENABLE 0
+     - unit-cmd (halt_first, halt_last), unit-regs (soft_reset_enable), mutants m45 and m46
+   * - rst_n was cut in every unit run, so the release of the unit and core resets was never
+       timed
+     - The false path stays on the asynchronous rst_n of qn_top and qn_rst_ctrl, the stitched
+       top ends paths at the reset pins, and synth-timing checks the reset fan-out
+     - ``make pnr UNIT=qn_upd`` and ``make pnr UNIT=qn_regs`` (recovery and removal timed),
+       ``make synth UNIT=qn_top ARRAY_DIM=4`` (Reset release)
+   * - ``make pnr-corners`` compared no figure with zero and lost the exit status of its script
+     - syn/pnr_corners.tcl fails on any miss and the recipe keeps its status
+     - Sign-off of a layout
 
 Mutants and formal proofs
 -------------------------
