@@ -127,7 +127,8 @@ up to three cycles after rst_n, so an APB access in those cycles gets wait state
 Soft reset is requested by writing 1 to CTRL.SOFT_RESET. It is meant for recovery without
 resetting the interconnect. The engine then
 
-1. clears CTRL.ENABLE and stops issuing ring fetches,
+1. clears CTRL.ENABLE at the edge of the write, also when the write sets ENABLE, and stops issuing
+   ring fetches,
 2. drops every command that was fetched but not yet dispatched,
 3. lets every dispatched command finish, including a running COMMIT and its health record, and
    completes every outstanding AXI transaction,
