@@ -1217,10 +1217,11 @@ input has +359 ps and the worst to a top output +732 ps. The buffered figures le
 and every path that crosses the array runs on nets that will be long after placement.
 
 ``make synth UNIT=qn_top ARRAY_DIM=4`` builds the 4×4 top the same way, with qn_regs, qn_dist,
-qn_array and qn_wb synthesized at N = 4 (1,121,777 cells, 4.1 minutes and 4.2 GB for the stitched
-run). Its worst path between units is again the scratchpad grant path into qn_dist (+288 ps), the
-worst inside a unit +383 ps (qn_upd), and the writeback stall enable has +1,070 ps. These are the
-netlists of the gate-level checks below.
+qn_array and qn_wb synthesized at N = 4 (1,121,482 cells, 2.8 minutes and 4.2 GB for the stitched
+run). On the RTL of this release its worst path between units is again the scratchpad grant path
+into qn_dist (+288.4 ps), the worst inside a unit +299.7 ps (qn_cmd, from the scoreboard to the
+command queue count), and the writeback stall enable has +1,070.2 ps. These are the netlists of the
+gate-level checks below.
 
 Yosys used to merge the replicated fan-out registers of qn_array, so the mode bit drove 2,049
 pins. Each copy now sits in a process of its own marked keep, which opt_merge leaves alone, and
@@ -1252,9 +1253,10 @@ Removal is not checked in the stitched run, which times the slow corner only.
 Layout of the register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr UNIT=qn_regs`` took the register file with the registered APB read data through the
-whole flow at 533 MHz with syn/constraint.sdc, and ``make pnr-corners`` read the figures from the
-final database with its extracted parasitics. It is the first unit laid out to the end.
+``make pnr UNIT=qn_regs`` took the register file with its registered APB read data through the
+whole flow at 533 MHz from the RTL of this release, with the reset ports timed as described in
+Reset release above, and ``make pnr-corners`` read the figures from the final database with its
+extracted parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -1262,16 +1264,20 @@ final database with its extracted parasitics. It is the first unit laid out to t
    * - Result
      - Figure
    * - Cells and area
-     - 5,066 cells, 615 µm² (670 flops)
+     - 4,989 cells, 610 µm²
    * - Routing
-     - every net routed, 0 router DRC violations
+     - every net routed (4,963 signal nets), 0 router DRC violations
    * - Setup slack (WC / BC)
-     - +406.8 ps / +697.7 ps, worst from apb_paddr to ring_base
+     - +334.4 ps / +668.2 ps
    * - Hold slack (WC / BC)
-     - +64.0 ps / +34.2 ps
+     - +61.5 ps / +31.1 ps
+   * - Core reset release (WC)
+     - recovery +696.7 ps, removal +61.5 ps
+   * - Peak memory, run time
+     - 2.8 GB in detailed routing, 9 minutes for the whole flow on four threads
 
-The same flow on the register file before the change (a combinational read) also routed with no
-violation but missed setup by 525.8 ps on the same input-to-output path that synthesis showed.
+A register file with a combinational read also routed with no violation but missed setup by
+525.8 ps on the input-to-output path that synthesis showed.
 
 Layout of the update unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~
