@@ -436,8 +436,8 @@ The AXI subordinate takes at most one burst per ID, answers it with exactly ARLE
 RLAST on the last, interleaves IDs freely, holds R stable while RREADY is low and raises ARREADY
 within two cycles. Every load is one burst of one to eight beats (LOAD or LOAD_CVT, no 4 KiB edge)
 and writes its own eight scratchpad words at tag × 8. Ring fetches of one to eight beats come at
-random, and the fetching level from the command processor is a free input. The scratchpad write port grants within two cycles. All 32 slots are kept, because the slot
-count is a shared constant.
+random, and the fetching level is a free input. The scratchpad write port grants within two
+cycles. All 32 slots are kept, because the slot count is a shared constant.
 
 An AXI read returns exactly once in the following sense, and all of it is proved unbounded. An
 AR is issued only on an ID without a burst outstanding, and a load AR names a busy slot. Every
