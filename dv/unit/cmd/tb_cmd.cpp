@@ -1224,75 +1224,193 @@ int Bench::run() {
   return errors_;
 }
 
-// Directed cases: firmware disables fetching while a burst is still outstanding, moves the tail
-// (or the ring base) and enables again before the burst returns. The late beats belong to the old
-// ring position and must be dropped, so exactly the commands at the new position are dispatched.
-// A command is a RELU whose A address tells its ring slot, plus 16 on the moved ring.
-int run_tail_rewrite(VerilatedContext* ctx, bool move_base) {
-  auto dut = std::make_unique<Vqn_cmd>(ctx);
-  Vqn_cmd* d = dut.get();
-  const uint64_t old_base = 0x40000, new_base = 0x48000;
-  const int size = 16;
-  const int old_tail = 0, new_tail = move_base ? 0 : 8, count = 4;
-  const char* name = move_base ? "base_move" : "tail_move";
-  int errors = 0;
-  uint64_t cycle = 0;
-
-  std::vector<Cmd> ring(2 * size);
-  for (int i = 0; i < 2 * size; i++) {
-    ring[i].set(0, 8, OP_RELU);
-    ring[i].set(16, 13, 32 * i);
-    ring[i].set(42, 13, 32 * i + 16);
-  }
-  auto slot_of = [&](uint64_t addr) {
-    return addr >= new_base ? size + (int)((addr - new_base) / 16) : (int)((addr - old_base) / 16);
-  };
-
+// Ports, reset and ring fetch model shared by the directed cases. The ring holds RELUs whose A
+// address tells their ring slot, plus size on a moved ring at second_base.
+struct DirectedBench {
   struct Pending {
     uint64_t addr;
     int beats;
+    uint64_t issue_at;
     uint64_t ready_at;
   };
+  struct Beat {
+    bool valid = false;
+    bool last = false;
+    uint64_t addr = 0;
+  };
+
+  std::unique_ptr<Vqn_cmd> dut;
+  Vqn_cmd* d;
+  const char* name;
+  const uint64_t first_base, second_base;
+  const int size;
+  uint64_t cycle = 0;
+  int errors = 0;
+  std::vector<Cmd> ring;
   std::deque<Pending> bursts;
   std::deque<std::pair<uint64_t, int>> completions;
   std::vector<int> dispatched;
+  bool withdraw = false, dma_busy = false;
+  int withdrawn = 0;
 
-  auto tick = [&]() {
+  DirectedBench(VerilatedContext* ctx, const char* name, uint64_t base, uint64_t second_base,
+                int log2, int head, bool enable)
+      : dut(std::make_unique<Vqn_cmd>(ctx)), d(dut.get()), name(name), first_base(base),
+        second_base(second_base), size(1 << log2), ring(second_base ? 2 * size : size) {
+    for (int i = 0; i < (int)ring.size(); i++) {
+      ring[i].set(0, 8, OP_RELU);
+      ring[i].set(16, 13, 32 * i);
+      ring[i].set(42, 13, 32 * i + 16);
+    }
+
+    d->clk = 0;
+    d->regs_cmd_ring_base = (uint32_t)(base >> 8);
+    d->regs_cmd_ring_log2 = log2;
+    d->regs_cmd_head = head;
+    d->regs_cmd_tail_wr = 0;
+    d->regs_cmd_tail_wdata = 0;
+    d->regs_cmd_enable = enable;
+    d->regs_cmd_abort = 0;
+    d->regs_cmd_halt_clear = 0;
+    d->regs_cmd_soft_reset = 0;
+    d->dma_cmd_fetch_valid = 0;
+    d->dma_cmd_fetch_last = 0;
+    d->dma_cmd_fetch_resp = 0;
+    d->dma_cmd_fetch_ready = 1;
+    d->dma_cmd_fetch_withdraw = 0;
+    d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
+    d->vseq_cmd_ready = 1;
+    d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
+    d->wb_cmd_vec_done = d->upd_cmd_done = 0;
+    d->dma_cmd_rd_err = d->dma_cmd_wr_err = 0;
+    d->dma_idle = 1;
+    d->upd_idle = 1;
+
+    // reset, released without a clock edge
+    d->rst_n = 0;
+    d->eval();
+    for (int i = 0; i < 4; i++) tick();
+    d->rst_n = 1;
+    d->eval();
+  }
+
+  void tick() {
     d->clk = 1;
     d->eval();
     d->clk = 0;
     d->eval();
     cycle++;
-  };
+  }
 
-  d->clk = 0;
-  d->regs_cmd_ring_base = (uint32_t)(old_base >> 8);
-  d->regs_cmd_ring_log2 = 4;
-  d->regs_cmd_head = old_tail;
-  d->regs_cmd_tail_wr = 0;
-  d->regs_cmd_tail_wdata = 0;
-  d->regs_cmd_enable = 0;
-  d->regs_cmd_abort = 0;
-  d->regs_cmd_halt_clear = 0;
-  d->regs_cmd_soft_reset = 0;
-  d->dma_cmd_fetch_valid = 0;
-  d->dma_cmd_fetch_last = 0;
-  d->dma_cmd_fetch_resp = 0;
-  d->dma_cmd_fetch_ready = 1;
-  d->dma_cmd_fetch_withdraw = 0;
-  d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
-  d->vseq_cmd_ready = 1;
-  d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
-  d->wb_cmd_vec_done = d->upd_cmd_done = 0;
-  d->dma_cmd_rd_err = d->dma_cmd_wr_err = 0;
-  d->dma_idle = 1;
-  d->upd_idle = 1;
-  d->rst_n = 0;
-  d->eval();
-  for (int i = 0; i < 4; i++) tick();
-  d->rst_n = 1;
-  d->eval();
-  tick();
+  void write_tail(int tail) {
+    tick();
+    d->regs_cmd_tail_wr = 1;
+    d->regs_cmd_tail_wdata = tail;
+    tick();
+    d->regs_cmd_tail_wr = 0;
+    tick();
+  }
+
+  int slot_of(uint64_t addr) const {
+    if (second_base && addr >= second_base) return size + (int)((addr - second_base) / 16);
+    return (int)((addr - first_base) / 16);
+  }
+
+  // beats of the oldest burst, response OKAY
+  Beat drive_beat() {
+    Beat beat;
+    d->dma_cmd_fetch_valid = 0;
+    d->dma_cmd_fetch_last = 0;
+    d->dma_cmd_fetch_resp = 0;
+    if (!bursts.empty() && bursts.front().ready_at <= cycle) {
+      Pending& b = bursts.front();
+      int first = slot_of(b.addr);
+      for (int half = 0; half < 2; half++)
+        for (int i = 0; i < 4; i++) d->dma_cmd_fetch_data[half * 4 + i] = ring[first + half].w[i];
+      d->dma_cmd_fetch_valid = 1;
+      d->dma_cmd_fetch_last = (b.beats == 1);
+      beat = Beat{true, b.beats == 1, b.addr};
+      b.addr += 32;
+      if (--b.beats == 0) bursts.pop_front();
+    }
+    return beat;
+  }
+
+  void drive_withdraw() {
+    d->dma_cmd_fetch_withdraw = withdraw;
+    withdraw = false;
+  }
+
+  void drive_completion() {
+    d->wb_cmd_vec_done = 0;
+    if (!completions.empty() && completions.front().first <= cycle) {
+      d->wb_cmd_vec_done = 1;
+      d->wb_cmd_vec_tag = completions.front().second;
+      completions.pop_front();
+    }
+  }
+
+  // A burst not yet on AR is dropped when fetching is off and reported withdrawn next cycle.
+  bool drop_waiting() {
+    if (bursts.empty() || cycle > bursts.back().issue_at || fetch_on(d)) return false;
+    bursts.pop_back();
+    dma_busy = false;
+    withdraw = true;
+    withdrawn++;
+    return true;
+  }
+
+  // false once more than limit commands have gone out
+  bool take_dispatch(size_t limit) {
+    if (!(d->cmd_vseq_valid && d->vseq_cmd_ready)) return true;
+    dispatched.push_back((int)((d->cmd_vseq_cmd[0] >> 16) & 0x1FFF) / 32);
+    if (dispatched.size() > limit) return false;
+    completions.push_back({cycle + 2, (int)d->cmd_vseq_tag});
+    return true;
+  }
+
+  void check_no_error() {
+    if (!d->cmd_regs_err_valid) return;
+    printf("  [%s] cycle %llu: unexpected error cause %02x\n", name, (unsigned long long)cycle,
+           (int)d->cmd_regs_err_cause);
+    errors++;
+  }
+
+  void check_withdrawn(int want) {
+    if (withdrawn == want) return;
+    printf("  [%s] %d bursts withdrawn, expected %d\n", name, withdrawn, want);
+    errors++;
+  }
+
+  void check_slots(const std::vector<int>& want) {
+    if (dispatched == want) return;
+    printf("  [%s] dispatched slots", name);
+    for (int i : dispatched) printf(" %d", i);
+    printf(", expected");
+    for (int i : want) printf(" %d", i);
+    printf("\n");
+    errors++;
+  }
+
+  int finish() {
+    d->final();
+    printf("%-15s    %s  dispatched %zu\n", name, errors ? "FAIL" : "PASS", dispatched.size());
+    return errors;
+  }
+};
+
+// Directed cases: firmware disables fetching while a burst is still outstanding, moves the tail
+// (or the ring base) and enables again before the burst returns. The late beats belong to the old
+// ring position and must be dropped, so exactly the commands at the new position are dispatched.
+int run_tail_rewrite(VerilatedContext* ctx, bool move_base) {
+  const uint64_t old_base = 0x40000, new_base = 0x48000;
+  const int size = 16;
+  const int old_tail = 0, new_tail = move_base ? 0 : 8, count = 4;
+  DirectedBench tb(ctx, move_base ? "base_move" : "tail_move", old_base, new_base, 4, old_tail,
+                   false);
+  Vqn_cmd* d = tb.d;
+  const uint64_t& cycle = tb.cycle;
+  tb.tick();
 
   // fetch from the old position, then disable, move the tail or the base and enable again
   uint64_t first_request = 0;
@@ -1312,71 +1430,37 @@ int run_tail_rewrite(VerilatedContext* ctx, bool move_base) {
       if (since >= 5) d->regs_cmd_head = (new_tail + count) % size;
     }
 
-    // beats of the oldest burst, the first one held until fetching is enabled again
-    d->dma_cmd_fetch_valid = 0;
-    d->dma_cmd_fetch_last = 0;
-    if (!bursts.empty() && bursts.front().ready_at <= cycle) {
-      Pending& b = bursts.front();
-      int first = slot_of(b.addr);
-      for (int half = 0; half < 2; half++)
-        for (int i = 0; i < 4; i++) d->dma_cmd_fetch_data[half * 4 + i] = ring[first + half].w[i];
-      d->dma_cmd_fetch_valid = 1;
-      d->dma_cmd_fetch_last = (b.beats == 1);
-      b.addr += 32;
-      if (--b.beats == 0) bursts.pop_front();
-    }
-
-    d->wb_cmd_vec_done = 0;
-    if (!completions.empty() && completions.front().first <= cycle) {
-      d->wb_cmd_vec_done = 1;
-      d->wb_cmd_vec_tag = completions.front().second;
-      completions.pop_front();
-    }
+    // the first burst is held until fetching is enabled again
+    tb.drive_beat();
+    tb.drive_completion();
 
     d->eval();
     if (fetch_take(d)) {
       uint64_t ready_at = requested ? cycle + 3 : cycle + 12;
       if (!requested) first_request = cycle;
       requested = true;
-      bursts.push_back(Pending{d->cmd_dma_fetch_addr, (int)d->cmd_dma_fetch_beats, ready_at});
+      tb.bursts.push_back({d->cmd_dma_fetch_addr, (int)d->cmd_dma_fetch_beats, 0, ready_at});
     }
-    if (d->cmd_vseq_valid && d->vseq_cmd_ready) {
-      dispatched.push_back((int)((d->cmd_vseq_cmd[0] >> 16) & 0x1FFF) / 32);
-      if (dispatched.size() > 2 * (size_t)count) break;
-      completions.push_back({cycle + 2, (int)d->cmd_vseq_tag});
-    }
-    if (d->cmd_regs_err_valid) {
-      printf("  [%s] cycle %llu: unexpected error cause %02x\n", name, (unsigned long long)cycle,
-             (int)d->cmd_regs_err_cause);
-      errors++;
-    }
-    tick();
+    if (!tb.take_dispatch(2 * (size_t)count)) break;
+    tb.check_no_error();
+    tb.tick();
   }
 
   std::vector<int> want;
   for (int i = 0; i < count; i++) want.push_back((move_base ? size : 0) + new_tail + i);
-  if (dispatched != want) {
-    printf("  [%s] dispatched slots", name);
-    for (int i : dispatched) printf(" %d", i);
-    printf(", expected");
-    for (int i : want) printf(" %d", i);
-    printf("\n");
-    errors++;
-  }
+  tb.check_slots(want);
   if ((int)d->cmd_regs_tail != (new_tail + count) % size) {
-    printf("  [%s] tail %d, expected %d\n", name, (int)d->cmd_regs_tail,
+    printf("  [%s] tail %d, expected %d\n", tb.name, (int)d->cmd_regs_tail,
            (new_tail + count) % size);
-    errors++;
+    tb.errors++;
   }
-  d->final();
-  printf("%-10s         %s  dispatched %zu\n", name, errors ? "FAIL" : "PASS", dispatched.size());
-  return errors;
+  return tb.finish();
 }
 
 // Directed cases around a restart of fetching. The DMA model takes one ring burst at a time,
 // puts it on AR in the next cycle unless fetching is off then, and returns its beats 100 cycles
 // later, so the burst planned after the first one waits at the fetch port. The ring holds RELUs
-// from index 12 to 23 whose A address tells their ring slot.
+// from index 12 to 23.
 //  - enable: ENABLE falls 30 cycles after the first request, RING_BASE moves, ENABLE rises.
 //  - soft_reset: a soft reset starts 30 cycles after the first request.
 //  - enable_wait, soft_reset_wait: as enable and soft_reset, but ARREADY is low for the first 40
@@ -1399,8 +1483,6 @@ enum Restart {
 int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
   static const char* const kNames[] = {"enable",        "soft_reset",  "restore_held",
                                        "restore_write", "enable_wait", "soft_reset_wait"};
-  auto dut = std::make_unique<Vqn_cmd>(ctx);
-  Vqn_cmd* d = dut.get();
   const char* name = kNames[mode];
   const uint64_t old_base = 0x190000, new_base = 0x191000;
   const int size = 64, tail = 12, head = 24, latency = 100;
@@ -1409,79 +1491,15 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
   const bool toggle = mode == R_ENABLE || mode == R_ENABLE_WAIT;
   const bool soft_reset = mode == R_SOFT_RESET || mode == R_SOFT_RESET_WAIT;
   const uint64_t ar_stall = ar_wait ? 40 : 0;
-  int errors = 0;
-  uint64_t cycle = 0;
-
-  std::vector<Cmd> ring(2 * size);
-  for (int i = 0; i < 2 * size; i++) {
-    ring[i].set(0, 8, OP_RELU);
-    ring[i].set(16, 13, 32 * i);
-    ring[i].set(42, 13, 32 * i + 16);
-  }
+  DirectedBench tb(ctx, name, old_base, new_base, 6, head, mode == R_RESTORE_HELD);
+  Vqn_cmd* d = tb.d;
+  const uint64_t& cycle = tb.cycle;
   uint64_t base = old_base;
-  auto slot_of = [&](uint64_t addr) {
-    return addr >= new_base ? size + (int)((addr - new_base) / 16) : (int)((addr - old_base) / 16);
-  };
-
-  struct Pending {
-    uint64_t addr;
-    int beats;
-    uint64_t issue_at;
-    uint64_t ready_at;
-  };
-  std::deque<Pending> bursts;
-  std::deque<std::pair<uint64_t, int>> completions;
-  std::vector<int> dispatched;
-  bool withdraw = false;
-  int withdrawn = 0;
-
-  auto tick = [&]() {
-    d->clk = 1;
-    d->eval();
-    d->clk = 0;
-    d->eval();
-    cycle++;
-  };
-
-  d->clk = 0;
-  d->regs_cmd_ring_base = (uint32_t)(base >> 8);
-  d->regs_cmd_ring_log2 = 6;
-  d->regs_cmd_head = head;
-  d->regs_cmd_tail_wr = 0;
-  d->regs_cmd_tail_wdata = 0;
-  d->regs_cmd_enable = mode == R_RESTORE_HELD;
-  d->regs_cmd_abort = 0;
-  d->regs_cmd_halt_clear = 0;
-  d->regs_cmd_soft_reset = 0;
-  d->dma_cmd_fetch_valid = 0;
-  d->dma_cmd_fetch_last = 0;
-  d->dma_cmd_fetch_resp = 0;
-  d->dma_cmd_fetch_ready = 1;
-  d->dma_cmd_fetch_withdraw = 0;
-  d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
-  d->vseq_cmd_ready = 1;
-  d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
-  d->wb_cmd_vec_done = d->upd_cmd_done = 0;
-  d->dma_cmd_rd_err = d->dma_cmd_wr_err = 0;
-  d->dma_idle = 1;
-  d->upd_idle = 1;
-  d->rst_n = 0;
-  d->eval();
-  for (int i = 0; i < 4; i++) tick();
-  d->rst_n = 1;
-  d->eval();
-  if (!restore) {
-    tick();
-    d->regs_cmd_tail_wr = 1;
-    d->regs_cmd_tail_wdata = tail;
-    tick();
-    d->regs_cmd_tail_wr = 0;
-    tick();
-  }
+  if (!restore) tb.write_tail(tail);
   const uint64_t release = cycle;
 
   uint64_t first_request = 0;
-  bool requested = false, dma_busy = false, soft_reset_done = false;
+  bool requested = false, soft_reset_done = false;
   int tail_loaded = -1;
   for (int step = 0; step < 1200 && !soft_reset_done; step++) {
     uint64_t since = cycle - first_request;
@@ -1493,45 +1511,17 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
     d->regs_cmd_enable = enable;
     d->regs_cmd_ring_base = (uint32_t)(base >> 8);
     d->regs_cmd_soft_reset = soft_reset && requested && since == 30;
-    d->dma_cmd_fetch_withdraw = withdraw;
-    withdraw = false;
+    tb.drive_withdraw();
     d->regs_cmd_tail_wr = restore && cycle - release == 2;
     d->regs_cmd_tail_wdata = tail;
 
-    // beats of the oldest burst
-    d->dma_cmd_fetch_valid = 0;
-    d->dma_cmd_fetch_last = 0;
-    bool last_beat = false;
-    if (!bursts.empty() && bursts.front().ready_at <= cycle) {
-      Pending& b = bursts.front();
-      int first = slot_of(b.addr);
-      for (int half = 0; half < 2; half++)
-        for (int i = 0; i < 4; i++) d->dma_cmd_fetch_data[half * 4 + i] = ring[first + half].w[i];
-      d->dma_cmd_fetch_valid = 1;
-      d->dma_cmd_fetch_last = (b.beats == 1);
-      last_beat = (b.beats == 1);
-      b.addr += 32;
-      if (--b.beats == 0) bursts.pop_front();
-    }
-    d->dma_cmd_fetch_ready = !dma_busy;
-    d->dma_idle = !dma_busy;
-
-    d->wb_cmd_vec_done = 0;
-    if (!completions.empty() && completions.front().first <= cycle) {
-      d->wb_cmd_vec_done = 1;
-      d->wb_cmd_vec_tag = completions.front().second;
-      completions.pop_front();
-    }
+    bool last_beat = tb.drive_beat().last;
+    d->dma_cmd_fetch_ready = !tb.dma_busy;
+    d->dma_idle = !tb.dma_busy;
+    tb.drive_completion();
 
     d->eval();
-
-    // a burst not yet on AR is dropped when fetching is off
-    if (!bursts.empty() && cycle <= bursts.back().issue_at && !fetch_on(d)) {
-      bursts.pop_back();
-      dma_busy = false;
-      withdraw = true;
-      withdrawn++;
-    }
+    tb.drop_waiting();
 
     if (fetch_take(d)) {
       uint64_t addr = d->cmd_dma_fetch_addr;
@@ -1539,84 +1529,63 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
       if (!enable || stopped) {
         printf("  [%s] cycle %llu: request at %llx taken with fetching off\n", name,
                (unsigned long long)cycle, (unsigned long long)addr);
-        errors++;
+        tb.errors++;
       }
       if (addr < base || addr >= base + 16 * size) {
         printf("  [%s] cycle %llu: request at %llx outside the ring at %llx\n", name,
                (unsigned long long)cycle, (unsigned long long)addr, (unsigned long long)base);
-        errors++;
+        tb.errors++;
       }
       if (!requested) {
         first_request = cycle;
         if (addr != base + 16 * tail) {
           printf("  [%s] first request at %llx, expected %llx\n", name, (unsigned long long)addr,
                  (unsigned long long)(base + 16 * tail));
-          errors++;
+          tb.errors++;
         }
       }
       requested = true;
-      dma_busy = true;
-      uint64_t issue_at = cycle + 1 + ar_stall;
-      bursts.push_back(
-          Pending{addr, (int)d->cmd_dma_fetch_beats, issue_at, cycle + ar_stall + latency});
+      tb.dma_busy = true;
+      tb.bursts.push_back(
+          {addr, (int)d->cmd_dma_fetch_beats, cycle + 1 + ar_stall, cycle + ar_stall + latency});
     }
-    if (last_beat) dma_busy = false;
-    if (d->cmd_vseq_valid && d->vseq_cmd_ready) {
-      dispatched.push_back((int)((d->cmd_vseq_cmd[0] >> 16) & 0x1FFF) / 32);
-      if (dispatched.size() > (size_t)(head - tail)) break;
-      completions.push_back({cycle + 2, (int)d->cmd_vseq_tag});
-    }
+    if (last_beat) tb.dma_busy = false;
+    if (!tb.take_dispatch((size_t)(head - tail))) break;
     if (d->cmd_regs_tail_load) tail_loaded = d->cmd_regs_tail_value;
     if (d->cmd_regs_soft_reset_done) soft_reset_done = true;
-    if (d->cmd_regs_err_valid) {
-      printf("  [%s] cycle %llu: unexpected error cause %02x\n", name, (unsigned long long)cycle,
-             (int)d->cmd_regs_err_cause);
-      errors++;
-    }
-    tick();
+    tb.check_no_error();
+    tb.tick();
   }
 
-  if (withdrawn != (ar_wait ? 1 : 0)) {
-    printf("  [%s] %d bursts withdrawn, expected %d\n", name, withdrawn, ar_wait ? 1 : 0);
-    errors++;
-  }
+  tb.check_withdrawn(ar_wait ? 1 : 0);
   if (soft_reset) {
     // the drain waits for the first burst only if it is on AR
     if (!soft_reset_done || tail_loaded != tail) {
       printf("  [%s] soft reset %s, tail %d\n", name, soft_reset_done ? "done" : "not done",
              tail_loaded);
-      errors++;
+      tb.errors++;
     } else if (cycle - first_request > (ar_wait ? 30 + ar_stall : (uint64_t)latency + 20)) {
       printf("  [%s] soft reset took %llu cycles after the first request\n", name,
              (unsigned long long)(cycle - first_request));
-      errors++;
+      tb.errors++;
     }
-    if (!dispatched.empty()) {
-      printf("  [%s] %zu commands dispatched\n", name, dispatched.size());
-      errors++;
+    if (!tb.dispatched.empty()) {
+      printf("  [%s] %zu commands dispatched\n", name, tb.dispatched.size());
+      tb.errors++;
     }
   } else {
     std::vector<int> want;
     for (int i = tail; i < head; i++) want.push_back((base == new_base ? size : 0) + i);
-    if (dispatched != want) {
-      printf("  [%s] dispatched slots", name);
-      for (int i : dispatched) printf(" %d", i);
-      printf(", expected");
-      for (int i : want) printf(" %d", i);
-      printf("\n");
-      errors++;
-    }
+    tb.check_slots(want);
   }
-  d->final();
-  printf("%-15s    %s  dispatched %zu\n", name, errors ? "FAIL" : "PASS", dispatched.size());
-  return errors;
+  return tb.finish();
 }
 
-// Directed cases around a ring fetch error. The ring holds RELUs whose A address tells their ring
-// slot. The DMA model takes one ring burst at a time, again in the cycle that carries the last
-// beat of the one before (as qn_dma_rd does), puts it on AR in the next cycle unless fetching is
-// off then, and returns its beats 300 cycles later. Beats at the error address get SLVERR until
-// HALT_CLEAR is written, which firmware does once the command processor is idle.
+// Directed cases around a ring fetch error. The DMA model takes one ring burst at a time, again
+// in the cycle that carries the last beat of the one before (as qn_dma_rd does), puts it on AR in
+// the next cycle unless fetching is off then, and returns its beats 300 cycles later. Beats at the
+// error address get SLVERR until HALT_CLEAR is written, which firmware does once the command
+// processor is idle.
 //  - halt_first: tail 0, head 40, error on the first beat of the burst of slots 0 to 15. The burst
 //    of 16 to 31 waits at the fetch port, untaken, when fetching halts.
 //  - halt_last: tail 12, head 40, error on the last beat of the burst of 12 to 15. The DMA takes
@@ -1624,131 +1593,41 @@ int run_fetch_restart(VerilatedContext* ctx, Restart mode) {
 // No request may be taken or put on AR while halted, fetching must resume at the first lost slot
 // after HALT_CLEAR, and the slots dispatched must be tail to 39, each once, with one fetch error.
 int run_fetch_halt(VerilatedContext* ctx, bool last_beat_error) {
-  auto dut = std::make_unique<Vqn_cmd>(ctx);
-  Vqn_cmd* d = dut.get();
   const char* name = last_beat_error ? "halt_last" : "halt_first";
   const uint64_t base = 0x190000;
-  const int size = 64, head = 40, latency = 300;
+  const int head = 40, latency = 300;
   const int tail = last_beat_error ? 12 : 0;
   const int lost = last_beat_error ? 14 : 0;
   const uint64_t error_addr = base + 16 * lost;
-  const int withdrawn_want = last_beat_error ? 1 : 0;
-  int errors = 0;
-  uint64_t cycle = 0;
+  DirectedBench tb(ctx, name, base, 0, 6, head, false);
+  Vqn_cmd* d = tb.d;
+  const uint64_t& cycle = tb.cycle;
+  tb.write_tail(tail);
 
-  std::vector<Cmd> ring(size);
-  for (int i = 0; i < size; i++) {
-    ring[i].set(0, 8, OP_RELU);
-    ring[i].set(16, 13, 32 * i);
-    ring[i].set(42, 13, 32 * i + 16);
-  }
-
-  struct Pending {
-    uint64_t addr;
-    int beats;
-    uint64_t issue_at;
-    uint64_t ready_at;
-  };
-  std::deque<Pending> bursts;
-  std::deque<std::pair<uint64_t, int>> completions;
-  std::vector<int> dispatched;
   std::vector<std::pair<int, int>> faults;
-  bool withdraw = false, dma_busy = false, error_armed = true, halt_clear = false;
-  bool resumed = false;
-  int withdrawn = 0;
-
-  auto tick = [&]() {
-    d->clk = 1;
-    d->eval();
-    d->clk = 0;
-    d->eval();
-    cycle++;
-  };
-
-  d->clk = 0;
-  d->regs_cmd_ring_base = (uint32_t)(base >> 8);
-  d->regs_cmd_ring_log2 = 6;
-  d->regs_cmd_head = head;
-  d->regs_cmd_tail_wr = 0;
-  d->regs_cmd_tail_wdata = 0;
-  d->regs_cmd_enable = 0;
-  d->regs_cmd_abort = 0;
-  d->regs_cmd_halt_clear = 0;
-  d->regs_cmd_soft_reset = 0;
-  d->dma_cmd_fetch_valid = 0;
-  d->dma_cmd_fetch_last = 0;
-  d->dma_cmd_fetch_resp = 0;
-  d->dma_cmd_fetch_ready = 1;
-  d->dma_cmd_fetch_withdraw = 0;
-  d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
-  d->vseq_cmd_ready = 1;
-  d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
-  d->wb_cmd_vec_done = d->upd_cmd_done = 0;
-  d->dma_cmd_rd_err = d->dma_cmd_wr_err = 0;
-  d->dma_idle = 1;
-  d->upd_idle = 1;
-  d->rst_n = 0;
-  d->eval();
-  for (int i = 0; i < 4; i++) tick();
-  d->rst_n = 1;
-  d->eval();
-  tick();
-  d->regs_cmd_tail_wr = 1;
-  d->regs_cmd_tail_wdata = tail;
-  tick();
-  d->regs_cmd_tail_wr = 0;
-  tick();
-
+  bool error_armed = true, halt_clear = false, resumed = false;
   int idle_cycles = 0;
   for (int step = 0; step < 4000 && idle_cycles < 20; step++) {
     d->regs_cmd_enable = 1;
     d->regs_cmd_halt_clear = halt_clear;
     if (halt_clear) error_armed = false;
     halt_clear = false;
-    d->dma_cmd_fetch_withdraw = withdraw;
-    withdraw = false;
+    tb.drive_withdraw();
 
-    // beats of the oldest burst
-    d->dma_cmd_fetch_valid = 0;
-    d->dma_cmd_fetch_last = 0;
-    d->dma_cmd_fetch_resp = 0;
-    bool last_beat = false;
-    if (!bursts.empty() && bursts.front().ready_at <= cycle) {
-      Pending& b = bursts.front();
-      int first = (int)((b.addr - base) / 16);
-      for (int half = 0; half < 2; half++)
-        for (int i = 0; i < 4; i++) d->dma_cmd_fetch_data[half * 4 + i] = ring[first + half].w[i];
-      d->dma_cmd_fetch_valid = 1;
-      d->dma_cmd_fetch_last = (b.beats == 1);
-      if (error_armed && b.addr == error_addr) d->dma_cmd_fetch_resp = 2;
-      last_beat = (b.beats == 1);
-      b.addr += 32;
-      if (--b.beats == 0) bursts.pop_front();
-    }
-    d->dma_cmd_fetch_ready = !dma_busy || last_beat;
-    d->dma_idle = !dma_busy;
-
-    d->wb_cmd_vec_done = 0;
-    if (!completions.empty() && completions.front().first <= cycle) {
-      d->wb_cmd_vec_done = 1;
-      d->wb_cmd_vec_tag = completions.front().second;
-      completions.pop_front();
-    }
+    DirectedBench::Beat beat = tb.drive_beat();
+    if (beat.valid && error_armed && beat.addr == error_addr) d->dma_cmd_fetch_resp = 2;
+    d->dma_cmd_fetch_ready = !tb.dma_busy || beat.last;
+    d->dma_idle = !tb.dma_busy;
+    tb.drive_completion();
 
     d->eval();
 
-    // a burst not yet on AR goes up in its issue cycle or is dropped when fetching is off
-    if (!bursts.empty() && cycle <= bursts.back().issue_at) {
-      if (!fetch_on(d)) {
-        bursts.pop_back();
-        dma_busy = false;
-        withdraw = true;
-        withdrawn++;
-      } else if (cycle == bursts.back().issue_at && d->cmd_regs_halted) {
-        printf("  [%s] cycle %llu: ring fetch at %llx put on AR after the halt\n", name,
-               (unsigned long long)cycle, (unsigned long long)bursts.back().addr);
-        errors++;
-      }
+    // a waiting burst must not go up on AR after the halt
+    if (!tb.drop_waiting() && !tb.bursts.empty() && cycle == tb.bursts.back().issue_at &&
+        d->cmd_regs_halted) {
+      printf("  [%s] cycle %llu: ring fetch at %llx put on AR after the halt\n", name,
+             (unsigned long long)cycle, (unsigned long long)tb.bursts.back().addr);
+      tb.errors++;
     }
 
     if (fetch_take(d)) {
@@ -1756,67 +1635,53 @@ int run_fetch_halt(VerilatedContext* ctx, bool last_beat_error) {
       if (d->cmd_regs_halted) {
         printf("  [%s] cycle %llu: request at %llx taken while halted\n", name,
                (unsigned long long)cycle, (unsigned long long)addr);
-        errors++;
+        tb.errors++;
       }
       if (!error_armed && !resumed) {
         resumed = true;
         if (addr != base + 16 * (lost & ~1)) {
           printf("  [%s] first request after HALT_CLEAR at %llx, expected %llx\n", name,
                  (unsigned long long)addr, (unsigned long long)(base + 16 * (lost & ~1)));
-          errors++;
+          tb.errors++;
         }
       }
-      dma_busy = true;
-      bursts.push_back(Pending{addr, (int)d->cmd_dma_fetch_beats, cycle + 1, cycle + latency});
-    } else if (last_beat) {
-      dma_busy = false;
+      tb.dma_busy = true;
+      tb.bursts.push_back({addr, (int)d->cmd_dma_fetch_beats, cycle + 1, cycle + latency});
+    } else if (beat.last) {
+      tb.dma_busy = false;
     }
 
-    if (d->cmd_vseq_valid && d->vseq_cmd_ready) {
-      dispatched.push_back((int)((d->cmd_vseq_cmd[0] >> 16) & 0x1FFF) / 32);
-      if (dispatched.size() > (size_t)(head - tail)) break;
-      completions.push_back({cycle + 2, (int)d->cmd_vseq_tag});
-    }
+    if (!tb.take_dispatch((size_t)(head - tail))) break;
     if (d->cmd_regs_err_valid)
       faults.push_back({(int)d->cmd_regs_err_index, (int)d->cmd_regs_err_cause});
 
     // firmware clears the halt once the command processor is idle
-    bool quiet = !d->cmd_regs_busy && bursts.empty() && completions.empty();
+    bool quiet = !d->cmd_regs_busy && tb.bursts.empty() && tb.completions.empty();
     if (error_armed && d->cmd_regs_halted && quiet && !faults.empty()) halt_clear = true;
     idle_cycles = (!error_armed && quiet) ? idle_cycles + 1 : 0;
-    tick();
+    tb.tick();
   }
 
-  if (withdrawn != withdrawn_want) {
-    printf("  [%s] %d bursts withdrawn, expected %d\n", name, withdrawn, withdrawn_want);
-    errors++;
-  }
+  tb.check_withdrawn(last_beat_error ? 1 : 0);
   if (faults.size() != 1 || faults[0].first != lost || faults[0].second != C_FETCH_SLVERR) {
     printf("  [%s] %zu faults", name, faults.size());
     for (auto& f : faults) printf(" (index %d cause %02x)", f.first, f.second);
     printf(", expected index %d cause %02x\n", lost, C_FETCH_SLVERR);
-    errors++;
+    tb.errors++;
   }
   if (error_armed) {
     printf("  [%s] HALT_CLEAR never written\n", name);
-    errors++;
+    tb.errors++;
   }
   std::vector<int> want;
   for (int i = tail; i < head; i++) want.push_back(i);
-  if (dispatched != want) {
-    printf("  [%s] dispatched slots", name);
-    for (int i : dispatched) printf(" %d", i);
-    printf(", expected %d to %d\n", tail, head - 1);
-    errors++;
-  }
+  tb.check_slots(want);
   if ((int)d->cmd_regs_tail != head || d->cmd_regs_busy) {
     printf("  [%s] tail %d busy %d at the end, expected tail %d and idle\n", name,
            (int)d->cmd_regs_tail, (int)d->cmd_regs_busy, head);
-    errors++;
+    tb.errors++;
   }
-  d->final();
-  printf("%-15s    %s  dispatched %zu\n", name, errors ? "FAIL" : "PASS", dispatched.size());
-  return errors;
+  return tb.finish();
 }
 
 }  // namespace
