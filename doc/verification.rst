@@ -1725,9 +1725,9 @@ all 118 checked cycles, and the reads of STATUS and RING_LOG2 return X in their 
 compile needed about 5.3 KB a cell, a little less than qn_cmd on its own.
 
 The same call was then run on the netlists of ``make synth UNIT=qn_top ARRAY_DIM=4`` from the RTL of
-this release. The Icarus compile took 631 s and 6,013 MB, the X start passed in 113 s, and the run
-without reset failed as it must with the same 710 unknown output samples (285 s on the loaded
-machine).
+this release. The Icarus compile took 1,581 s and 6,011 MB while CI shared the machine, the X start
+passed in 58 s, and the run without reset failed as it must with the same 710 unknown output
+samples (63 s).
 
 The Verilator build of the harness on the whole top was not run, so regs and conv_layer have not
 run on it at gate level. It is expected to need about 10 GB and an hour, and the shared machine
@@ -2235,8 +2235,8 @@ The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, 
 equivalent by eqy in 108 s.
 
 The figures below come from one full ``bash .ci/run`` of this release on a clean clone with CI=true
-and an empty HOME, on 8 cores. The Icarus X start of the N = 4 top netlist shared the machine for
-the first seven minutes (lint, elab and part of test). Every step passed.
+and an empty HOME, on 8 cores. The Icarus X start of the N = 4 top netlist (one thread, 6 GB)
+shared the machine for the whole run. Every step passed.
 
 .. list-table::
    :header-rows: 1
@@ -2246,29 +2246,28 @@ the first seven minutes (lint, elab and part of test). Every step passed.
      - Wall clock
    * - lint (with the storage wrappers on their macro models)
      - ``make lint``
-     - 48 s
+     - 28 s
    * - elab (slang and the Yosys Verilog front end)
      - ``make elab``
-     - 74 s
-   * - test (model, 12 unit testbenches, 69 processes at N = 16 and 35 at N = 4)
+     - 61 s
+   * - test (model, 12 unit testbenches, 75 processes at N = 16 and 35 at N = 4)
      - ``make test``
-     - 460 s
+     - 278 s
    * - coverage (N = 4 on the instrumented model)
      - ``make coverage``
-     - 297 s
+     - 156 s
    * - formal (22 tasks)
      - ``make formal``
-     - 316 s
-   * - mutants (34 rows: 29 killed, 2 proved equivalent, 2 waived, m33 open)
+     - 172 s
+   * - mutants (44 rows: 39 killed, 2 proved equivalent, 2 waived, m33 open)
      - ``make mutants``
-     - 733 s
+     - 532 s
    * - whole run
      - ``bash .ci/run``
-     - 32 min 20 s
+     - 20 min 33 s
 
-lint, elab and test took 9 min 42 s together, within the ten-minute aim. The whole run is about
-two minutes over the thirty-minute aim, mostly from the nine new COMMIT length tasks and the four
-new mutant rows.
+lint, elab and test took 6 min 7 s together, within the ten-minute aim, and the whole run is
+within the thirty-minute aim.
 
 Time of lint, elab and test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2284,7 +2283,7 @@ instead of -O2, and the three longest tests run as shards. No check was removed 
 was dropped or shortened. ``--assert``, the bound checkers, -Wall, ``--x-initial unique`` and the
 random reset are as before.
 
-The machine was shared by seven other engineers, a layout run and a long simulation while we
+The machine was shared by seven other builds, a layout run and a long simulation while we
 measured (load average 20 to 26 on 8 cores), and we were held to two jobs, so no whole
 ``make test`` could be timed on 8 cores. We measured every part on its own with
 ``/usr/bin/time -v`` and compare user (CPU) time. The load stretched the wall clock of the same
