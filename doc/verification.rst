@@ -1103,17 +1103,17 @@ registers, from an input and to an output.
      - Inside the top (ps)
      - Entering from other units (ps)
    * - qn_array
-     - 1,287,598
+     - 1,287,597
      - 158,589
      - +591 / +554
      - +701
-     - +1,151
+     - +591
    * - qn_cmd
-     - 76,565
+     - 76,470
      - 10,096
-     - +341 / +303
-     - +446
-     - +1,151
+     - +255 / +193
+     - +300
+     - +962
    * - qn_dist
      - 644,768
      - 95,732
@@ -1121,29 +1121,29 @@ registers, from an input and to an output.
      - +382
      - +274
    * - qn_dma
-     - 88,108
-     - 13,309
+     - 88,103
+     - 13,302
      - +439 / +468
-     - +816
+     - +791
      - +533
    * - qn_regs
-     - 4,117
-     - 587
-     - +412 / +359
-     - +1,162
-     - +610
+     - 3,988
+     - 580
+     - +293 / +291
+     - +1,079
+     - +637
    * - qn_rst_ctrl
      - 26
      - 4
      - +828 / +829
-     - +1,658
+     - +1,718
      - +1,672
    * - qn_spad
-     - 78,427
+     - 78,428
      - 98,386
      - −579 / −671
      - +1,242
-     - +796
+     - +630
    * - qn_upd
      - 42,094
      - 5,681
@@ -1169,19 +1169,19 @@ registers, from an input and to an output.
      - +510
      - +280
 
-``make synth UNIT=qn_top ARRAY_DIM=16`` gave every figure of the table. It synthesizes each unit
-once with its own flow run (the PE mapped once and instantiated 256 times), buffers its netlist as
-described above and writes it out, maps the top's own logic with the units as black boxes (no cells,
-because qn_top is wiring), and then times the stitched design in one OpenSTA run against
-syn/constraint.sdc. Inside the top the unit ports are internal pins, so every path between units is
-timed whole, from register to register. "Inside" is the worst register-to-register path within the
-unit, and "entering" the worst path that starts in another unit. The areas of qn_spad and qn_dist
-contain their SRAM macros (32 and 2 of fakeram7_256x256). Units that take no parameter from the top
-are synthesized once, at N = 16, and serve every size. The qn_array netlist comes from a run earlier
-on the same day, whose files have not changed since apart from two constants added to
-rtl/include/qn_params.vh for the update unit. The stitched run took 8.5 minutes and 10.2 GB, the
-unit runs from half a minute (qn_rst_ctrl) to 25 minutes (qn_array, most of it in buffering) and
-at most 5.4 GB each.
+``make synth UNIT=qn_top ARRAY_DIM=16`` gave every figure of the table, on the RTL of this
+release. It synthesizes each unit once with its own flow run (the PE mapped once and instantiated
+256 times), buffers its netlist as described above and writes it out, maps the top's own logic
+with the units as black boxes (no cells, because qn_top is wiring), and then times the stitched
+design in one OpenSTA run against syn/constraint.sdc. Inside the top the unit ports are internal
+pins, so every path between units is timed whole, from register to register. "Inside" is the worst
+register-to-register path within the unit, and "entering" the worst path that starts in another
+unit, the release of the reset from qn_rst_ctrl included. The areas of qn_spad and qn_dist contain
+their SRAM macros (32 and 2 of fakeram7_256x256). Units that take no parameter from the top are
+synthesized once, at N = 16, and serve every size. The stitched run took 4.5 minutes. The unit runs
+took from half a minute (qn_rst_ctrl) to 21 minutes (qn_dist, beside qn_array and qn_wb), and
+Yosys took 15.6 minutes and 1.9 GB of that for qn_dist. The reset release reaches every unit with at least +590.9 ps (into a set pin of
+the PE tag pipe of qn_array) and qn_regs with +1,608.4 ps.
 
 No path of the top fails at the slow corner with an ideal clock and no wires. The worst path
 between units is the scratchpad grant path at +274 ps: a read request register of the FC
@@ -1213,7 +1213,7 @@ balanced grant OR saves about 100 ps and requesters that register their bank num
 
 The writeback stall enable, from the port-queue flags and the tile-store occupancy to the combine
 adder registers, has +941 ps at N = 16, so it needs no skid buffers. The worst path from a top
-input has +359 ps and the worst to a top output +732 ps. The buffered figures leave out wire delay,
+input has +311 ps and the worst to a top output +732 ps. The buffered figures leave out wire delay,
 and every path that crosses the array runs on nets that will be long after placement.
 
 ``make synth UNIT=qn_top ARRAY_DIM=4`` builds the 4×4 top the same way, with qn_regs, qn_dist,

@@ -128,7 +128,7 @@ measured yet (see Known issues).
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
 | Whole top at N = 4 from the stitched synthesis of this release's RTL (1,121,482 cells and 50 macros in its timing report): X start in Icarus with the ASAP7 cell functions and the macro models | every control output of qn_top known after reset release; without reset 710 unknown output samples, so it fails as it must (Icarus compile 1,581 s and 6.0 GB on a shared machine) | `make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart` |
 | The whole design at N = 4 on ASAP7 from this release's RTL, as below, with the flop reset pins as timing ends | no negative setup slack. Worst path between units +288.4 ps (scratchpad grant path into qn_dist), worst inside a unit +299.7 ps (qn_cmd), reset release into every unit at least +647.8 ps, top inputs +344.5 ps and outputs +732.3 ps. 1,121,482 cells | `make synth UNIT=qn_top ARRAY_DIM=4` |
-| The whole design at N = 16 on ASAP7, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run (target 533 MHz). Run on the RTL before this release's command-path mends, with flop data pins and macro inputs as the only ends | no negative setup slack. Worst path between units +274 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +382 ps (qn_dist) and +383 ps (qn_upd), writeback stall enable +941 ps, top inputs +359 ps and outputs +732 ps. 2,826,584 cells and 470,739 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
+| The whole design at N = 16 on ASAP7 from this release's RTL, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run with the flop reset pins as timing ends (target 533 MHz) | no negative setup slack. Worst path between units +273.7 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +299.7 ps (qn_cmd), reset release into every unit at least +590.9 ps, writeback stall enable +941.3 ps, top inputs +311.3 ps and outputs +732.3 ps. 2,826,355 cells and 470,725 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
