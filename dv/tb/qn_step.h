@@ -28,6 +28,13 @@ inline std::string hex(uint64_t value) {
   return text;
 }
 
+// one 16-byte command straight into memory, outside the ring writer
+inline void write_command(Harness& tb, uint64_t addr, const QnCmd& cmd) {
+  uint8_t bytes[16];
+  cmd.bytes(bytes);
+  tb.write_mem(addr, bytes, sizeof bytes);
+}
+
 inline void expect(Harness& tb, uint64_t seen, uint64_t expected, const std::string& what) {
   tb.check(seen == expected, what + ": expected " + hex(expected) + ", seen " + hex(seen));
 }

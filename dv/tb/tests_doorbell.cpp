@@ -5,9 +5,13 @@
 #include <string>
 #include <vector>
 
+#include "qn_step.h"
 #include "qn_tb.h"
 
 namespace {
+
+using step::hex;
+using step::write_command;
 
 constexpr uint64_t kRing = 0x190000;
 constexpr uint64_t kMovedRing = 0x191000;
@@ -19,16 +23,6 @@ constexpr uint32_t kFirst = 12;
 constexpr uint32_t kFetchLatency = 100;
 constexpr uint32_t kResetLatency = 300;
 constexpr uint64_t kDisableDelay = 30;
-
-std::string hex(uint64_t value) {
-  char text[24];
-  snprintf(text, sizeof text, "0x%" PRIx64, value);
-  return text;
-}
-
-void write_command(Harness& tb, uint64_t addr, const QnCmd& cmd) {
-  tb.write_mem(addr, Harness::to_model(cmd).bytes.data(), 16);
-}
 
 std::string describe(const QnAxiMem::ReadRecord& fetch) {
   return "AR at " + hex(fetch.addr) + " of " + std::to_string(fetch.len + 1) +

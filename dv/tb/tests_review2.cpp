@@ -3,9 +3,12 @@
 #include <cstdint>
 #include <vector>
 
+#include "qn_step.h"
 #include "qn_tb.h"
 
 namespace {
+
+using step::write_command;
 
 constexpr uint64_t kRing = 0x00C0000000ull;
 constexpr uint64_t kData = 0x00C1000000ull;
@@ -13,12 +16,6 @@ constexpr uint64_t kOut = 0x00C2000000ull;
 constexpr uint32_t kWords = 8;
 constexpr uint32_t kStores = 4;
 constexpr uint32_t kTailStep = 8;
-
-void write_command(Harness& tb, uint64_t addr, const QnCmd& cmd) {
-  uint8_t bytes[16];
-  cmd.bytes(bytes);
-  tb.write_mem(addr, bytes, sizeof bytes);
-}
 
 // output words preset with a pattern, and kWords of random data loaded into words 0 and up
 void load_words(Harness& tb, uint8_t multiplier, uint8_t offset) {

@@ -339,8 +339,8 @@ module qn_cmd_fetch (
       if ((beat_valid && (!beat_accept || !beat_ok)) || (!fetch_on && !idle)) dropping <= 1'b1;
       else if (idle) dropping <= 1'b0;
 
-      // ENABLE is 1 out of a unit reset only if it was set across a soft reset, and then qn_regs
-      // writes the kept tail back right after the release. The plan waits for that write.
+      // qn_regs holds ENABLE at 0 through a soft reset, so this only guards a unit reset left with
+      // ENABLE set: the plan then waits for the kept tail that qn_regs writes back after it.
       if (tail_write || !enable) restore_wait <= 1'b0;
 
       // the plan registers still hold the start from before a tail write
