@@ -131,13 +131,16 @@ module qn_regs #(
   reg  [31:0] read_value;
 
   // The fetch unit takes a tail write one cycle after the APB write, so we return the written
-  // value in that cycle to keep a read behind the write coherent.
+  // value in that cycle to keep a read behind the write coherent. A RING_LOG2 write reaches the
+  // fetch unit's tail a cycle late and the kept tail only at its write-back, so every source is
+  // reduced by the current ring size here.
   wire [15:0] tail_mask = ~(16'hFFFF << regs_cmd_ring_log2);
-  wire [15:0] tail_value = restoring ? kept_tail :
-                           regs_cmd_tail_wr ? (regs_cmd_tail_wdata & tail_mask) : cmd_regs_tail;
+  wire [15:0] tail_value = (restoring ? kept_tail :
+                            regs_cmd_tail_wr ? regs_cmd_tail_wdata : cmd_regs_tail) & tail_mask;
 
-  // The command processor flags a doorbell two cycles late and a CTRL write one cycle late, so
-  // we take the ring term from the registers as written and its busy flag for the rest.
+  // The command processor's busy flag covers queued commands and ring reads already on AXI. The
+  // ring term comes from the registers as written, so BUSY follows a doorbell or a CTRL write at
+  // once on both edges.
   wire        halted = cmd_regs_halted && !regs_cmd_halt_clear;
   wire        ring_pending = regs_cmd_enable && !halted &&
                              (|((regs_cmd_head ^ cmd_regs_tail) & tail_mask));
