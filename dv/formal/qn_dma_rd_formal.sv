@@ -203,6 +203,7 @@ module qn_dma_rd_formal (
       .cmd_dma_fetch_beats   (fetch_beats),
       .cmd_dma_fetch_on      (fetch_on),
       .dma_cmd_fetch_withdraw(dma_cmd_fetch_withdraw),
+      .dma_cmd_fetch_issued  (),
       .dma_cmd_fetch_valid   (dma_cmd_fetch_valid),
       .dma_cmd_fetch_data    (),
       .dma_cmd_fetch_resp    (),

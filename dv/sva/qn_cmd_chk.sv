@@ -99,8 +99,14 @@ module qn_cmd_chk (
   a_fault_with_record :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_upd_fault == cmd_regs_err_valid);
 
+  // every dispatched command counts from the cycle it is offered until its unit completes it
   a_busy_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) !sb_empty |=> cmd_regs_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) !sb_empty |-> cmd_regs_busy);
+
+  a_busy_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_dma_valid || cmd_dist_valid || cmd_vseq_valid || cmd_upd_valid |-> cmd_regs_busy)
+  else $error("qn_cmd: command offered to a unit without busy");
 
   a_soft_reset_order :
   assert property (@(posedge clk) disable iff (!rst_n)

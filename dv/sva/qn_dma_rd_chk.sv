@@ -15,14 +15,38 @@ module qn_dma_rd_chk (
     input logic        fetch_issue,
     input logic        cmd_dma_fetch_on,
     input logic        dma_cmd_fetch_withdraw,
+    input logic        dma_cmd_fetch_issued,
+    input logic [ 5:0] axi_arid,
+    input logic        axi_arvalid,
+    input logic        axi_arready,
+    input logic [ 5:0] axi_rid,
+    input logic        axi_rlast,
+    input logic        axi_rvalid,
+    input logic        axi_rready,
     input logic        ar_skid_valid,
     input logic [ 5:0] ar_skid_id,
     input logic [ 3:0] entry_count,
     input logic        dma_spad_wr_req
 );
 
+  // ring read seen on AXI, and its last beat in the intake stage
+  logic ring_open;
+  logic ring_last;
+  wire  ring_last_beat = axi_rvalid && axi_rready && axi_rid == 6'd32 && axi_rlast;
+
   // verilator lint_off SYNCASYNCNET
   // The checker samples rst_n synchronously while the engine resets asynchronously.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_open <= 1'b0;
+      ring_last <= 1'b0;
+    end else begin
+      if (axi_arvalid && axi_arready && axi_arid == 6'd32) ring_open <= 1'b1;
+      else if (ring_last_beat) ring_open <= 1'b0;
+      ring_last <= ring_last_beat;
+    end
+  end
+
   a_land_room :
   assert property (@(posedge clk) disable iff (!rst_n) write_s2 |-> land_push_ready)
   else $error("qn_dma_rd: landing FIFO overflow, RREADY margin too small");
@@ -45,6 +69,13 @@ module qn_dma_rd_chk (
   // a ring fetch never waits in the skid register, where it could not be dropped
   a_fetch_no_skid :
   assert property (@(posedge clk) disable iff (!rst_n) ar_skid_valid |-> ar_skid_id != 6'd32);
+
+  // A ring read counts as issued while its AR is valid, while it has beats outstanding, and in
+  // the cycle its last beat spends in the intake stage before it is handed on.
+  a_fetch_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cmd_fetch_issued == ((axi_arvalid && axi_arid == 6'd32) || ring_open || ring_last))
+  else $error("qn_dma_rd: ring read issued flag does not follow AXI");
 
   a_withdraw_pending :
   assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_fetch_withdraw |-> $past(

@@ -34,6 +34,7 @@ module qn_cmd (
     cmd_dma_fetch_beats,
     cmd_dma_fetch_run,
     dma_cmd_fetch_withdraw,
+    dma_cmd_fetch_issued,
     dma_cmd_fetch_valid,
     dma_cmd_fetch_data,
     dma_cmd_fetch_resp,
@@ -109,7 +110,7 @@ module qn_cmd (
   output wire [QN_CAUSE_W-1:0] cmd_regs_err_cause;
   output wire cmd_regs_fetch_halt;
   output wire cmd_regs_halted;
-  output reg cmd_regs_busy;
+  output wire cmd_regs_busy;
   output wire cmd_regs_soft_reset_busy;
   output wire cmd_regs_soft_reset_done;
   output wire cmd_regs_tail_load;
@@ -121,6 +122,7 @@ module qn_cmd (
   output wire [FETCH_BEATS_W-1:0] cmd_dma_fetch_beats;
   output wire cmd_dma_fetch_run;
   input wire dma_cmd_fetch_withdraw;
+  input wire dma_cmd_fetch_issued;
   input wire dma_cmd_fetch_valid;
   input wire [QN_AXI_DW-1:0] dma_cmd_fetch_data;
   input wire [RESP_W-1:0] dma_cmd_fetch_resp;
@@ -167,7 +169,6 @@ module qn_cmd (
 
   // fetch and queue
   wire                       fetch_idle;
-  wire                       ring_pending;
   wire [QN_CMDQ_COUNT_W-1:0] queue_count;
   wire [ QN_CMDQ_PUSH_W-1:0] push_count;
   wire [QN_CMDQ_ENTRY_W-1:0] push_first;
@@ -252,7 +253,6 @@ module qn_cmd (
       .halted          (cmd_regs_halted),
       .halt_pulse      (cmd_regs_fetch_halt),
       .idle            (fetch_idle),
-      .ring_pending    (ring_pending),
       .fetch_valid     (cmd_dma_fetch_valid),
       .fetch_ready     (dma_cmd_fetch_ready),
       .fetch_addr      (cmd_dma_fetch_addr),
@@ -451,13 +451,12 @@ module qn_cmd (
   assign cmd_regs_soft_reset_done = reset_state[RESET_DONE];
   assign cmd_upd_set_pending = set_pending_q;
 
-  // Busy for STATUS.BUSY, ring fetches still out included. It follows a doorbell two cycles late,
-  // so qn_regs adds a ring term of its own.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cmd_regs_busy <= 1'b0;
-    else
-      cmd_regs_busy <= (regs_cmd_enable && !cmd_regs_halted && ring_pending) || front_valid ||
-          !sb_empty || !fetch_idle;
-  end
+  // STATUS.BUSY without the unfetched commands of the ring, which qn_regs adds from the pointers
+  // as written. A ring read counts from ARVALID only, because a burst still waiting for it is
+  // withdrawn when fetching stops. The returning beat covers the cycle between the DMA flag
+  // falling and the tail and queue taking the last beat. Both DMA terms pass straight through to
+  // qn_regs, so the unit run of qn_cmd cannot close them against its two half-cycle port budgets
+  // and only the stitched top times them.
+  assign cmd_regs_busy = front_valid || !sb_empty || dma_cmd_fetch_issued || dma_cmd_fetch_valid;
 
 endmodule

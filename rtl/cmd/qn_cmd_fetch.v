@@ -25,7 +25,6 @@ module qn_cmd_fetch (
     halted,
     halt_pulse,
     idle,
-    ring_pending,
     fetch_valid,
     fetch_ready,
     fetch_addr,
@@ -90,7 +89,6 @@ module qn_cmd_fetch (
   output reg halted;
   output reg halt_pulse;
   output wire idle;
-  output wire ring_pending;
   output wire fetch_valid;
   input wire fetch_ready;
   output reg [QN_AXI_AW-1:0] fetch_addr;
@@ -172,7 +170,6 @@ module qn_cmd_fetch (
   assign fetch_run = !stop && !restore_wait && !halted;
   assign fetch_on = enable && fetch_run;
   assign idle = (burst_count == {(BURST_PTR_W + 1) {1'b0}});
-  assign ring_pending = (head_masked != (tail & plan_mask));
 
   // next burst
   assign next_start = idle ? tail : fetch_ptr;

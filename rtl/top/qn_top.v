@@ -169,6 +169,7 @@ module qn_top #(
   wire [             3:0] cmd_dma_fetch_beats;
   wire                    cmd_dma_fetch_run;
   wire                    dma_cmd_fetch_withdraw;
+  wire                    dma_cmd_fetch_issued;
   wire                    dma_cmd_fetch_valid;
   wire [            DW-1:0] dma_cmd_fetch_data;
   wire [             1:0] dma_cmd_fetch_resp;
@@ -385,6 +386,7 @@ module qn_top #(
       .cmd_dma_fetch_beats     (cmd_dma_fetch_beats),
       .cmd_dma_fetch_run       (cmd_dma_fetch_run),
       .dma_cmd_fetch_withdraw  (dma_cmd_fetch_withdraw),
+      .dma_cmd_fetch_issued    (dma_cmd_fetch_issued),
       .dma_cmd_fetch_valid     (dma_cmd_fetch_valid),
       .dma_cmd_fetch_data      (dma_cmd_fetch_data),
       .dma_cmd_fetch_resp      (dma_cmd_fetch_resp),
@@ -475,6 +477,7 @@ module qn_top #(
       .regs_dma_enable       (regs_cmd_enable),
       .cmd_dma_fetch_run     (cmd_dma_fetch_run),
       .dma_cmd_fetch_withdraw(dma_cmd_fetch_withdraw),
+      .dma_cmd_fetch_issued  (dma_cmd_fetch_issued),
       .dma_cmd_fetch_valid   (dma_cmd_fetch_valid),
       .dma_cmd_fetch_data    (dma_cmd_fetch_data),
       .dma_cmd_fetch_resp    (dma_cmd_fetch_resp),

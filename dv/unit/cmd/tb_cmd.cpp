@@ -976,6 +976,7 @@ void Bench::clear_inputs() {
   d->dma_cmd_fetch_resp = 0;
   d->dma_cmd_fetch_ready = 0;
   d->dma_cmd_fetch_withdraw = 0;
+  d->dma_cmd_fetch_issued = 0;
   d->dma_cmd_ready = d->dist_cmd_ready = d->vseq_cmd_ready = d->upd_cmd_ready = 0;
   d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
   d->wb_cmd_vec_done = d->upd_cmd_done = 0;
@@ -1080,6 +1081,7 @@ void Bench::drive() {
     last_beat_pair_ = first;
     if (++b.sent == b.beats) bursts_.pop_front();
   }
+  d->dma_cmd_fetch_issued = !bursts_.empty();
   d->dma_cmd_fetch_ready = pct(70);
 
   // unit readies
@@ -1278,6 +1280,7 @@ struct DirectedBench {
     d->dma_cmd_fetch_resp = 0;
     d->dma_cmd_fetch_ready = 1;
     d->dma_cmd_fetch_withdraw = 0;
+    d->dma_cmd_fetch_issued = 0;
     d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
     d->vseq_cmd_ready = 1;
     d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
@@ -1316,7 +1319,8 @@ struct DirectedBench {
     return (int)((addr - first_base) / 16);
   }
 
-  // beats of the oldest burst, response OKAY
+  // Beats of the oldest burst, response OKAY. A burst is on AR from the cycle after its issue_at
+  // until its last beat.
   Beat drive_beat() {
     Beat beat;
     d->dma_cmd_fetch_valid = 0;
@@ -1333,6 +1337,9 @@ struct DirectedBench {
       b.addr += 32;
       if (--b.beats == 0) bursts.pop_front();
     }
+    d->dma_cmd_fetch_issued = 0;
+    for (const Pending& b : bursts)
+      if (b.issue_at < cycle) d->dma_cmd_fetch_issued = 1;
     return beat;
   }
 
