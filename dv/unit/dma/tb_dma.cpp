@@ -153,6 +153,7 @@ class Testbench {
   void phase_records();
   void phase_fetch();
   void phase_fetch_stop(bool ar_blocked);
+  void phase_fetch_issued();
   void phase_soak(int count);
 
  private:
@@ -224,6 +225,14 @@ class Testbench {
   std::deque<Fetch> fetch_taken_;
   int fetch_withdrawn_ = 0;
   std::vector<Fetch> ring_ars_;
+
+  // Issued ring reads: up from ARVALID until the cycle their last beat is handed on.
+  // stop_after_issue_ turns fetching off at the edge where the taken request goes onto AR.
+  bool ring_open_ = false;
+  bool stop_after_issue_ = false;
+  bool stop_next_ = false;
+  uint64_t issued_cycles_ = 0;
+  int rises_stopped_ = 0;
   std::deque<Record> rec_todo_;
   bool rec_valid_ = false;
   std::deque<Record> rec_open_;
@@ -496,8 +505,11 @@ class Testbench {
     bool fetch_take = top_->cmd_dma_fetch_valid && top_->dma_cmd_fetch_ready &&
                       top_->regs_dma_enable && top_->cmd_dma_fetch_run;
     bool fetch_withdraw = top_->dma_cmd_fetch_withdraw;
-    bool ring_rise = top_->axi_arvalid && top_->axi_arid == 32 && !ar_held_;
-    Fetch ring_ar{top_->axi_araddr, int(top_->axi_arlen) + 1};
+    bool ring_ar = top_->axi_arvalid && top_->axi_arid == 32;
+    bool ring_rise = ring_ar && !ar_held_;
+    bool fetching = top_->regs_dma_enable && top_->cmd_dma_fetch_run;
+    bool issued = top_->dma_cmd_fetch_issued;
+    Fetch ring_ar_fetch{top_->axi_araddr, int(top_->axi_arlen) + 1};
     ar_held_ = top_->axi_arvalid && !top_->axi_arready;
     bool fetch_beat = top_->dma_cmd_fetch_valid;
     Word fetch_data;
@@ -534,6 +546,7 @@ class Testbench {
     }
     if (!rst_n_) {
       ar_held_ = false;
+      ring_open_ = false;
       return;
     }
 
@@ -626,7 +639,19 @@ class Testbench {
     }
 
     // ring fetch
-    if (ring_rise) ring_ars_.push_back(ring_ar);
+    if (stop_next_) {
+      fetch_on_ = false;
+      stop_next_ = false;
+    }
+    bool issued_expected = ring_ar || (ring_open_ && !(fetch_beat && fetch_last));
+    if (issued != issued_expected)
+      fail("ring read issued flag " + std::to_string(issued) + ", expected " +
+           std::to_string(issued_expected));
+    if (ring_ar && ar_fire) ring_open_ = true;
+    if (fetch_beat && fetch_last) ring_open_ = false;
+    if (issued) issued_cycles_++;
+    if (ring_rise && !fetching) rises_stopped_++;
+    if (ring_rise) ring_ars_.push_back(ring_ar_fetch);
     if (fetch_withdraw) {
       // the withdrawn request is the newest taken one, and none of its beats may have come
       fetch_withdrawn_++;
@@ -650,6 +675,10 @@ class Testbench {
       if (stop_after_take_) {
         fetch_on_ = false;
         stop_after_take_ = false;
+      }
+      if (stop_after_issue_) {
+        stop_next_ = true;
+        stop_after_issue_ = false;
       }
     }
     if (fetch_beat) {
@@ -1445,6 +1474,67 @@ void Testbench::phase_fetch_stop(bool ar_blocked) {
   mem_->config.ar_stall = 20;
 }
 
+// Ring reads against the issued flag, which tick() checks in every phase. A read goes out, one
+// waits on AR while ARREADY is low, one goes onto AR at the edge where fetching stops, and one is
+// taken and dropped because fetching stops in the next cycle. The dropped request must never
+// raise the flag, and the others must raise it with ARVALID and hold it until their last beat.
+void Testbench::phase_fetch_issued() {
+  begin("fetch_issued", 20000);
+  const int ar_stall = mem_->config.ar_stall;
+  const Fetch fetches[4] = {{(kRingArea + 0x500 + 1) * kUnitBytes, 4},
+                            {(kRingArea + 0x508) * kUnitBytes, 8},
+                            {(kRingArea + 0x510 + 6) * kUnitBytes, 2},
+                            {(kRingArea + 0x518) * kUnitBytes, 3}};
+  ring_ars_.clear();
+  fetch_withdrawn_ = 0;
+  issued_cycles_ = 0;
+  rises_stopped_ = 0;
+
+  bool timed_out = false;
+  auto tick_until = [&](const std::function<bool()>& done, uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !done() && !timed_out; i++) tick();
+    if (!done() && !timed_out) {
+      fail("watchdog: directed step did not finish");
+      timed_out = true;
+    }
+  };
+  auto returned = [&] { return fetch_todo_.empty() && fetch_expect_.empty(); };
+
+  mem_->config.ar_stall = 0;
+  fetch_todo_.push_back(fetches[0]);
+  tick_until(returned, 2000);
+  uint64_t plain = issued_cycles_;
+
+  mem_->config.ar_stall = 100;
+  fetch_todo_.push_back(fetches[1]);
+  tick_until([&] { return bool(top_->axi_arvalid); }, 2000);
+  for (int i = 0; i < 10; i++) tick();
+  mem_->config.ar_stall = 0;
+  tick_until(returned, 2000);
+
+  stop_after_issue_ = true;
+  fetch_todo_.push_back(fetches[2]);
+  tick_until([&] { return !fetch_on_; }, 2000);
+  tick_until(returned, 2000);
+  fetch_on_ = true;
+
+  stop_after_take_ = true;
+  fetch_todo_.push_back(fetches[3]);
+  tick_until([&] { return !fetch_on_; }, 2000);
+  for (int i = 0; i < 20; i++) tick();
+  fetch_on_ = true;
+  mem_->config.ar_stall = ar_stall;
+
+  // the steps themselves happened
+  if (ring_ars_.size() != 3) fail(std::to_string(ring_ars_.size()) + " ring ARs, expected 3");
+  if (fetch_withdrawn_ != 1)
+    fail(std::to_string(fetch_withdrawn_) + " ring requests withdrawn, expected 1");
+  if (rises_stopped_ != 1)
+    fail(std::to_string(rises_stopped_) + " ring ARs raised with fetching off, expected 1");
+  if (plain == 0) fail("issued flag never seen for the plain read");
+  finish();
+}
+
 // Random mix of everything with memory overlaps between loads and stores
 void Testbench::phase_soak(int count) {
   begin("soak", 2000000);
@@ -1495,6 +1585,7 @@ int main_body(Testbench& tb, int soak) {
   tb.phase_fetch();
   tb.phase_fetch_stop(false);
   tb.phase_fetch_stop(true);
+  tb.phase_fetch_issued();
   tb.phase_soak(soak);
   return tb.failures;
 }
