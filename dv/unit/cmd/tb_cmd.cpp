@@ -1691,6 +1691,91 @@ int run_fetch_halt(VerilatedContext* ctx, bool last_beat_error) {
   return tb.finish();
 }
 
+// Directed cases for STATUS.BUSY around ENABLE, seen as qn_regs forms it: the unfetched commands
+// of the ring while fetching is on, or the busy flag of the command processor. Eight RELUs wait
+// at tail 0, ENABLE is set for a few cycles and then cleared, and nothing may reach the queue.
+// From the cycle ENABLE is 0, BUSY must be 1 exactly while a ring read is on AR or its beats are
+// still coming back to be discarded.
+//  - busy_plan_N: the DMA model takes no request, so ENABLE falls after N cycles with a planned
+//    burst or a request offered and not taken.
+//  - busy_drop: the model takes the request and ENABLE falls in the next cycle, so the model
+//    drops it before AR and reports it withdrawn.
+//  - busy_issued: ENABLE falls one cycle later, at the edge where the model puts the read on AR,
+//    and its beats return 20 cycles after the take.
+enum BusyMode { B_PLAN, B_DROP, B_ISSUED };
+
+int run_busy_enable(VerilatedContext* ctx, BusyMode mode, int enabled_cycles) {
+  std::string name = mode == B_PLAN ? "busy_plan_" + std::to_string(enabled_cycles) :
+                     mode == B_DROP ? "busy_drop" : "busy_issued";
+  const uint64_t base = 0x190000;
+  const int head = 8, latency = 20;
+  DirectedBench tb(ctx, name.c_str(), base, 0, 6, head, false);
+  Vqn_cmd* d = tb.d;
+  const uint64_t& cycle = tb.cycle;
+  tb.tick();
+  tb.tick();
+
+  const uint64_t on = cycle;
+  uint64_t off = mode == B_PLAN ? on + enabled_cycles : UINT64_MAX;
+  bool requested = false, taken = false, last_beat = false;
+  int wrong = 0;
+  for (int step = 0; step < 80; step++) {
+    bool enable = cycle >= on && cycle < off;
+    d->regs_cmd_enable = enable;
+    tb.drive_withdraw();
+    DirectedBench::Beat beat = tb.drive_beat();
+    d->dma_cmd_fetch_ready = mode != B_PLAN && !tb.dma_busy;
+    d->dma_idle = !tb.dma_busy;
+
+    d->eval();
+    tb.drop_waiting();
+    if (d->cmd_dma_fetch_valid) requested = true;
+    if (fetch_take(d)) {
+      taken = true;
+      tb.dma_busy = true;
+      tb.bursts.push_back(
+          {d->cmd_dma_fetch_addr, (int)d->cmd_dma_fetch_beats, cycle + 1, cycle + latency});
+      off = cycle + (mode == B_DROP ? 1 : 2);
+    }
+    if (beat.last) {
+      tb.dma_busy = false;
+      last_beat = true;
+    }
+
+    bool on_axi = beat.valid;
+    for (const auto& burst : tb.bursts)
+      if (burst.issue_at < cycle) on_axi = true;
+    bool unfetched = enable && !d->cmd_regs_halted && (int)d->cmd_regs_tail != head;
+    bool busy = unfetched || d->cmd_regs_busy;
+    bool expected = unfetched || on_axi;
+    if (busy != expected && wrong++ < 4)
+      printf("  [%s] cycle %llu with ENABLE %d (set at %llu, cleared at %llu): BUSY %d, "
+             "expected %d\n",
+             tb.name, (unsigned long long)cycle, (int)enable, (unsigned long long)on,
+             (unsigned long long)off, (int)busy, (int)expected);
+    if (!tb.take_dispatch(0)) {
+      printf("  [%s] cycle %llu: command dispatched\n", tb.name, (unsigned long long)cycle);
+      tb.errors++;
+      break;
+    }
+    tb.check_no_error();
+    tb.tick();
+  }
+  tb.errors += wrong;
+
+  // the case reached the state it names
+  bool reached = mode == B_PLAN ? !taken && (requested || enabled_cycles < 3) :
+                 mode == B_DROP ? taken && tb.withdrawn == 1 :
+                                  taken && tb.withdrawn == 0 && last_beat;
+  if (!reached) {
+    printf("  [%s] request %s, %s, %d withdrawn, last beat %s\n", tb.name,
+           requested ? "offered" : "never offered", taken ? "taken" : "not taken", tb.withdrawn,
+           last_beat ? "returned" : "not returned");
+    tb.errors++;
+  }
+  return tb.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1723,14 +1808,20 @@ int main(int argc, char** argv) {
     if (run_fetch_restart(ctx.get(), (Restart)mode)) failed++;
   if (run_fetch_halt(ctx.get(), false)) failed++;
   if (run_fetch_halt(ctx.get(), true)) failed++;
+  const int busy_plans = 6;
+  for (int cycles = 1; cycles <= busy_plans; cycles++)
+    if (run_busy_enable(ctx.get(), B_PLAN, cycles)) failed++;
+  if (run_busy_enable(ctx.get(), B_DROP, 0)) failed++;
+  if (run_busy_enable(ctx.get(), B_ISSUED, 0)) failed++;
+  const int busy_cases = busy_plans + 2;
   for (const Scenario& s : list) {
     Bench bench(s, ctx.get());
     if (bench.run()) failed++;
   }
   if (failed) {
-    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 4 + restarts);
+    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 4 + restarts + busy_cases);
     return 1;
   }
-  printf("PASS: %zu runs\n", list.size() + 4 + restarts);
+  printf("PASS: %zu runs\n", list.size() + 4 + restarts + busy_cases);
   return 0;
 }
