@@ -1100,9 +1100,9 @@ after a fault are not checked and record nothing.
 Error completions
 ~~~~~~~~~~~~~~~~~
 
-An error completion is known only when its response arrives, and the engine keeps dispatching
-younger commands of the step until then, so that loads can overlap compute. We therefore treat bus
-errors as imprecise, as most DMA engines do. The error takes effect when the response arrives. Each
+An error completion is known, and takes effect, when the last outstanding response of the failing
+command arrives, and the engine keeps dispatching younger commands of the step until then, so that
+loads can overlap compute. We therefore treat bus errors as imprecise, as most DMA engines do. Each
 command between the failing load or store and the step's COMMIT may have run in full or been
 discarded. The scratchpad words these commands write and the memory they store to are unspecified.
 The COMMIT itself runs as usual and closes the step as a skip, so every master word and BF16 copy
@@ -1119,8 +1119,8 @@ command at 13 and the COMMIT at 14. The RELU output is unspecified. ERR_INDEX is
 0x10, or 13 with the cause of the malformed command, and the record holds either cause. The step is
 skipped with the fault cause bit set.
 
-Outside a step the same rule holds for the registers. ERR_INDEX and ERR_CAUSE are written when the
-error response arrives, so a malformed command or another error completion behind the failing load
+Outside a step the same rule holds for the registers. ERR_INDEX and ERR_CAUSE are written when that
+last response arrives, so a malformed command or another error completion behind the failing load
 or store may be recorded before or after it, and the registers keep the fault recorded last.
 
 Ordering

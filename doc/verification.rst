@@ -137,7 +137,7 @@ already run those. In the runs below 262 of 487 soft resets dropped part of thei
 while a COMMIT was running. stream_memory_a and stream_memory_b spend another third of their
 commands on stores and reloads, the second with transfer errors inside steps and soft resets.
 
-A load or store that fails outside a step is recorded in ERR_INDEX when its response arrives, so a
+A load or store that fails outside a step is recorded in ERR_INDEX when its last response arrives, so a
 younger malformed command can be recorded before it, while the model records faults in ring order.
 After such a transfer error the streams start no other fault until the next STEP_BEGIN, COMMIT or
 the end of the segment. Behind a load or store that fails inside a step the engine may run younger

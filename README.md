@@ -147,7 +147,6 @@ measured yet (see Known issues).
 | The unit_rst_n output of qn_rst_ctrl is one INVx1 that drives the first reset buffers of ten units | The unit run of qn_rst_ctrl sees no load on its output, so nothing sizes the driver. It takes 849 ps of the worst reset release path at N = 4, which still has +647.8 ps. A layout of the top would buffer the net. |
 | STATUS.BUSY can read 1 for up to two cycles after a write that takes the last unfetched commands away (ENABLE cleared, RING_HEAD written back to RING_TAIL) | The ring term of qn_regs follows the pointers at once, but the command unit's own busy flag, which it is ORed with, carries the ring term a further two cycles. BUSY never falls early. Not tested at the top level. |
 | RING_TAIL is not reduced when RING_LOG2 makes the ring smaller | The specification keeps RING_TAIL modulo the ring size. A tail left above the new size reads back unreduced, and fetching would start outside the ring. The busy term compares the pointers modulo the ring size. Found by reading the RTL, not tested. |
-| An abort and an error completion that meet outside a step leave ERR_INDEX at the abort's index | The completion is recorded first and the abort a cycle later, so the younger index stays, while the same-cycle table keeps the older command for two faults. The table does not name the abort. Found by reading the RTL, not tested. |
 | A ring fetch whose AR is presented at the edge at which ENABLE falls is still accepted | The AR was raised with fetching on and cannot be withdrawn under AXI. Its beats are dropped with those of every fetch outstanding when ENABLE falls, so no command runs from it. |
 | The whole N = 4 top has not run a test against the model at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4` compiles the stitched netlists of `make synth UNIT=qn_top ARRAY_DIM=4` in Icarus and passes the X start, but its Verilator harness build of the whole top (about 10 GB and an hour, estimated from partial runs) has not been run. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, conv_layer passes against the model (`make gls ... RTL_PARTS=...`, on the RTL at the start of this release's work). Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
