@@ -54,9 +54,10 @@ module qn_cmd_chk (
     end
   end
 
+  // a ring that shrank since the last retire goes on at the expected index modulo its new size
   a_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      candidate_retire && expect_valid |-> candidate_index == expect_index)
+      candidate_retire && expect_valid |-> candidate_index == (expect_index & ring_mask))
   else $error("qn_cmd: command retired out of ring order");
 
   a_no_retire_in_reset :
