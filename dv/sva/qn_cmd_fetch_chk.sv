@@ -90,11 +90,23 @@ module qn_cmd_fetch_chk (
   assert property (@(posedge clk) disable iff (!rst_n) fetch_valid && !fetch_on |=> !fetch_valid)
   else $error("qn_cmd_fetch: ring fetch still offered after fetching stopped");
 
-  // firmware moves RING_BASE and RING_LOG2 only while ENABLE is 0
+  // The tail is reduced at the edge after a RING_LOG2 write, and a plan waits until it is.
+  a_tail_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $stable(ring_log2) |-> (tail >> ring_log2) == 16'd0)
+  else $error("qn_cmd_fetch: tail outside the ring");
+
+  a_plan_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_fire |-> (start_q >> ring_log2) == 16'd0)
+  else $error("qn_cmd_fetch: burst planned from outside the ring");
+
+  // Firmware moves RING_BASE and RING_LOG2 only while ENABLE is 0. The ring is at least one
+  // 256-byte block and a burst never crosses one, so its last beat lies in the ring too.
   a_request_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_take |->
-      (fetch_addr - {ring_base, 8'd0}) < (40'd16 << ring_log2))
-  else $error("qn_cmd_fetch: ring fetch outside the ring at the current base");
+      41'(fetch_addr - {ring_base, 8'd0}) + 41'(fetch_beats) * 41'd32 <= (41'd16 << ring_log2))
+  else $error("qn_cmd_fetch: ring fetch outside the ring at the current base and size");
 
   // a request the DMA drops is the only burst left, so its record comes off the write side
   a_withdraw_alone :

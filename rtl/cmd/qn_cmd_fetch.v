@@ -186,12 +186,12 @@ module qn_cmd_fetch (
   assign size_limit = (available_q < room_clamped) ? available_q : room_clamped;
   assign next_size = (size_limit < boundary_q) ? size_limit : boundary_q;
 
-  // Start, commands available and distance to the block end are registered from the cycle
-  // before, so a plan waits one more cycle after the last one has updated the fetch pointer.
-  // Room can only have grown since, because arrivals move reserved entries into the queue.
-  assign plan_fire = fetch_on && !dropping && !tail_moved && !plan_valid &&
-      !plan_gap && (burst_count != BURSTS_FULL) && (available_q != {SIZE_W{1'b0}}) &&
-      (room != {COUNT_W{1'b0}});
+  // Start, available count and block distance are registered from the cycle before, so a plan
+  // waits a cycle after the last one has moved the fetch pointer and two after a ring size
+  // change. Room can only have grown since, because arrivals move reserved entries into the queue.
+  assign plan_fire = fetch_on && !dropping && !tail_moved && (plan_mask == ring_mask) &&
+      !plan_valid && !plan_gap && (burst_count != BURSTS_FULL) &&
+      (available_q != {SIZE_W{1'b0}}) && (room != {COUNT_W{1'b0}});
   assign request_load = fetch_on && plan_valid && !request_valid;
 
   // Withdrawn bursts are the newest records, so they come off the write side. The DMA drops its
@@ -289,8 +289,8 @@ module qn_cmd_fetch (
       end
 
       // a plan never fires in the cycle after another, so the pointer can follow a cycle late
-      if (plan_valid)
-        fetch_ptr <= (plan_start + {{(INDEX_W - SIZE_W) {1'b0}}, plan_size}) & ring_mask;
+      fetch_ptr <= ring_mask &
+          (plan_valid ? plan_start + {{(INDEX_W - SIZE_W) {1'b0}}, plan_size} : fetch_ptr);
 
       if (request_load) begin
         request_valid <= 1'b1;
@@ -343,16 +343,20 @@ module qn_cmd_fetch (
       // ENABLE set: the plan then waits for the kept tail that qn_regs writes back after it.
       if (tail_write || !enable) restore_wait <= 1'b0;
 
-      // the plan registers still hold the start from before a tail write
+      // the plan registers still hold the start from before a tail or ring size change
       tail_moved <= tail_write || tail_load;
+      if (plan_mask != ring_mask) tail_moved <= 1'b1;
 
       if (beat_valid && beat_accept && !beat_ok) halted <= 1'b1;
       else if (halt_clear) halted <= 1'b0;
 
-      if (tail_load) tail <= tail_load_data;
+      // A RING_LOG2 write can shrink the ring under the tail, so we reduce it in every cycle.
+      // The soft reset loads the index of a queued command, which may come from a larger ring.
+      if (tail_load) tail <= tail_load_data & ring_mask;
       else if (tail_write) tail <= tail_write_data & ring_mask;
       else if (beat_valid && beat_accept && beat_ok)
         tail <= (tail + {{(INDEX_W - QN_CMDQ_PUSH_W) {1'b0}}, take_count}) & ring_mask;
+      else tail <= tail & ring_mask;
     end
   end
 

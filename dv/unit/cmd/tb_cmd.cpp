@@ -1684,6 +1684,127 @@ int run_fetch_halt(VerilatedContext* ctx, bool last_beat_error) {
   return tb.finish();
 }
 
+// Directed cases around a RING_LOG2 write that shrinks the ring under the tail. The ring starts
+// with 64 commands, tail 40 and head 47, and the DMA model takes one ring burst at a time and
+// returns its beats 20 cycles later. Once the tail is 47, firmware clears ENABLE and writes
+// RING_LOG2 = 4, leaving two cycles after each write as APB does. The tail must then be
+// 47 mod 16 = 15, and every request taken must lie in the ring of its time, last beat included.
+//  - shrink: commands 40 to 46 run first. Then head 3 and ENABLE, and commands 15, 0, 1 and 2 of
+//    the small ring must run once each, the first request starting at the beat of index 15.
+//  - shrink_reset: commands 40 to 46 stay queued, because the vector unit is not ready, and a
+//    soft reset follows the RING_LOG2 write. Command 40 is the first dropped, so the tail becomes
+//    40 mod 16 = 8, and head 11 with ENABLE then runs commands 8, 9 and 10.
+int run_ring_shrink(VerilatedContext* ctx, bool soft_reset) {
+  const char* name = soft_reset ? "shrink_reset" : "shrink";
+  const uint64_t base = 0x100000;
+  const int old_log2 = 6, new_log2 = 4, first = 40, old_head = 47, latency = 20;
+  const int new_size = 1 << new_log2;
+  const int new_tail = (soft_reset ? first : old_head) % new_size;
+  const int new_head = soft_reset ? new_tail + 3 : 3;
+  DirectedBench tb(ctx, name, base, 0, old_log2, old_head, false);
+  Vqn_cmd* d = tb.d;
+  const uint64_t& cycle = tb.cycle;
+  int log2 = old_log2;
+  bool shrunk = false, requested = false, left = false, soft_reset_done = false;
+  int tail_loaded = -1;
+  tb.write_tail(first);
+  d->vseq_cmd_ready = !soft_reset;
+
+  // one cycle of the DMA and the vector unit, false once a request has left the ring
+  auto run_cycle = [&](bool enable, bool reset_request) {
+    d->regs_cmd_enable = enable;
+    d->regs_cmd_ring_log2 = log2;
+    d->regs_cmd_soft_reset = reset_request;
+    tb.drive_withdraw();
+    bool last_beat = tb.drive_beat().last;
+    d->dma_cmd_fetch_ready = !tb.dma_busy;
+    d->dma_idle = !tb.dma_busy;
+    tb.drive_completion();
+
+    d->eval();
+    tb.drop_waiting();
+    if (fetch_take(d)) {
+      uint64_t addr = d->cmd_dma_fetch_addr;
+      int beats = (int)d->cmd_dma_fetch_beats;
+      if (addr < base || addr + 32 * beats > base + (16ull << log2)) {
+        printf("  [%s] cycle %llu: request at %llx for %d beats outside the ring of %d at %llx\n",
+               name, (unsigned long long)cycle, (unsigned long long)addr, beats, 1 << log2,
+               (unsigned long long)base);
+        tb.errors++;
+        left = true;
+        return false;
+      }
+      if (shrunk && !requested) {
+        requested = true;
+        uint64_t want = base + 32 * (new_tail / 2);
+        if (addr != want) {
+          printf("  [%s] first request after the shrink at %llx, expected %llx\n", name,
+                 (unsigned long long)addr, (unsigned long long)want);
+          tb.errors++;
+        }
+      }
+      tb.dma_busy = true;
+      tb.bursts.push_back({addr, beats, cycle + 1, cycle + latency});
+    }
+    if (last_beat) tb.dma_busy = false;
+    if (d->cmd_regs_tail_load) tail_loaded = d->cmd_regs_tail_value;
+    if (d->cmd_regs_soft_reset_done) soft_reset_done = true;
+    bool within = tb.take_dispatch((size_t)(old_head - first + new_head - new_tail));
+    tb.check_no_error();
+    tb.tick();
+    return within;
+  };
+  auto check_tail = [&](int want, const char* when) {
+    if ((int)d->cmd_regs_tail == want) return;
+    printf("  [%s] tail %d %s, expected %d\n", name, (int)d->cmd_regs_tail, when, want);
+    tb.errors++;
+  };
+
+  // the old ring up to tail 47
+  bool ok = true;
+  for (int step = 0; ok && step < 400; step++) {
+    ok = run_cycle(true, false);
+    bool fetched = d->cmd_regs_tail == old_head && tb.bursts.empty() && !tb.dma_busy;
+    if (fetched && (soft_reset || (!d->cmd_regs_busy && tb.completions.empty()))) break;
+  }
+  check_tail(old_head, "before the shrink");
+
+  // ENABLE off, then RING_LOG2
+  for (int i = 0; ok && i < 2; i++) ok = run_cycle(false, false);
+  log2 = new_log2;
+  shrunk = true;
+  for (int i = 0; ok && i < 2; i++) ok = run_cycle(false, false);
+  check_tail(old_head % new_size, "after the RING_LOG2 write");
+
+  if (soft_reset) {
+    ok = ok && run_cycle(false, true);
+    for (int step = 0; ok && step < 400 && !soft_reset_done; step++) ok = run_cycle(false, false);
+    if (!soft_reset_done || tail_loaded != new_tail) {
+      printf("  [%s] soft reset %s, tail loaded %d, expected %d\n", name,
+             soft_reset_done ? "done" : "not done", tail_loaded, new_tail);
+      tb.errors++;
+    }
+    check_tail(new_tail, "after the soft reset");
+    d->vseq_cmd_ready = 1;
+  }
+
+  // the small ring
+  d->regs_cmd_head = new_head;
+  for (int i = 0; ok && i < 2; i++) ok = run_cycle(false, false);
+  for (int step = 0; ok && step < 600; step++) {
+    ok = run_cycle(true, false);
+    if (requested && !d->cmd_regs_busy && tb.bursts.empty() && tb.completions.empty()) break;
+  }
+
+  std::vector<int> want;
+  if (!soft_reset)
+    for (int i = first; i < old_head; i++) want.push_back(i);
+  for (int i = new_tail; i != new_head; i = (i + 1) % new_size) want.push_back(i);
+  if (!left) tb.check_slots(want);
+  check_tail(new_head, "at the end");
+  return tb.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1716,14 +1837,17 @@ int main(int argc, char** argv) {
     if (run_fetch_restart(ctx.get(), (Restart)mode)) failed++;
   if (run_fetch_halt(ctx.get(), false)) failed++;
   if (run_fetch_halt(ctx.get(), true)) failed++;
+  const int shrinks = 2;
+  for (int mode = 0; mode < shrinks; mode++)
+    if (run_ring_shrink(ctx.get(), mode == 1)) failed++;
   for (const Scenario& s : list) {
     Bench bench(s, ctx.get());
     if (bench.run()) failed++;
   }
   if (failed) {
-    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 4 + restarts);
+    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 4 + restarts + shrinks);
     return 1;
   }
-  printf("PASS: %zu runs\n", list.size() + 4 + restarts);
+  printf("PASS: %zu runs\n", list.size() + 4 + restarts + shrinks);
   return 0;
 }

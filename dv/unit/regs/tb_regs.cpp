@@ -714,6 +714,53 @@ void status_busy(Bench& b) {
   b.write(QN_REG_IRQ_STATUS, kIrqAll);
 }
 
+// RING_TAIL reads modulo the ring size from the edge that ends a RING_LOG2 write. The command
+// processor's tail is reduced one edge later, and the tail kept over a soft reset only when it is
+// written back. Tail 47 in a ring of 64 reads 47 mod 16 = 15 once RING_LOG2 is 4.
+void ring_shrink(Bench& b) {
+  Vqn_regs* t = b.top();
+  const uint32_t tail = 47, reduced = 15;
+  auto processor_reduces = [t, reduced] { t->cmd_regs_tail = reduced; };
+  b.write(QN_REG_CTRL, 0);
+  b.write(QN_REG_RING_LOG2, 6);
+  t->cmd_regs_tail = tail;
+  b.expect(b.read(QN_REG_RING_TAIL), tail, "RING_TAIL with tail 47 in a ring of 64");
+  b.write(QN_REG_RING_LOG2, 4);
+  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces), reduced,
+           "RING_TAIL read right after RING_LOG2 = 4");
+  b.expect(b.read(QN_REG_RING_TAIL), reduced, "RING_TAIL read later in the ring of 16");
+
+  // soft reset with tail 47 kept in a ring of 64, RING_LOG2 = 4 before the write-back
+  b.write(QN_REG_RING_LOG2, 6);
+  t->cmd_regs_tail = tail;
+  b.write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  t->cmd_regs_soft_reset_busy = 1;
+  t->cmd_regs_enable_clear = 1;
+  b.tick();
+  t->cmd_regs_tail_load = 1;
+  t->cmd_regs_tail_value = tail;
+  b.tick();
+  b.expect(b.read(QN_REG_RING_TAIL), tail, "kept RING_TAIL in the ring of 64");
+  b.write(QN_REG_RING_LOG2, 4);
+  b.expect(b.read(QN_REG_RING_TAIL), reduced, "kept RING_TAIL right after RING_LOG2 = 4");
+
+  // unit reset, when the processor's tail is 0, then release and write-back
+  t->cmd_regs_soft_reset_busy = 0;
+  t->unit_rst_n = 0;
+  t->cmd_regs_tail = 0;
+  b.expect(b.read(QN_REG_RING_TAIL), reduced, "kept RING_TAIL during the unit reset");
+  t->unit_rst_n = 1;
+  b.tick();
+  b.tick();
+  b.check(t->regs_cmd_tail_wr, "kept tail not written back");
+  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces), reduced,
+           "RING_TAIL read in the cycle of the write-back");
+  b.expect(b.read(QN_REG_RING_TAIL), reduced, "RING_TAIL after the write-back");
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_RESET);
+  t->cmd_regs_tail = 0;
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -732,6 +779,7 @@ int main(int argc, char** argv) {
   soft_reset_enable(bench);
   errors(bench);
   status_busy(bench);
+  ring_shrink(bench);
   if (bench.errors()) {
     std::printf("FAIL tb_regs: %d errors\n", bench.errors());
     return 1;
