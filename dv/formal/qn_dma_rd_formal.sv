@@ -48,6 +48,7 @@ module qn_dma_rd_formal (
   wire         dma_cmd_fetch_valid;
   wire         dma_cmd_fetch_last;
   wire         dma_cmd_fetch_withdraw;
+  wire         dma_regs_fetch_busy;
   wire [  5:0] axi_arid;
   wire [ 39:0] axi_araddr;
   wire [  7:0] axi_arlen;
@@ -203,7 +204,7 @@ module qn_dma_rd_formal (
       .cmd_dma_fetch_beats   (fetch_beats),
       .cmd_dma_fetch_on      (fetch_on),
       .dma_cmd_fetch_withdraw(dma_cmd_fetch_withdraw),
-      .dma_cmd_fetch_issued  (),
+      .dma_regs_fetch_busy   (dma_regs_fetch_busy),
       .dma_cmd_fetch_valid   (dma_cmd_fetch_valid),
       .dma_cmd_fetch_data    (),
       .dma_cmd_fetch_resp    (),
@@ -411,6 +412,7 @@ module qn_dma_rd_formal (
       end
       if (fetch_rise) assert(fetch_open && !fetch_sent && fetch_on_before);
       if (dma_cmd_fetch_withdraw) assert(fetch_open && !fetch_sent && !outstanding[FETCH_ID]);
+      assert(dma_regs_fetch_busy == (fetch_open && (fetch_sent || fetch_rise)));
 `endif
     end
   end

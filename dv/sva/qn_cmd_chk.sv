@@ -11,6 +11,7 @@ module qn_cmd_chk (
     input logic [ 15:0] candidate_index,
     input logic         candidate_marker,
     input logic         sb_empty,
+    input logic [  1:0] push_count,
     input logic         cmd_dma_valid,
     input logic         dma_cmd_ready,
     input logic [127:0] cmd_dma_cmd,
@@ -108,6 +109,12 @@ module qn_cmd_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_dma_valid || cmd_dist_valid || cmd_vseq_valid || cmd_upd_valid |-> cmd_regs_busy)
   else $error("qn_cmd: command offered to a unit without busy");
+
+  // Commands queued from a ring beat count from the next cycle, because the DMA's ring read flag
+  // falls at the edge that queues the last beat.
+  a_busy_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) push_count != 2'd0 |=> cmd_regs_busy)
+  else $error("qn_cmd: commands queued from a ring beat without busy in the next cycle");
 
   a_soft_reset_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,12 +10,13 @@ module qn_dma_rd_chk (
     input logic        load_beat_s1,
     input logic [ 5:0] r_id_s0,
     input logic        dma_cmd_fetch_valid,
+    input logic        dma_cmd_fetch_last,
     input logic        fetch_busy,
     input logic        fetch_pend,
     input logic        fetch_issue,
     input logic        cmd_dma_fetch_on,
     input logic        dma_cmd_fetch_withdraw,
-    input logic        dma_cmd_fetch_issued,
+    input logic        dma_regs_fetch_busy,
     input logic [ 5:0] axi_arid,
     input logic        axi_arvalid,
     input logic        axi_arready,
@@ -29,21 +30,24 @@ module qn_dma_rd_chk (
     input logic        dma_spad_wr_req
 );
 
-  // ring read seen on AXI, and its last beat in the intake stage
+  // ring read seen on AXI, and its last beat in the intake stage and then handed to qn_cmd
   logic ring_open;
-  logic ring_last;
+  logic ring_intake;
+  logic ring_handed;
   wire  ring_last_beat = axi_rvalid && axi_rready && axi_rid == 6'd32 && axi_rlast;
 
   // verilator lint_off SYNCASYNCNET
   // The checker samples rst_n synchronously while the engine resets asynchronously.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ring_open <= 1'b0;
-      ring_last <= 1'b0;
+      ring_open   <= 1'b0;
+      ring_intake <= 1'b0;
+      ring_handed <= 1'b0;
     end else begin
       if (axi_arvalid && axi_arready && axi_arid == 6'd32) ring_open <= 1'b1;
       else if (ring_last_beat) ring_open <= 1'b0;
-      ring_last <= ring_last_beat;
+      ring_intake <= ring_last_beat;
+      ring_handed <= ring_intake;
     end
   end
 
@@ -70,12 +74,18 @@ module qn_dma_rd_chk (
   a_fetch_no_skid :
   assert property (@(posedge clk) disable iff (!rst_n) ar_skid_valid |-> ar_skid_id != 6'd32);
 
-  // A ring read counts as issued while its AR is valid, while it has beats outstanding, and in
-  // the cycle its last beat spends in the intake stage before it is handed on.
-  a_fetch_issued :
+  // A ring read is busy while its AR is valid, while it has beats outstanding, and in the two
+  // cycles after its last R beat, the second being the one in which that beat goes to qn_cmd.
+  a_fetch_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_cmd_fetch_issued == ((axi_arvalid && axi_arid == 6'd32) || ring_open || ring_last))
-  else $error("qn_dma_rd: ring read issued flag does not follow AXI");
+      dma_regs_fetch_busy == ((axi_arvalid && axi_arid == 6'd32) || ring_open || ring_intake ||
+                              ring_handed))
+  else $error("qn_dma_rd: ring read busy flag does not follow AXI");
+
+  a_fetch_last_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_handed == (dma_cmd_fetch_valid && dma_cmd_fetch_last))
+  else $error("qn_dma_rd: last ring beat not handed on two cycles after its R beat");
 
   a_withdraw_pending :
   assert property (@(posedge clk) disable iff (!rst_n) dma_cmd_fetch_withdraw |-> $past(

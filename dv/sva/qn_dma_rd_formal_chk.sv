@@ -13,6 +13,7 @@ module qn_dma_rd_formal_chk (
     input logic        dma_cmd_fetch_valid,
     input logic        dma_cmd_fetch_last,
     input logic        dma_cmd_fetch_withdraw,
+    input logic        dma_regs_fetch_busy,
     input logic [ 5:0] axi_arid,
     input logic [39:0] axi_araddr,
     input logic [ 7:0] axi_arlen,
@@ -41,6 +42,7 @@ module qn_dma_rd_formal_chk (
   logic [   39:0] ar_stall_addr;
   logic [    7:0] ar_stall_len;
   logic           fetch_open;
+  logic           fetch_sent;
   logic [    3:0] fetch_left;
   logic [    2:0] tag_queue  [8];
   logic [    2:0] queue_head;
@@ -51,6 +53,7 @@ module qn_dma_rd_formal_chk (
   wire ar_take = axi_arvalid && axi_arready;
   wire r_take = axi_rvalid && axi_rready;
   wire fetch_take = cmd_dma_fetch_valid && dma_cmd_fetch_ready;
+  wire fetch_rise = axi_arvalid && axi_arid == FETCH_ID && !ar_stall;
 
   // verilator lint_off SYNCASYNCNET
   // The checker samples rst_n synchronously while the engine resets asynchronously.
@@ -62,6 +65,7 @@ module qn_dma_rd_formal_chk (
       last_two    <= '0;
       ar_stall    <= 1'b0;
       fetch_open  <= 1'b0;
+      fetch_sent  <= 1'b0;
       queue_head  <= 3'd0;
       queue_tail  <= 3'd0;
       queue_count <= 4'd0;
@@ -79,12 +83,16 @@ module qn_dma_rd_formal_chk (
 
       if (fetch_take) begin
         fetch_open <= 1'b1;
+        fetch_sent <= 1'b0;
         fetch_left <= cmd_dma_fetch_beats;
       end else if (dma_cmd_fetch_withdraw) begin
         fetch_open <= 1'b0;
-      end else if (dma_cmd_fetch_valid) begin
-        fetch_left <= fetch_left - 4'd1;
-        if (dma_cmd_fetch_last) fetch_open <= 1'b0;
+      end else begin
+        if (fetch_rise) fetch_sent <= 1'b1;
+        if (dma_cmd_fetch_valid) begin
+          fetch_left <= fetch_left - 4'd1;
+          if (dma_cmd_fetch_last) fetch_open <= 1'b0;
+        end
       end
 
       if (ld_valid && ld_ready) begin
@@ -155,6 +163,11 @@ module qn_dma_rd_formal_chk (
   a_fetch_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_cmd_fetch_valid |-> fetch_open && dma_cmd_fetch_last == (fetch_left == 4'd1));
+
+  a_fetch_busy_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_regs_fetch_busy == (fetch_open && (fetch_sent || fetch_rise)))
+  else $error("qn_dma_rd: ring read busy flag outside the fetch from ARVALID to its last beat");
   // verilator lint_on SYNCASYNCNET
 
 endmodule

@@ -9,7 +9,12 @@ module qn_top_chk (
     input logic [ 5:0] axi_arid,
     input logic [39:0] axi_araddr,
     input logic        axi_arvalid,
-    input logic        axi_arready
+    input logic        axi_arready,
+    input logic [ 5:0] axi_rid,
+    input logic        axi_rlast,
+    input logic        axi_rvalid,
+    input logic        axi_rready,
+    input logic        status_busy
 );
 
   localparam logic [5:0] FetchId = 6'd32;
@@ -18,11 +23,25 @@ module qn_top_chk (
   logic ring_rise;
   assign ring_rise = axi_arvalid && axi_arid == FetchId && !ar_held;
 
+  // ring read from ARVALID until its last beat has reached qn_cmd, two cycles after its R beat
+  logic       ring_open;
+  logic [1:0] ring_last;
+  logic       ring_read;
+  assign ring_read = (axi_arvalid && axi_arid == FetchId) || ring_open || |ring_last;
+
   // verilator lint_off SYNCASYNCNET
   // The checker samples the unit reset synchronously while the units reset asynchronously.
   always_ff @(posedge clk) begin
-    if (!unit_rst_n) ar_held <= 1'b0;
-    else ar_held <= axi_arvalid && !axi_arready;
+    if (!unit_rst_n) begin
+      ar_held   <= 1'b0;
+      ring_open <= 1'b0;
+      ring_last <= 2'b00;
+    end else begin
+      ar_held <= axi_arvalid && !axi_arready;
+      if (axi_arvalid && axi_arready && axi_arid == FetchId) ring_open <= 1'b1;
+      else if (axi_rvalid && axi_rready && axi_rid == FetchId && axi_rlast) ring_open <= 1'b0;
+      ring_last <= {ring_last[0], axi_rvalid && axi_rready && axi_rid == FetchId && axi_rlast};
+    end
   end
 
   a_ring_ar_enabled :
@@ -38,8 +57,16 @@ module qn_top_chk (
   assert property (@(posedge clk) disable iff (!unit_rst_n) ring_rise |->
       (axi_araddr - {regs_cmd_ring_base, 8'd0}) < (40'd16 << regs_cmd_ring_log2))
   else $error("qn_top: ring fetch at %h outside the ring at the current base", axi_araddr);
+
+  // a ring read on AXI keeps STATUS.BUSY set, whether its beats are queued or discarded
+  a_busy_ring_read :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) ring_read |-> status_busy)
+  else $error("qn_top: STATUS.BUSY clear while a ring read is on AXI");
   // verilator lint_on SYNCASYNCNET
 
 endmodule
 
-bind qn_top qn_top_chk u_chk (.*);
+bind qn_top qn_top_chk u_chk (
+    .*,
+    .status_busy(u_regs.busy)
+);

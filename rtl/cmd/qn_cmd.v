@@ -34,7 +34,6 @@ module qn_cmd (
     cmd_dma_fetch_beats,
     cmd_dma_fetch_run,
     dma_cmd_fetch_withdraw,
-    dma_cmd_fetch_issued,
     dma_cmd_fetch_valid,
     dma_cmd_fetch_data,
     dma_cmd_fetch_resp,
@@ -122,7 +121,6 @@ module qn_cmd (
   output wire [FETCH_BEATS_W-1:0] cmd_dma_fetch_beats;
   output wire cmd_dma_fetch_run;
   input wire dma_cmd_fetch_withdraw;
-  input wire dma_cmd_fetch_issued;
   input wire dma_cmd_fetch_valid;
   input wire [QN_AXI_DW-1:0] dma_cmd_fetch_data;
   input wire [RESP_W-1:0] dma_cmd_fetch_resp;
@@ -451,12 +449,9 @@ module qn_cmd (
   assign cmd_regs_soft_reset_done = reset_state[RESET_DONE];
   assign cmd_upd_set_pending = set_pending_q;
 
-  // STATUS.BUSY without the unfetched commands of the ring, which qn_regs adds from the pointers
-  // as written. A ring read counts from ARVALID only, because a burst still waiting for it is
-  // withdrawn when fetching stops. The returning beat covers the cycle between the DMA flag
-  // falling and the tail and queue taking the last beat. Both DMA terms pass straight through to
-  // qn_regs, so the unit run of qn_cmd cannot close them against its two half-cycle port budgets
-  // and only the stitched top times them.
-  assign cmd_regs_busy = front_valid || !sb_empty || dma_cmd_fetch_issued || dma_cmd_fetch_valid;
+  // Commands queued, in decode or in flight, for STATUS.BUSY. qn_regs adds the unfetched ring and
+  // the ring reads of the DMA. A burst that is planned or waits for ARVALID does not count,
+  // because it is withdrawn when fetching stops.
+  assign cmd_regs_busy = front_valid || !sb_empty;
 
 endmodule

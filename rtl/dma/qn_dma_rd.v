@@ -6,7 +6,8 @@
 // per-slot RAM until its partner beat arrives. Words go through a landing FIFO to the scratchpad
 // write port, and every load entry counts its words still to be written so loads complete in order.
 // A ring fetch waits in its own slot until the AR register is free, and it is dropped there if
-// fetching stops first. It counts as issued from ARVALID until its last beat is handed on.
+// fetching stops first. qn_regs counts it as busy from ARVALID until its last beat has been handed
+// to qn_cmd.
 module qn_dma_rd (
     input  wire         clk,
     input  wire         rst_n,
@@ -25,7 +26,7 @@ module qn_dma_rd (
     input  wire [  3:0] cmd_dma_fetch_beats,
     input  wire         cmd_dma_fetch_on,
     output reg          dma_cmd_fetch_withdraw,
-    output reg          dma_cmd_fetch_issued,
+    output reg          dma_regs_fetch_busy,
     output reg          dma_cmd_fetch_valid,
     output reg  [255:0] dma_cmd_fetch_data,
     output reg  [  1:0] dma_cmd_fetch_resp,
@@ -522,14 +523,14 @@ module qn_dma_rd (
       fetch_pend             <= 1'b0;
       dma_cmd_fetch_ready    <= 1'b0;
       dma_cmd_fetch_withdraw <= 1'b0;
-      dma_cmd_fetch_issued   <= 1'b0;
+      dma_regs_fetch_busy    <= 1'b0;
     end else begin
       if (fetch_take) fetch_busy <= 1'b1;
       else if (fetch_end || fetch_drop) fetch_busy <= 1'b0;
       if (fetch_take) fetch_pend <= 1'b1;
       else if (fetch_issue || fetch_drop) fetch_pend <= 1'b0;
-      if (fetch_issue) dma_cmd_fetch_issued <= 1'b1;
-      else if (fetch_end) dma_cmd_fetch_issued <= 1'b0;
+      if (fetch_issue) dma_regs_fetch_busy <= 1'b1;
+      else if (dma_cmd_fetch_valid && dma_cmd_fetch_last) dma_regs_fetch_busy <= 1'b0;
       dma_cmd_fetch_ready    <= !fetch_take && !(fetch_busy && !fetch_end && !fetch_drop);
       dma_cmd_fetch_withdraw <= fetch_drop;
     end

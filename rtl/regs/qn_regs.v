@@ -43,6 +43,9 @@ module qn_regs #(
     input  wire             cmd_regs_enable_clear,
     input  wire             unit_rst_n,
 
+    // DMA
+    input  wire             dma_regs_fetch_busy,
+
     // update unit
     output reg              regs_upd_exp_held,
     output reg  [      7:0] regs_upd_exp_value,
@@ -138,13 +141,14 @@ module qn_regs #(
   wire [15:0] tail_value = (restoring ? kept_tail :
                             regs_cmd_tail_wr ? regs_cmd_tail_wdata : cmd_regs_tail) & tail_mask;
 
-  // The command processor's busy flag covers queued commands and ring reads already on AXI. The
-  // ring term comes from the registers as written, so BUSY follows a doorbell or a CTRL write at
-  // once on both edges.
+  // The ring term comes from the registers as written, so BUSY follows a doorbell or a CTRL write
+  // at once on both edges. The command processor's flag covers commands queued, in decode or in
+  // flight. The DMA's flag covers a ring read from ARVALID through the cycle its last beat is
+  // handed to the fetcher, and it falls at the edge at which the tail and the queue take that beat.
   wire        halted = cmd_regs_halted && !regs_cmd_halt_clear;
   wire        ring_pending = regs_cmd_enable && !halted &&
                              (|((regs_cmd_head ^ cmd_regs_tail) & tail_mask));
-  wire        busy = ring_pending || cmd_regs_busy;
+  wire        busy = ring_pending || cmd_regs_busy || dma_regs_fetch_busy;
 
   always @(*) begin
     mapped     = 1'b1;

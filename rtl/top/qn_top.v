@@ -92,6 +92,7 @@ module qn_top #(
   wire                    cmd_regs_fetch_halt;
   wire                    cmd_regs_halted;
   wire                    cmd_regs_busy;
+  wire                    dma_regs_fetch_busy;
   wire                    cmd_regs_soft_reset_busy;
   wire                    cmd_regs_tail_load;
   wire [            15:0] cmd_regs_tail_value;
@@ -169,7 +170,6 @@ module qn_top #(
   wire [             3:0] cmd_dma_fetch_beats;
   wire                    cmd_dma_fetch_run;
   wire                    dma_cmd_fetch_withdraw;
-  wire                    dma_cmd_fetch_issued;
   wire                    dma_cmd_fetch_valid;
   wire [            DW-1:0] dma_cmd_fetch_data;
   wire [             1:0] dma_cmd_fetch_resp;
@@ -324,6 +324,7 @@ module qn_top #(
       .cmd_regs_tail_value     (cmd_regs_tail_value),
       .cmd_regs_enable_clear   (cmd_regs_enable_clear),
       .unit_rst_n              (unit_rst_n),
+      .dma_regs_fetch_busy     (dma_regs_fetch_busy),
       .regs_upd_exp_held       (regs_upd_exp_held),
       .regs_upd_exp_value      (regs_upd_exp_value),
       .regs_upd_exp_min        (regs_upd_exp_min),
@@ -386,7 +387,6 @@ module qn_top #(
       .cmd_dma_fetch_beats     (cmd_dma_fetch_beats),
       .cmd_dma_fetch_run       (cmd_dma_fetch_run),
       .dma_cmd_fetch_withdraw  (dma_cmd_fetch_withdraw),
-      .dma_cmd_fetch_issued    (dma_cmd_fetch_issued),
       .dma_cmd_fetch_valid     (dma_cmd_fetch_valid),
       .dma_cmd_fetch_data      (dma_cmd_fetch_data),
       .dma_cmd_fetch_resp      (dma_cmd_fetch_resp),
@@ -477,7 +477,7 @@ module qn_top #(
       .regs_dma_enable       (regs_cmd_enable),
       .cmd_dma_fetch_run     (cmd_dma_fetch_run),
       .dma_cmd_fetch_withdraw(dma_cmd_fetch_withdraw),
-      .dma_cmd_fetch_issued  (dma_cmd_fetch_issued),
+      .dma_regs_fetch_busy   (dma_regs_fetch_busy),
       .dma_cmd_fetch_valid   (dma_cmd_fetch_valid),
       .dma_cmd_fetch_data    (dma_cmd_fetch_data),
       .dma_cmd_fetch_resp    (dma_cmd_fetch_resp),

@@ -976,7 +976,6 @@ void Bench::clear_inputs() {
   d->dma_cmd_fetch_resp = 0;
   d->dma_cmd_fetch_ready = 0;
   d->dma_cmd_fetch_withdraw = 0;
-  d->dma_cmd_fetch_issued = 0;
   d->dma_cmd_ready = d->dist_cmd_ready = d->vseq_cmd_ready = d->upd_cmd_ready = 0;
   d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
   d->wb_cmd_vec_done = d->upd_cmd_done = 0;
@@ -1081,7 +1080,6 @@ void Bench::drive() {
     last_beat_pair_ = first;
     if (++b.sent == b.beats) bursts_.pop_front();
   }
-  d->dma_cmd_fetch_issued = !bursts_.empty();
   d->dma_cmd_fetch_ready = pct(70);
 
   // unit readies
@@ -1280,7 +1278,6 @@ struct DirectedBench {
     d->dma_cmd_fetch_resp = 0;
     d->dma_cmd_fetch_ready = 1;
     d->dma_cmd_fetch_withdraw = 0;
-    d->dma_cmd_fetch_issued = 0;
     d->dma_cmd_ready = d->dist_cmd_ready = d->upd_cmd_ready = 0;
     d->vseq_cmd_ready = 1;
     d->dma_cmd_rd_done = d->dma_cmd_wr_done = d->wb_cmd_arr_done = 0;
@@ -1319,8 +1316,7 @@ struct DirectedBench {
     return (int)((addr - first_base) / 16);
   }
 
-  // Beats of the oldest burst, response OKAY. A burst is on AR from the cycle after its issue_at
-  // until its last beat.
+  // beats of the oldest burst, response OKAY
   Beat drive_beat() {
     Beat beat;
     d->dma_cmd_fetch_valid = 0;
@@ -1337,9 +1333,6 @@ struct DirectedBench {
       b.addr += 32;
       if (--b.beats == 0) bursts.pop_front();
     }
-    d->dma_cmd_fetch_issued = 0;
-    for (const Pending& b : bursts)
-      if (b.issue_at < cycle) d->dma_cmd_fetch_issued = 1;
     return beat;
   }
 
@@ -1691,24 +1684,26 @@ int run_fetch_halt(VerilatedContext* ctx, bool last_beat_error) {
   return tb.finish();
 }
 
-// Directed cases for STATUS.BUSY around ENABLE, seen as qn_regs forms it: the unfetched commands
-// of the ring while fetching is on, or the busy flag of the command processor. Eight RELUs wait
-// at tail 0, ENABLE is set for a few cycles and then cleared, and nothing may reach the queue.
-// From the cycle ENABLE is 0, BUSY must be 1 exactly while a ring read is on AR or its beats are
-// still coming back to be discarded.
+// Directed cases for the command processor's busy flag, its part of STATUS.BUSY. Eight RELUs wait
+// at tail 0, and cmd_regs_busy must be 1 exactly while commands of the ring are queued, in decode or
+// in flight, that is from the cycle after the beat that carries them is handed over until the
+// scoreboard releases the last one. The scoreboard registers a completion pulse and releases the
+// entry at the edge after that. The unfetched ring and the ring reads on AXI count in qn_regs.
 //  - busy_plan_N: the DMA model takes no request, so ENABLE falls after N cycles with a planned
-//    burst or a request offered and not taken.
+//    burst or a request offered and not taken. Nothing is queued, so the flag stays 0, in the
+//    first cycle with ENABLE 0 too.
 //  - busy_drop: the model takes the request and ENABLE falls in the next cycle, so the model
 //    drops it before AR and reports it withdrawn.
-//  - busy_issued: ENABLE falls one cycle later, at the edge where the model puts the read on AR,
-//    and its beats return 20 cycles after the take.
-enum BusyMode { B_PLAN, B_DROP, B_ISSUED };
+//  - busy_queue: ENABLE stays set, the beats return 20 cycles after the take, and the vector unit
+//    takes nothing until 30 cycles after the last beat. The flag must already be up in the cycle
+//    in which the tail reaches the head and qn_regs drops its ring term.
+enum BusyMode { B_PLAN, B_DROP, B_QUEUE };
 
-int run_busy_enable(VerilatedContext* ctx, BusyMode mode, int enabled_cycles) {
+int run_busy(VerilatedContext* ctx, BusyMode mode, int enabled_cycles) {
   std::string name = mode == B_PLAN ? "busy_plan_" + std::to_string(enabled_cycles) :
-                     mode == B_DROP ? "busy_drop" : "busy_issued";
+                     mode == B_DROP ? "busy_drop" : "busy_queue";
   const uint64_t base = 0x190000;
-  const int head = 8, latency = 20;
+  const int head = 8, latency = 20, hold = 30;
   DirectedBench tb(ctx, name.c_str(), base, 0, 6, head, false);
   Vqn_cmd* d = tb.d;
   const uint64_t& cycle = tb.cycle;
@@ -1717,15 +1712,19 @@ int run_busy_enable(VerilatedContext* ctx, BusyMode mode, int enabled_cycles) {
 
   const uint64_t on = cycle;
   uint64_t off = mode == B_PLAN ? on + enabled_cycles : UINT64_MAX;
-  bool requested = false, taken = false, last_beat = false;
-  int wrong = 0;
-  for (int step = 0; step < 80; step++) {
+  uint64_t last_beat_at = UINT64_MAX;
+  bool requested = false, taken = false, busy_at_head = false;
+  int handed = 0, released = 0, wrong = 0;
+  std::deque<uint64_t> pulses;
+  for (int step = 0; step < 200; step++) {
     bool enable = cycle >= on && cycle < off;
     d->regs_cmd_enable = enable;
+    d->vseq_cmd_ready = last_beat_at != UINT64_MAX && cycle > last_beat_at + hold;
     tb.drive_withdraw();
     DirectedBench::Beat beat = tb.drive_beat();
     d->dma_cmd_fetch_ready = mode != B_PLAN && !tb.dma_busy;
     d->dma_idle = !tb.dma_busy;
+    tb.drive_completion();
 
     d->eval();
     tb.drop_waiting();
@@ -1735,25 +1734,33 @@ int run_busy_enable(VerilatedContext* ctx, BusyMode mode, int enabled_cycles) {
       tb.dma_busy = true;
       tb.bursts.push_back(
           {d->cmd_dma_fetch_addr, (int)d->cmd_dma_fetch_beats, cycle + 1, cycle + latency});
-      off = cycle + (mode == B_DROP ? 1 : 2);
-    }
-    if (beat.last) {
-      tb.dma_busy = false;
-      last_beat = true;
+      if (mode == B_DROP) off = cycle + 1;
     }
 
-    bool on_axi = beat.valid;
-    for (const auto& burst : tb.bursts)
-      if (burst.issue_at < cycle) on_axi = true;
-    bool unfetched = enable && !d->cmd_regs_halted && (int)d->cmd_regs_tail != head;
-    bool busy = unfetched || d->cmd_regs_busy;
-    bool expected = unfetched || on_axi;
-    if (busy != expected && wrong++ < 4)
-      printf("  [%s] cycle %llu with ENABLE %d (set at %llu, cleared at %llu): BUSY %d, "
-             "expected %d\n",
+    while (!pulses.empty() && pulses.front() + 2 <= cycle) {
+      pulses.pop_front();
+      released++;
+    }
+    bool expected = handed > released;
+    if (d->cmd_regs_busy != expected && wrong++ < 4)
+      printf("  [%s] cycle %llu with ENABLE %d (set at %llu, cleared at %lld), %d commands "
+             "handed over, %d released: busy %d, expected %d\n",
              tb.name, (unsigned long long)cycle, (int)enable, (unsigned long long)on,
-             (unsigned long long)off, (int)busy, (int)expected);
-    if (!tb.take_dispatch(0)) {
+             off == UINT64_MAX ? -1ll : (long long)off, handed, released, (int)d->cmd_regs_busy,
+             (int)expected);
+    if (last_beat_at != UINT64_MAX && (int)d->cmd_regs_tail == head && d->cmd_regs_busy)
+      busy_at_head = true;
+
+    // a beat counts from the next cycle and a completion pulse from two cycles on
+    if (beat.valid && fetch_on(d))
+      for (int slot = tb.slot_of(beat.addr); slot < tb.slot_of(beat.addr) + 2; slot++)
+        if (slot < head) handed++;
+    if (beat.last) {
+      tb.dma_busy = false;
+      last_beat_at = cycle;
+    }
+    if (d->wb_cmd_vec_done) pulses.push_back(cycle);
+    if (!tb.take_dispatch(mode == B_QUEUE ? head : 0)) {
       printf("  [%s] cycle %llu: command dispatched\n", tb.name, (unsigned long long)cycle);
       tb.errors++;
       break;
@@ -1765,12 +1772,13 @@ int run_busy_enable(VerilatedContext* ctx, BusyMode mode, int enabled_cycles) {
 
   // the case reached the state it names
   bool reached = mode == B_PLAN ? !taken && (requested || enabled_cycles < 3) :
-                 mode == B_DROP ? taken && tb.withdrawn == 1 :
-                                  taken && tb.withdrawn == 0 && last_beat;
+                 mode == B_DROP ? taken && tb.withdrawn == 1 && handed == 0 :
+                                  handed == head && released == head && busy_at_head;
   if (!reached) {
-    printf("  [%s] request %s, %s, %d withdrawn, last beat %s\n", tb.name,
-           requested ? "offered" : "never offered", taken ? "taken" : "not taken", tb.withdrawn,
-           last_beat ? "returned" : "not returned");
+    printf("  [%s] request %s, %s, %d withdrawn, %d handed over, %d released, busy at the "
+           "head %s\n",
+           tb.name, requested ? "offered" : "never offered", taken ? "taken" : "not taken",
+           tb.withdrawn, handed, released, busy_at_head ? "seen" : "not seen");
     tb.errors++;
   }
   return tb.finish();
@@ -1931,9 +1939,9 @@ int main(int argc, char** argv) {
   if (run_fetch_halt(ctx.get(), true)) failed++;
   const int busy_plans = 6;
   for (int cycles = 1; cycles <= busy_plans; cycles++)
-    if (run_busy_enable(ctx.get(), B_PLAN, cycles)) failed++;
-  if (run_busy_enable(ctx.get(), B_DROP, 0)) failed++;
-  if (run_busy_enable(ctx.get(), B_ISSUED, 0)) failed++;
+    if (run_busy(ctx.get(), B_PLAN, cycles)) failed++;
+  if (run_busy(ctx.get(), B_DROP, 0)) failed++;
+  if (run_busy(ctx.get(), B_QUEUE, 0)) failed++;
   const int busy_cases = busy_plans + 2;
   const int shrinks = 2;
   for (int mode = 0; mode < shrinks; mode++)

@@ -153,7 +153,7 @@ class Testbench {
   void phase_records();
   void phase_fetch();
   void phase_fetch_stop(bool ar_blocked);
-  void phase_fetch_issued();
+  void phase_fetch_busy();
   void phase_soak(int count);
 
  private:
@@ -226,12 +226,12 @@ class Testbench {
   int fetch_withdrawn_ = 0;
   std::vector<Fetch> ring_ars_;
 
-  // Issued ring reads: up from ARVALID until the cycle their last beat is handed on.
+  // Busy ring reads: up from ARVALID through the cycle their last beat is handed on.
   // stop_after_issue_ turns fetching off at the edge where the taken request goes onto AR.
   bool ring_open_ = false;
   bool stop_after_issue_ = false;
   bool stop_next_ = false;
-  uint64_t issued_cycles_ = 0;
+  uint64_t busy_cycles_ = 0;
   int rises_stopped_ = 0;
   std::deque<Record> rec_todo_;
   bool rec_valid_ = false;
@@ -508,7 +508,7 @@ class Testbench {
     bool ring_ar = top_->axi_arvalid && top_->axi_arid == 32;
     bool ring_rise = ring_ar && !ar_held_;
     bool fetching = top_->regs_dma_enable && top_->cmd_dma_fetch_run;
-    bool issued = top_->dma_cmd_fetch_issued;
+    bool fetch_busy = top_->dma_regs_fetch_busy;
     Fetch ring_ar_fetch{top_->axi_araddr, int(top_->axi_arlen) + 1};
     ar_held_ = top_->axi_arvalid && !top_->axi_arready;
     bool fetch_beat = top_->dma_cmd_fetch_valid;
@@ -643,13 +643,13 @@ class Testbench {
       fetch_on_ = false;
       stop_next_ = false;
     }
-    bool issued_expected = ring_ar || (ring_open_ && !(fetch_beat && fetch_last));
-    if (issued != issued_expected)
-      fail("ring read issued flag " + std::to_string(issued) + ", expected " +
-           std::to_string(issued_expected));
+    bool busy_expected = ring_ar || ring_open_;
+    if (fetch_busy != busy_expected)
+      fail("ring read busy flag " + std::to_string(fetch_busy) + ", expected " +
+           std::to_string(busy_expected));
     if (ring_ar && ar_fire) ring_open_ = true;
     if (fetch_beat && fetch_last) ring_open_ = false;
-    if (issued) issued_cycles_++;
+    if (fetch_busy) busy_cycles_++;
     if (ring_rise && !fetching) rises_stopped_++;
     if (ring_rise) ring_ars_.push_back(ring_ar_fetch);
     if (fetch_withdraw) {
@@ -1474,12 +1474,13 @@ void Testbench::phase_fetch_stop(bool ar_blocked) {
   mem_->config.ar_stall = 20;
 }
 
-// Ring reads against the issued flag, which tick() checks in every phase. A read goes out, one
+// Ring reads against the busy flag, which tick() checks in every phase. A read goes out, one
 // waits on AR while ARREADY is low, one goes onto AR at the edge where fetching stops, and one is
 // taken and dropped because fetching stops in the next cycle. The dropped request must never
-// raise the flag, and the others must raise it with ARVALID and hold it until their last beat.
-void Testbench::phase_fetch_issued() {
-  begin("fetch_issued", 20000);
+// raise the flag, and the others must raise it with ARVALID and hold it through the cycle their
+// last beat is handed on.
+void Testbench::phase_fetch_busy() {
+  begin("fetch_busy", 20000);
   const int ar_stall = mem_->config.ar_stall;
   const Fetch fetches[4] = {{(kRingArea + 0x500 + 1) * kUnitBytes, 4},
                             {(kRingArea + 0x508) * kUnitBytes, 8},
@@ -1487,7 +1488,7 @@ void Testbench::phase_fetch_issued() {
                             {(kRingArea + 0x518) * kUnitBytes, 3}};
   ring_ars_.clear();
   fetch_withdrawn_ = 0;
-  issued_cycles_ = 0;
+  busy_cycles_ = 0;
   rises_stopped_ = 0;
 
   bool timed_out = false;
@@ -1503,7 +1504,7 @@ void Testbench::phase_fetch_issued() {
   mem_->config.ar_stall = 0;
   fetch_todo_.push_back(fetches[0]);
   tick_until(returned, 2000);
-  uint64_t plain = issued_cycles_;
+  uint64_t plain = busy_cycles_;
 
   mem_->config.ar_stall = 100;
   fetch_todo_.push_back(fetches[1]);
@@ -1531,7 +1532,7 @@ void Testbench::phase_fetch_issued() {
     fail(std::to_string(fetch_withdrawn_) + " ring requests withdrawn, expected 1");
   if (rises_stopped_ != 1)
     fail(std::to_string(rises_stopped_) + " ring ARs raised with fetching off, expected 1");
-  if (plain == 0) fail("issued flag never seen for the plain read");
+  if (plain == 0) fail("busy flag never seen for the plain read");
   finish();
 }
 
@@ -1585,7 +1586,7 @@ int main_body(Testbench& tb, int soak) {
   tb.phase_fetch();
   tb.phase_fetch_stop(false);
   tb.phase_fetch_stop(true);
-  tb.phase_fetch_issued();
+  tb.phase_fetch_busy();
   tb.phase_soak(soak);
   return tb.failures;
 }

@@ -72,6 +72,7 @@ class Bench {
     top_->apb_pwdata = 0;
     top_->cmd_regs_busy = 0;
     top_->cmd_regs_soft_reset_busy = 0;
+    top_->dma_regs_fetch_busy = 0;
     top_->cmd_regs_halted = 0;
     top_->cmd_regs_tail = 0;
     top_->unit_rst_n = 1;
@@ -714,6 +715,106 @@ void status_busy(Bench& b) {
   b.write(QN_REG_IRQ_STATUS, kIrqAll);
 }
 
+// The DMA's ring read flag holds STATUS.BUSY on its own, PERF_CYC counts its cycles and IDLE is
+// raised once when it falls. Every input below changes at a clock edge, as a flop output does.
+//  - alone: ENABLE clear and the command processor idle, the flag up for a few cycles.
+//  - enable_off: a CTRL write clears ENABLE at the edge at which a ring read goes onto ARVALID,
+//    with head 6 and tail 4, so the ring term hands BUSY to the flag at that edge.
+//  - last_beat: with ENABLE set, the edge that hands the last beat to the command processor moves
+//    the tail to the head, drops the flag and raises the command processor's busy flag.
+void fetch_busy(Bench& b) {
+  Vqn_regs* t = b.top();
+  auto busy = [&](const std::function<void()>& setup_cycle = nullptr) {
+    return (b.read(QN_REG_STATUS, setup_cycle) & QN_STAT_BUSY) != 0;
+  };
+  auto idle = [&] { return (b.read(QN_REG_IRQ_STATUS) & QN_IRQ_IDLE) != 0; };
+  // IDLE raised by the fall, and not again after it is cleared
+  auto idle_once = [&](const std::string& when) {
+    b.check(idle(), "no IDLE after " + when);
+    b.write(QN_REG_IRQ_STATUS, kIrqAll);
+    for (int i = 0; i < 4; i++) b.tick();
+    b.check(!idle(), "IDLE raised again after " + when);
+  };
+  auto perf_clear = [&] {
+    b.write(QN_REG_PERF_CTRL, QN_PERF_CLEAR);
+    return b.cycle();
+  };
+  auto perf_cycles = [&] { return b.read(QN_REG_PERF_CYC_LO); };
+
+  b.write(QN_REG_CTRL, 0);
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MIN);
+  b.write(QN_REG_RING_HEAD, 4);
+  t->cmd_regs_tail = 4;
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+
+  // alone
+  perf_clear();
+  b.check(!busy(), "STATUS.BUSY set before the DMA flag (alone)");
+  uint64_t rise = b.cycle();
+  t->dma_regs_fetch_busy = 1;
+  t->eval();
+  b.check(busy(), "STATUS.BUSY clear with the DMA flag set (alone)");
+  for (int i = 0; i < 5; i++) b.tick();
+  b.check(busy(), "STATUS.BUSY clear with the DMA flag held (alone)");
+  b.check(!idle(), "IDLE raised while the DMA flag holds BUSY (alone)");
+  uint64_t fall = 0;
+  b.check(!busy([&] {
+            t->dma_regs_fetch_busy = 0;
+            fall = b.cycle();
+          }),
+          "STATUS.BUSY set in the cycle the DMA flag fell (alone)");
+  b.expect(perf_cycles(), uint32_t(fall - rise), "PERF_CYC_LO over the DMA flag (alone)");
+  idle_once("the DMA flag fell (alone)");
+
+  // enable_off
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.write(QN_REG_RING_HEAD, 6);
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+  uint64_t start = perf_clear();
+  b.check(busy(), "STATUS.BUSY clear with two unfetched commands (enable_off)");
+  b.write(QN_REG_CTRL, 0);
+  t->dma_regs_fetch_busy = 1;
+  t->eval();
+  b.check(busy(), "STATUS.BUSY clear in the first cycle with ENABLE 0 (enable_off)");
+  for (int i = 0; i < 6; i++) b.tick();
+  b.check(!idle(), "IDLE raised while BUSY passed from the ring to the DMA flag (enable_off)");
+  b.check(!busy([&] {
+            t->dma_regs_fetch_busy = 0;
+            fall = b.cycle();
+          }),
+          "STATUS.BUSY set in the cycle the DMA flag fell (enable_off)");
+  b.expect(perf_cycles(), uint32_t(fall - start), "PERF_CYC_LO across ENABLE falling (enable_off)");
+  idle_once("the DMA flag fell (enable_off)");
+
+  // last_beat
+  b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+  start = perf_clear();
+  t->dma_regs_fetch_busy = 1;
+  t->eval();
+  for (int i = 0; i < 3; i++) b.tick();
+  t->cmd_regs_tail = 6;
+  t->dma_regs_fetch_busy = 0;
+  t->cmd_regs_busy = 1;
+  t->eval();
+  b.check(busy(), "STATUS.BUSY clear once the last beat was queued (last_beat)");
+  for (int i = 0; i < 3; i++) b.tick();
+  b.check(!idle(), "IDLE raised while BUSY passed from the DMA flag to the queue (last_beat)");
+  b.check(!busy([&] {
+            t->cmd_regs_busy = 0;
+            fall = b.cycle();
+          }),
+          "STATUS.BUSY set in the cycle the queue emptied (last_beat)");
+  b.expect(perf_cycles(), uint32_t(fall - start), "PERF_CYC_LO across the last beat (last_beat)");
+  idle_once("the queue emptied (last_beat)");
+
+  b.write(QN_REG_CTRL, 0);
+  b.write(QN_REG_RING_HEAD, 4);
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MAX);
+  t->cmd_regs_tail = 0;
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+}
+
 // RING_TAIL reads modulo the ring size from the edge that ends a RING_LOG2 write. The command
 // processor's tail is reduced one edge later, and the tail kept over a soft reset only when it is
 // written back. Tail 47 in a ring of 64 reads 47 mod 16 = 15 once RING_LOG2 is 4.
@@ -779,6 +880,7 @@ int main(int argc, char** argv) {
   soft_reset_enable(bench);
   errors(bench);
   status_busy(bench);
+  fetch_busy(bench);
   ring_shrink(bench);
   if (bench.errors()) {
     std::printf("FAIL tb_regs: %d errors\n", bench.errors());
