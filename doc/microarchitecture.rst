@@ -1034,6 +1034,16 @@ qn_cmd then takes the burst record off and gives its queue room back, as it does
 DMA has not taken. A fetch whose ARVALID is already up runs to its last beat, and qn_cmd discards
 its beats. This way no ring read goes out with the base or start of an earlier ENABLE period.
 
+qn_regs sets STATUS.BUSY from three terms: its own comparison of RING_HEAD with the tail while
+fetching is enabled and not halted, cmd_regs_busy for the commands queued, in decode or in the
+scoreboard of qn_cmd, and dma_regs_fetch_busy for a ring read on AXI. The DMA flag rises at the
+edge at which the read goes onto ARVALID and falls at the edge after its last beat has been handed
+to qn_cmd, which is the edge at which qn_cmd moves the tail and queues that beat. A planned fetch,
+or one still waiting for the AR register, counts in none of the terms, because it is withdrawn when
+fetching stops. With no command queued, BUSY therefore falls in the first cycle after a CTRL write
+clears ENABLE unless a ring read is already on AXI. All three terms come from flops, and qn_regs
+uses BUSY only behind its own registers.
+
 .. list-table::
    :header-rows: 1
 
@@ -1046,6 +1056,9 @@ its beats. This way no ring read goes out with the base or start of an earlier E
      - dma_upd_scr_word, dma_upd_scr_nonfinite[4:0] for each word a load writes
    * - drain
      - dma_idle (no command, no outstanding AXI transaction)
+   * - ring read busy
+     - dma_regs_fetch_busy to qn_regs (flop: a ring fetch from ARVALID through the cycle its last
+       beat goes to qn_cmd)
 
 Update unit (qn_upd)
 --------------------
