@@ -180,8 +180,8 @@ request that clears ENABLE got these ten:
        it is reported withdrawn.
    * - m42
      - qn_regs.v, ``busy``
-     - ``&&`` in place of ``||``, so STATUS.BUSY, PERF_CYC and IDLE need both the ring term and the
-       busy flag of the command processor.
+     - ``&&`` in place of ``||``, so STATUS.BUSY, PERF_CYC and IDLE need the ring term and the busy
+       flags of the command processor and the DMA all at once.
    * - m43
      - qn_regs.v, guard of the ENABLE and SOFT_RESET writes
      - The guard tests only the drain flag of the command processor, so a CTRL write in the request
