@@ -234,10 +234,13 @@ bool QnModel::apb_write(uint32_t offset, uint32_t value) {
       ring_base_ = (ring_base_ & 0xFFFFFFFFull) | (static_cast<uint64_t>(value & 0xFFu) << 32);
       break;
     case QN_REG_RING_LOG2:
-      if ((value & 0x1Fu) >= 4 && (value & 0x1Fu) <= 16) ring_log2_ = value & 0x1Fu;
+      if ((value & 0x1Fu) >= 4 && (value & 0x1Fu) <= 16) {
+        ring_log2_ = value & 0x1Fu;
+        ring_tail_ &= (1u << ring_log2_) - 1;
+      }
       break;
     case QN_REG_RING_HEAD:
-      ring_head_ = value & 0xFFFFu & ring_mask;
+      ring_head_ = value & 0xFFFFu;
       break;
     case QN_REG_RING_TAIL:
       if (!enable_ && !soft_reset_) ring_tail_ = value & 0xFFFFu & ring_mask;
@@ -312,7 +315,7 @@ uint32_t QnModel::apb_read(uint32_t offset, bool* slverr) {
       return enable_ ? QN_CTRL_ENABLE : 0;
     case QN_REG_STATUS: {
       uint32_t status = 0;
-      if (enable_ && !halted_ && ring_tail_ != ring_head_) status |= QN_STAT_BUSY;
+      if (enable_ && !halted_ && !ring_empty()) status |= QN_STAT_BUSY;
       if (in_step_) status |= QN_STAT_IN_STEP;
       if (halted_) status |= QN_STAT_HALTED;
       if (soft_reset_) status |= QN_STAT_SOFT_RESET;
@@ -394,7 +397,7 @@ int QnModel::run(int max_commands) {
   int done = 0;
   bool worked = false;
 
-  while (enable_ && !halted_ && ring_tail_ != ring_head_) {
+  while (enable_ && !halted_ && !ring_empty()) {
     if (max_commands >= 0 && done >= max_commands) return done;
     uint32_t mask = (1u << ring_log2_) - 1;
     uint32_t index = ring_tail_;

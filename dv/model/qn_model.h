@@ -165,6 +165,9 @@ class QnModel {
   int axi_error(uint64_t addr, uint64_t len, bool write) const;
   void mem_set_byte(uint64_t addr, uint8_t value, bool known);
 
+  // RING_HEAD is kept as written and compared modulo the ring size
+  bool ring_empty() const { return ring_tail_ == (ring_head_ & ((1u << ring_log2_) - 1)); }
+
   // command flow
   void execute(uint32_t index, const Command& cmd);
   void run_behind_error(uint32_t index, const Command& cmd);

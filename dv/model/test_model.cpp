@@ -241,6 +241,71 @@ static void test_registers() {
   check_eq(model.reg_known_mask(QN_REG_PERF_CYC_LO), 0, "perf counters not modelled");
 }
 
+// ring size changes
+
+static void test_ring_size() {
+  Bench bench;
+  QnModel& model = bench.model;
+  model.apb_write(QN_REG_CTRL, 0);
+  model.apb_write(QN_REG_RING_LOG2, 6);
+  model.apb_write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  std::vector<uint8_t> source(32);
+  for (int i = 0; i < 32; i++) source[i] = static_cast<uint8_t>(i * 5 + 3);
+  model.mem_write(kData, source.data(), 32);
+  bench.issue(dma(QN_OP_LOAD, 40, kData, 1));
+  for (int i = 1; i < 47; i++) bench.issue(op(QN_OP_NOP));
+  check_eq(bench.reg(QN_REG_RING_TAIL), 47, "RING_TAIL after 47 commands");
+
+  // shrink to 16 commands with the tail above the new size
+  model.apb_write(QN_REG_CTRL, 0);
+  model.apb_write(QN_REG_RING_LOG2, 3);
+  check_eq(bench.reg(QN_REG_RING_TAIL), 47, "RING_TAIL kept by an ignored RING_LOG2 write");
+  model.apb_write(QN_REG_RING_LOG2, 4);
+  check_eq(bench.reg(QN_REG_RING_TAIL), 15, "RING_TAIL reduced by RING_LOG2 4");
+  check_eq(bench.head(), 47, "RING_HEAD reads back as written");
+
+  // head 47 is index 15 of the smaller ring, so the ring is empty
+  model.apb_write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  check_eq(bench.reg(QN_REG_STATUS) & QN_STAT_BUSY, 0, "no BUSY with RING_HEAD 47 and RING_TAIL 15");
+  check_eq(model.run(), 0, "nothing runs with RING_HEAD 47 and RING_TAIL 15");
+  model.apb_write(QN_REG_CTRL, 0);
+
+  // stores at indices 15, 0, 1 and 2
+  model.clear_events();
+  for (int i = 0; i < 4; i++) model.push_command(dma(QN_OP_STORE, 40, kData + 0x100 + 32 * i, 1));
+  Command slot;
+  model.mem_read(kRing + 16 * 15, slot.bytes.data(), 16);
+  check_eq(slot.get(QN_F_OP), QN_OP_STORE, "first store written at slot 15");
+  check_eq(bench.head(), 3, "RING_HEAD after four commands");
+  model.apb_write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  check_eq(model.run(), 4, "four stores run");
+  std::vector<uint32_t> indices;
+  for (const auto& event : model.events())
+    if (event.kind == EventKind::Dispatched) indices.push_back(event.index);
+  check(indices == std::vector<uint32_t>({15, 0, 1, 2}), "stores dispatched at 15, 0, 1 and 2");
+  for (int i = 0; i < 4; i++) {
+    std::vector<uint8_t> copy(32);
+    model.mem_read(kData + 0x100 + 32 * i, copy.data(), 32);
+    check(copy == source, "store " + std::to_string(i) + " after the shrink");
+  }
+  check_eq(bench.reg(QN_REG_RING_TAIL), 3, "RING_TAIL after the stores");
+  check_eq(bench.reg(QN_REG_ERR_CAUSE), 0, "no error after the shrink");
+
+  // a larger ring keeps the tail
+  model.apb_write(QN_REG_CTRL, 0);
+  model.apb_write(QN_REG_RING_LOG2, 6);
+  check_eq(bench.reg(QN_REG_RING_TAIL), 3, "RING_TAIL kept by RING_LOG2 6");
+
+  // the tail kept over a soft reset, then the shrink
+  model.apb_write(QN_REG_RING_TAIL, 44);
+  model.apb_write(QN_REG_RING_HEAD, 44);
+  model.apb_write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  model.apb_write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  check_eq(bench.reg(QN_REG_RING_TAIL), 44, "RING_TAIL kept by a soft reset");
+  model.apb_write(QN_REG_RING_LOG2, 4);
+  check_eq(bench.reg(QN_REG_RING_TAIL), 12, "RING_TAIL reduced after the soft reset");
+}
+
 // DMA
 
 static void test_dma() {
@@ -1025,6 +1090,7 @@ void test_sigmoid_accuracy() {
 int main() {
   test_sigmoid_accuracy();
   test_registers();
+  test_ring_size();
   test_dma();
   test_conv();
   test_wgrad();

@@ -1,4 +1,4 @@
-// Ring fetches around ENABLE and a soft reset, and STATUS.BUSY right after a doorbell
+// Ring fetches around ENABLE, soft resets and ring size changes, and STATUS.BUSY after a doorbell
 
 #include <cinttypes>
 #include <cstdio>
@@ -290,4 +290,188 @@ QN_TEST(busy_after_doorbell) {
   for (const auto& mismatch : mismatches) tb.note(mismatch);
   tb.check(mismatches.empty(), std::to_string(mismatches.size()) + " reads differ, first: " +
                                    (mismatches.empty() ? "" : mismatches.front()));
+}
+
+// Ring size changes with the tail above the new size
+
+namespace {
+
+using step::expect;
+
+constexpr uint64_t kSizeRing = 0x100000;
+constexpr uint64_t kSizeData = 0x110000;
+constexpr uint64_t kSizeOut = 0x111000;
+constexpr uint32_t kLargeLog2 = 6, kSmallLog2 = 4;
+constexpr uint32_t kOutWords = 24;
+constexpr uint32_t kSlowSpad = 8;
+
+// one-word STOREs of the loaded words, each to its own output word
+std::vector<QnCmd> stores(uint32_t first_out, uint32_t count) {
+  std::vector<QnCmd> cmds;
+  for (uint32_t j = first_out; j < first_out + count; j++)
+    cmds.push_back(qn_store(j % 4, kSizeOut + 32 * j, 1));
+  return cmds;
+}
+
+void use_ring(Harness& tb, uint32_t log2, uint32_t head) {
+  tb.ring = std::make_unique<Harness::Ring>(*tb.mem, *tb.apb, Harness::Tick([&tb] { tb.tick(); }),
+                                            kSizeRing, log2);
+  tb.ring->set_head(head);
+}
+
+// back to 64 commands with RING_TAIL and RING_HEAD at `first`, while ENABLE is clear
+void grow_to(Harness& tb, uint32_t first) {
+  tb.write_reg(QN_REG_RING_LOG2, kLargeLog2);
+  tb.write_reg(QN_REG_RING_TAIL, first);
+  tb.write_reg(QN_REG_RING_HEAD, first);
+  use_ring(tb, kLargeLog2, first);
+  tb.check_regs();
+}
+
+void expect_no_error(Harness& tb, const std::string& when) {
+  expect(tb, tb.apb->read(QN_REG_ERR_CAUSE), 0, "ERR_CAUSE " + when);
+  tb.check(!(tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_ERROR), "ERROR raised " + when);
+}
+
+// With ENABLE clear, RING_LOG2 shrinks the ring to 16 commands. RING_TAIL must read reduced,
+// and the STOREs written from there on run once each, with every ring fetch inside the 256
+// bytes of the smaller ring.
+void shrink_and_run(Harness& tb, const std::vector<QnCmd>& cmds, const std::string& when) {
+  uint64_t from = tb.cycles;
+  uint32_t before = tb.apb->read(QN_REG_RING_TAIL);
+  tb.write_reg(QN_REG_RING_LOG2, kSmallLog2);
+  uint32_t tail = tb.apb->read(QN_REG_RING_TAIL);
+  uint32_t expected = tb.model->apb_read(QN_REG_RING_TAIL);
+  expect(tb, tail, expected,
+         "RING_TAIL " + when + ", read after RING_LOG2 " + std::to_string(kSmallLog2) +
+             " with the tail at " + std::to_string(before));
+
+  use_ring(tb, kSmallLog2, tail);
+  tb.model->apb_write(QN_REG_RING_HEAD, tail);
+  step::queue(tb, cmds);
+  tb.ring->doorbell();
+  uint64_t writes = tb.mem->stats.aw_count;
+  tb.enable();
+  tb.wait_idle_or_fail(200000, "the STOREs " + when);
+
+  print_fetches(tb, from);
+  expect_fetches_in_ring(tb, from, UINT64_MAX, kSizeRing, kSmallLog2, tail, when);
+  expect(tb, tb.mem->stats.aw_count - writes, cmds.size(), "STORE bursts " + when);
+  tb.run_model();
+  expect_no_error(tb, when);
+  tb.check_all();
+}
+
+// CTRL.SOFT_RESET on the DUT alone, up to the end of its drain
+void soft_reset_dut(Harness& tb) {
+  tb.apb->write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  uint64_t end = tb.cycles + 100000;
+  while (tb.apb->read(QN_REG_STATUS) & QN_STAT_SOFT_RESET) {
+    tb.check(tb.cycles < end, "soft reset never finished");
+    tb.run_cycles(8);
+  }
+  tb.check(tb.mem->idle(), "AXI transactions outstanding after the soft reset finished");
+  tb.check(tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_SOFT_RESET, "SOFT_RESET cause not raised");
+  tb.check(!(tb.apb->read(QN_REG_CTRL) & QN_CTRL_ENABLE), "CTRL.ENABLE set after the soft reset");
+}
+
+}  // namespace
+
+// A ring of 64 commands runs to index 47 and shrinks to 16 commands with ENABLE clear, so the
+// tail of 47 becomes 15 and the next STOREs sit at 15, 0, 1 and 2. Two soft resets follow with
+// the tail above 16, one idle and one that drops a STORE held behind a slow LOAD, each followed
+// by the same shrink. Every slot of the large ring starts as an unknown opcode, so a fetch from
+// the old slots records OPCODE.
+QN_TEST(ring_size_shrink) {
+  tb.mem->config.log_reads = true;
+  tb.setup_ring(kSizeRing, kLargeLog2);
+  for (uint32_t i = 0; i < (1u << kLargeLog2); i++) {
+    QnCmd junk;
+    junk.lo = tb.rng() << 8 | 0xEE;
+    junk.hi = tb.rng();
+    uint8_t bytes[16];
+    junk.bytes(bytes);
+    tb.mem->write(kSizeRing + 16 * i, bytes, 16);
+  }
+  std::vector<uint8_t> pattern(32 * kOutWords);
+  for (size_t i = 0; i < pattern.size(); i++) pattern[i] = uint8_t(i * 23 + 7);
+  tb.write_mem(kSizeOut, pattern.data(), pattern.size());
+  tb.store_region(kSizeOut, pattern.size());
+  // four words for the first LOAD and four for the slow one
+  std::vector<uint16_t> data(16 * 8);
+  for (auto& value : data) value = tb.random_bf16(1.0f);
+  tb.write_mem(kSizeData, data.data(), data.size() * 2);
+
+  // a LOAD and 46 NOPs, indices 0 to 46
+  uint64_t from = tb.cycles;
+  tb.enable();
+  std::vector<QnCmd> first(47, qn_nop());
+  first[0] = qn_load(QN_FMT_BF16, 0, kSizeData, 4);
+  tb.push(first);
+  tb.wait_idle_or_fail(200000, "the first 47 commands");
+  tb.run_model();
+  expect(tb, tb.apb->read(QN_REG_RING_TAIL), 47, "RING_TAIL after the first 47 commands");
+  expect_fetches_in_ring(tb, from, UINT64_MAX, kSizeRing, kLargeLog2, 0, "in the ring of 64");
+  tb.check_regs();
+
+  // tail 47 in a ring of 16
+  tb.write_reg(QN_REG_CTRL, 0);
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+  shrink_and_run(tb, stores(0, 4), "after the shrink from 64");
+
+  // idle soft reset with the tail at 44, kept
+  tb.write_reg(QN_REG_CTRL, 0);
+  grow_to(tb, 40);
+  from = tb.cycles;
+  tb.enable();
+  tb.push(std::vector<QnCmd>(4, qn_nop()));
+  tb.wait_idle_or_fail(200000, "four NOPs in the ring of 64");
+  tb.run_model();
+  expect_fetches_in_ring(tb, from, UINT64_MAX, kSizeRing, kLargeLog2, 40, "from index 40");
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+  tb.check_regs();
+  soft_reset_dut(tb);
+  tb.model->apb_write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  tb.check_regs();
+  shrink_and_run(tb, stores(4, 6), "after the idle soft reset");
+
+  // Soft reset while a slow LOAD runs. The STORE of its first word waits for it, so the soft
+  // reset drops that STORE and the NOPs behind it and restores the tail to the first of them.
+  constexpr uint32_t kHeld = 58, kHeldCommands = 6;
+  tb.write_reg(QN_REG_CTRL, 0);
+  grow_to(tb, kHeld);
+  std::vector<QnCmd> held(kHeldCommands, qn_nop());
+  held[0] = qn_load(QN_FMT_BF16, kSlowSpad, kSizeData + 128, 4);
+  held[1] = qn_store(kSlowSpad, kSizeOut + 32 * 10, 1);
+  step::queue(tb, held);
+  int latency = tb.mem->config.read_latency;
+  tb.mem->config.read_latency = 1500;
+  tb.ring->doorbell();
+  from = tb.cycles;
+  tb.enable();
+  uint64_t end = tb.cycles + 20000;
+  for (bool load_issued = false; !load_issued;) {
+    tb.check(tb.cycles < end, "the slow LOAD never issued its read");
+    tb.tick();
+    for (const auto& record : tb.mem->read_log)
+      load_issued |= record.cycle > from && record.id != tb.mem->config.ring_id;
+  }
+  soft_reset_dut(tb);
+  tb.mem->config.read_latency = latency;
+  uint32_t tail = tb.apb->read(QN_REG_RING_TAIL);
+  tb.note("soft reset behind the slow LOAD restored RING_TAIL " + std::to_string(tail));
+  tb.check(tail > kHeld && tail < kHeld + kHeldCommands,
+           "RING_TAIL " + std::to_string(tail) + " after the soft reset lies outside " +
+               std::to_string(kHeld + 1) + " to " + std::to_string(kHeld + kHeldCommands - 1) +
+               ", so the soft reset dropped nothing or more than it may");
+  expect_fetches_in_ring(tb, from, UINT64_MAX, kSizeRing, kLargeLog2, kHeld,
+                         "from index " + std::to_string(kHeld));
+
+  // BUSY fell in the drain, which the model stopped short of
+  tb.run_model(int(tail - kHeld));
+  tb.model->apb_write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  tb.check(tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_IDLE, "IDLE not raised by the drain");
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+  tb.check_regs();
+  shrink_and_run(tb, stores(11, 8), "after the soft reset behind the slow LOAD");
 }

@@ -98,6 +98,7 @@ build/tb/numpy_<test>_n<N>_<pid>/checks.txt.
 | regs_read_access | A read of IRQ_STATUS whose cause is set at the edge that ends the access cycle (not seen), and reads right behind a write or a W1C |
 | ring_fetch_enable | ENABLE cleared while the first of the two ring fetches of a doorbell is outstanding, RING_BASE moved, ENABLE set again. No ring fetch while ENABLE is 0, and every later one lies in the moved ring and starts at RING_TAIL |
 | ring_fetch_soft_reset | The same with CTRL.SOFT_RESET. No ring fetch from the request until ENABLE is set again |
+| ring_size_shrink | RING_LOG2 shrunk from 64 to 16 commands with RING_TAIL at 47, and again after an idle soft reset and after one that drops a STORE held behind a slow LOAD. RING_TAIL reads reduced, every later ring fetch lies inside the smaller ring and starts at the tail, and the STOREs written from there, across the wrap, run once each |
 | busy_after_doorbell | STATUS read 1 to 4 cycles behind a doorbell, a CTRL.ENABLE write and a CTRL.HALT_CLEAR write after a ring fetch error, PERF_CYC_LO behind a doorbell, BUSY falling and IDLE once the NOP has run |
 | skip_latency | STEP_SKIPPED against the scratchpad write of the first flagged word, for CONV_BWD, MSE_GRAD, a load and an overflow |
 | skip_latency_wgrad | The same for CONV_WGRAD (outside the default list) |
