@@ -11,6 +11,7 @@ module qn_cmd_chk (
     input logic [ 15:0] candidate_index,
     input logic         candidate_marker,
     input logic         sb_empty,
+    input logic [  1:0] push_count,
     input logic         cmd_dma_valid,
     input logic         dma_cmd_ready,
     input logic [127:0] cmd_dma_cmd,
@@ -100,8 +101,20 @@ module qn_cmd_chk (
   a_fault_with_record :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_upd_fault == cmd_regs_err_valid);
 
+  // every dispatched command counts from the cycle it is offered until its unit completes it
   a_busy_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) !sb_empty |=> cmd_regs_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) !sb_empty |-> cmd_regs_busy);
+
+  a_busy_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_dma_valid || cmd_dist_valid || cmd_vseq_valid || cmd_upd_valid |-> cmd_regs_busy)
+  else $error("qn_cmd: command offered to a unit without busy");
+
+  // Commands queued from a ring beat count from the next cycle, because the DMA's ring read flag
+  // falls at the edge that queues the last beat.
+  a_busy_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) push_count != 2'd0 |=> cmd_regs_busy)
+  else $error("qn_cmd: commands queued from a ring beat without busy in the next cycle");
 
   a_soft_reset_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -109,7 +109,7 @@ module qn_cmd (
   output wire [QN_CAUSE_W-1:0] cmd_regs_err_cause;
   output wire cmd_regs_fetch_halt;
   output wire cmd_regs_halted;
-  output reg cmd_regs_busy;
+  output wire cmd_regs_busy;
   output wire cmd_regs_soft_reset_busy;
   output wire cmd_regs_soft_reset_done;
   output wire cmd_regs_tail_load;
@@ -167,7 +167,6 @@ module qn_cmd (
 
   // fetch and queue
   wire                       fetch_idle;
-  wire                       ring_pending;
   wire [QN_CMDQ_COUNT_W-1:0] queue_count;
   wire [ QN_CMDQ_PUSH_W-1:0] push_count;
   wire [QN_CMDQ_ENTRY_W-1:0] push_first;
@@ -252,7 +251,6 @@ module qn_cmd (
       .halted          (cmd_regs_halted),
       .halt_pulse      (cmd_regs_fetch_halt),
       .idle            (fetch_idle),
-      .ring_pending    (ring_pending),
       .fetch_valid     (cmd_dma_fetch_valid),
       .fetch_ready     (dma_cmd_fetch_ready),
       .fetch_addr      (cmd_dma_fetch_addr),
@@ -451,13 +449,9 @@ module qn_cmd (
   assign cmd_regs_soft_reset_done = reset_state[RESET_DONE];
   assign cmd_upd_set_pending = set_pending_q;
 
-  // Busy for STATUS.BUSY, ring fetches still out included. It follows a doorbell two cycles late,
-  // so qn_regs adds a ring term of its own.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) cmd_regs_busy <= 1'b0;
-    else
-      cmd_regs_busy <= (regs_cmd_enable && !cmd_regs_halted && ring_pending) || front_valid ||
-          !sb_empty || !fetch_idle;
-  end
+  // Commands queued, in decode or in flight, for STATUS.BUSY. qn_regs adds the unfetched ring and
+  // the ring reads of the DMA. A burst that is planned or waits for ARVALID does not count,
+  // because it is withdrawn when fetching stops.
+  assign cmd_regs_busy = front_valid || !sb_empty;
 
 endmodule

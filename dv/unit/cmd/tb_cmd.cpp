@@ -1684,6 +1684,106 @@ int run_fetch_halt(VerilatedContext* ctx, bool last_beat_error) {
   return tb.finish();
 }
 
+// Directed cases for the command processor's busy flag, its part of STATUS.BUSY. Eight RELUs wait
+// at tail 0, and cmd_regs_busy must be 1 exactly while commands of the ring are queued, in decode or
+// in flight, that is from the cycle after the beat that carries them is handed over until the
+// scoreboard releases the last one. The scoreboard registers a completion pulse and releases the
+// entry at the edge after that. The unfetched ring and the ring reads on AXI count in qn_regs.
+//  - busy_plan_N: the DMA model takes no request, so ENABLE falls after N cycles with a planned
+//    burst or a request offered and not taken. Nothing is queued, so the flag stays 0, in the
+//    first cycle with ENABLE 0 too.
+//  - busy_drop: the model takes the request and ENABLE falls in the next cycle, so the model
+//    drops it before AR and reports it withdrawn.
+//  - busy_queue: ENABLE stays set, the beats return 20 cycles after the take, and the vector unit
+//    takes nothing until 30 cycles after the last beat. The flag must already be up in the cycle
+//    in which the tail reaches the head and qn_regs drops its ring term.
+enum BusyMode { B_PLAN, B_DROP, B_QUEUE };
+
+int run_busy(VerilatedContext* ctx, BusyMode mode, int enabled_cycles) {
+  std::string name = mode == B_PLAN ? "busy_plan_" + std::to_string(enabled_cycles) :
+                     mode == B_DROP ? "busy_drop" : "busy_queue";
+  const uint64_t base = 0x190000;
+  const int head = 8, latency = 20, hold = 30;
+  DirectedBench tb(ctx, name.c_str(), base, 0, 6, head, false);
+  Vqn_cmd* d = tb.d;
+  const uint64_t& cycle = tb.cycle;
+  tb.tick();
+  tb.tick();
+
+  const uint64_t on = cycle;
+  uint64_t off = mode == B_PLAN ? on + enabled_cycles : UINT64_MAX;
+  uint64_t last_beat_at = UINT64_MAX;
+  bool requested = false, taken = false, busy_at_head = false;
+  int handed = 0, released = 0, wrong = 0;
+  std::deque<uint64_t> pulses;
+  for (int step = 0; step < 200; step++) {
+    bool enable = cycle >= on && cycle < off;
+    d->regs_cmd_enable = enable;
+    d->vseq_cmd_ready = last_beat_at != UINT64_MAX && cycle > last_beat_at + hold;
+    tb.drive_withdraw();
+    DirectedBench::Beat beat = tb.drive_beat();
+    d->dma_cmd_fetch_ready = mode != B_PLAN && !tb.dma_busy;
+    d->dma_idle = !tb.dma_busy;
+    tb.drive_completion();
+
+    d->eval();
+    tb.drop_waiting();
+    if (d->cmd_dma_fetch_valid) requested = true;
+    if (fetch_take(d)) {
+      taken = true;
+      tb.dma_busy = true;
+      tb.bursts.push_back(
+          {d->cmd_dma_fetch_addr, (int)d->cmd_dma_fetch_beats, cycle + 1, cycle + latency});
+      if (mode == B_DROP) off = cycle + 1;
+    }
+
+    while (!pulses.empty() && pulses.front() + 2 <= cycle) {
+      pulses.pop_front();
+      released++;
+    }
+    bool expected = handed > released;
+    if (d->cmd_regs_busy != expected && wrong++ < 4)
+      printf("  [%s] cycle %llu with ENABLE %d (set at %llu, cleared at %lld), %d commands "
+             "handed over, %d released: busy %d, expected %d\n",
+             tb.name, (unsigned long long)cycle, (int)enable, (unsigned long long)on,
+             off == UINT64_MAX ? -1ll : (long long)off, handed, released, (int)d->cmd_regs_busy,
+             (int)expected);
+    if (last_beat_at != UINT64_MAX && (int)d->cmd_regs_tail == head && d->cmd_regs_busy)
+      busy_at_head = true;
+
+    // a beat counts from the next cycle and a completion pulse from two cycles on
+    if (beat.valid && fetch_on(d))
+      for (int slot = tb.slot_of(beat.addr); slot < tb.slot_of(beat.addr) + 2; slot++)
+        if (slot < head) handed++;
+    if (beat.last) {
+      tb.dma_busy = false;
+      last_beat_at = cycle;
+    }
+    if (d->wb_cmd_vec_done) pulses.push_back(cycle);
+    if (!tb.take_dispatch(mode == B_QUEUE ? head : 0)) {
+      printf("  [%s] cycle %llu: command dispatched\n", tb.name, (unsigned long long)cycle);
+      tb.errors++;
+      break;
+    }
+    tb.check_no_error();
+    tb.tick();
+  }
+  tb.errors += wrong;
+
+  // the case reached the state it names
+  bool reached = mode == B_PLAN ? !taken && (requested || enabled_cycles < 3) :
+                 mode == B_DROP ? taken && tb.withdrawn == 1 && handed == 0 :
+                                  handed == head && released == head && busy_at_head;
+  if (!reached) {
+    printf("  [%s] request %s, %s, %d withdrawn, %d handed over, %d released, busy at the "
+           "head %s\n",
+           tb.name, requested ? "offered" : "never offered", taken ? "taken" : "not taken",
+           tb.withdrawn, handed, released, busy_at_head ? "seen" : "not seen");
+    tb.errors++;
+  }
+  return tb.finish();
+}
+
 // Directed cases around a RING_LOG2 write that shrinks the ring under the tail. The ring starts
 // with 64 commands, tail 40 and head 47, and the DMA model takes one ring burst at a time and
 // returns its beats 20 cycles later. Once the tail is 47, firmware clears ENABLE and writes
@@ -1837,6 +1937,12 @@ int main(int argc, char** argv) {
     if (run_fetch_restart(ctx.get(), (Restart)mode)) failed++;
   if (run_fetch_halt(ctx.get(), false)) failed++;
   if (run_fetch_halt(ctx.get(), true)) failed++;
+  const int busy_plans = 6;
+  for (int cycles = 1; cycles <= busy_plans; cycles++)
+    if (run_busy(ctx.get(), B_PLAN, cycles)) failed++;
+  if (run_busy(ctx.get(), B_DROP, 0)) failed++;
+  if (run_busy(ctx.get(), B_QUEUE, 0)) failed++;
+  const int busy_cases = busy_plans + 2;
   const int shrinks = 2;
   for (int mode = 0; mode < shrinks; mode++)
     if (run_ring_shrink(ctx.get(), mode == 1)) failed++;
@@ -1845,9 +1951,10 @@ int main(int argc, char** argv) {
     if (bench.run()) failed++;
   }
   if (failed) {
-    printf("FAIL: %d of %zu runs failed\n", failed, list.size() + 4 + restarts + shrinks);
+    printf("FAIL: %d of %zu runs failed\n", failed,
+           list.size() + 4 + restarts + busy_cases + shrinks);
     return 1;
   }
-  printf("PASS: %zu runs\n", list.size() + 4 + restarts + shrinks);
+  printf("PASS: %zu runs\n", list.size() + 4 + restarts + busy_cases + shrinks);
   return 0;
 }
