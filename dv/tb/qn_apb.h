@@ -100,11 +100,15 @@ class QnApb {
     if (error) fault("PSLVERR on write of " + hex(addr));
   }
 
-  // A read whose setup cycle comes `distance` cycles after the access cycle of the transfer
-  // before it, so 1 is back to back.
+  // A read or write whose setup cycle comes `distance` cycles after the access cycle of the
+  // transfer before it, so 1 is back to back.
   uint32_t read_after(uint32_t addr, int distance) {
     for (int cycle = 1; cycle < distance; cycle++) tick_();
     return read(addr);
+  }
+  void write_after(uint32_t addr, uint32_t data, int distance) {
+    for (int cycle = 1; cycle < distance; cycle++) tick_();
+    write(addr, data);
   }
 
   bool failed() const { return !faults_.empty(); }

@@ -1,4 +1,4 @@
-// Ring fetches around ENABLE and a soft reset, and STATUS.BUSY right after a doorbell
+// Ring fetches around ENABLE and a soft reset, and STATUS.BUSY around a doorbell and ENABLE
 
 #include <cinttypes>
 #include <cstdio>
@@ -289,5 +289,206 @@ QN_TEST(busy_after_doorbell) {
   tb.check_all();
   for (const auto& mismatch : mismatches) tb.note(mismatch);
   tb.check(mismatches.empty(), std::to_string(mismatches.size()) + " reads differ, first: " +
+                                   (mismatches.empty() ? "" : mismatches.front()));
+}
+
+namespace {
+
+constexpr uint64_t kPulseRing = 0x194000;
+constexpr uint32_t kPulseLog2 = 8;
+constexpr uint32_t kPulseMask = (1u << kPulseLog2) - 1;
+constexpr int kPulseLatencies[] = {20, 12, 64};
+constexpr int kFetchedPulses = 3;
+constexpr int kMaxPulseGap = 32;
+constexpr uint64_t kQuiet = 32;
+constexpr uint64_t kFallLimit = 2000;
+
+std::string edges(int64_t count) {
+  return std::to_string(count) + (count == 1 ? " edge" : " edges");
+}
+
+struct BusySample {
+  uint64_t edge;
+  bool busy;
+};
+
+// One ENABLE pulse over a NOP at `index`, with `gap` idle cycles between the CTRL writes of 1
+// and 0. Returns whether a ring fetch was issued in the pulse.
+bool enable_pulse(Harness& tb, uint32_t index, int gap, int latency,
+                  std::vector<std::string>& mismatches) {
+  std::string label = "gap " + std::to_string(gap) + ", latency " + std::to_string(latency) +
+                      ", index " + std::to_string(index);
+  auto mismatch = [&](const std::string& text) {
+    tb.note(label + ": " + text);
+    mismatches.push_back(label + ": " + text);
+  };
+  uint32_t next = (index + 1) & kPulseMask;
+  uint64_t tail_beat = kPulseRing + 16ull * (index & ~1u);
+
+  // empty ring at index, ENABLE 0, then the NOP and its doorbell
+  tb.write_reg(QN_REG_CTRL, 0);
+  tb.write_reg(QN_REG_RING_TAIL, index);
+  tb.write_reg(QN_REG_RING_HEAD, index);
+  tb.ring->set_head(index);
+  ring_nop(tb);
+  uint32_t status = tb.apb->read(QN_REG_STATUS);
+  if (status & QN_STAT_BUSY) mismatch("BUSY set with ENABLE 0 before the pulse");
+
+  tb.write_reg(QN_REG_PERF_CTRL, QN_PERF_CLEAR);
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+  tb.check(tb.apb->read(QN_REG_IRQ_STATUS) == 0,
+           label + ": IRQ_STATUS not clear before the pulse");
+
+  // the pulse
+  uint64_t beats = tb.mem->stats.r_beats;
+  tb.apb->write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  uint64_t enabled = tb.cycles;
+  tb.apb->write_after(QN_REG_CTRL, 0, gap + 1);
+  uint64_t cleared = tb.cycles;
+  tb.model->apb_write(QN_REG_CTRL, QN_CTRL_ENABLE);
+  tb.model->apb_write(QN_REG_CTRL, 0);
+  tb.check(cleared == enabled + gap + 2, label + ": the CTRL writes are " +
+                                             std::to_string(cleared - enabled) + " edges apart");
+  bool early_beats = tb.mem->stats.r_beats != beats;
+
+  // Back-to-back STATUS reads until the memory has been quiet a while and BUSY has read 0. The
+  // first read is set up right behind the clearing write and samples at the edge after it.
+  std::vector<BusySample> samples;
+  uint64_t memory_busy = cleared;
+  for (;;) {
+    samples.push_back({tb.cycles + 1, bool(tb.apb->read(QN_REG_STATUS) & QN_STAT_BUSY)});
+    if (!tb.mem->idle()) memory_busy = tb.cycles;
+    bool quiet = tb.cycles >= memory_busy + kQuiet && tb.cycles >= cleared + latency + kQuiet;
+    if (quiet && !samples.back().busy) break;
+    if (tb.cycles >= memory_busy + kFallLimit) {
+      mismatch("BUSY still set " + std::to_string(kFallLimit) +
+               " cycles after the last ring beat");
+      break;
+    }
+  }
+
+  uint32_t irq = tb.apb->read(QN_REG_IRQ_STATUS);
+  uint64_t perf_cycles = tb.apb->read(QN_REG_PERF_CYC_LO);
+  perf_cycles |= uint64_t(tb.apb->read(QN_REG_PERF_CYC_HI)) << 32;
+  uint32_t tail = tb.apb->read(QN_REG_RING_TAIL);
+
+  // No second IDLE may follow
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+  tb.run_cycles(kQuiet);
+  status = tb.apb->read(QN_REG_STATUS);
+  uint32_t late_irq = tb.apb->read(QN_REG_IRQ_STATUS);
+  if (status & QN_STAT_BUSY) mismatch("BUSY set again after the pulse had settled");
+  if (late_irq) mismatch("IRQ_STATUS " + hex(late_irq) + " raised again after the W1C");
+
+  auto fetches = ring_fetches(tb, enabled, UINT64_MAX);
+  bool fetched = !fetches.empty();
+  for (const auto& fetch : fetches)
+    if (fetch.cycle > cleared)
+      mismatch("ring fetch with ENABLE 0, " + describe(fetch) + ", " +
+               edges(fetch.cycle - cleared) + " after the clearing write");
+  if (fetched && fetches.front().addr != tail_beat)
+    mismatch("ring fetch not at the beat of RING_TAIL " + hex(tail_beat) + ": " +
+             describe(fetches.front()));
+
+  // A read with its setup cycle ending at edge S returns BUSY as it was in the cycle before S,
+  // and PERF_CYC counts a busy cycle at the edge that ends it.
+  std::string busy_reads;
+  uint64_t first_idle = 0;
+  bool rose_again = false;
+  for (const auto& sample : samples) {
+    if (sample.busy && !fetched)
+      busy_reads += (busy_reads.empty() ? "" : ", ") + std::to_string(sample.edge - cleared);
+    if (!sample.busy && !first_idle) first_idle = sample.edge;
+    if (sample.busy && first_idle) rose_again = true;
+  }
+  uint64_t busy_bound = 0;
+  if (!fetched) {
+    // BUSY is set from the edge that ends the ENABLE write to the edge that ends the clearing
+    // write, which makes cleared - enabled busy cycles at most.
+    busy_bound = cleared - enabled;
+    if (!busy_reads.empty())
+      mismatch("no ring fetch, yet BUSY reads 1 in the STATUS reads set up this many cycles "
+               "after the access cycle of the clearing write: " + busy_reads);
+  } else {
+    // Fetched beats are discarded, so BUSY may hold until then but falls once
+    tb.check(!early_beats, label + ": a ring beat arrived before ENABLE was cleared");
+    if (rose_again) mismatch("BUSY fell and rose again while the ring beats were discarded");
+    if (first_idle) busy_bound = first_idle - 1 - enabled;
+  }
+  if (!(irq & QN_IRQ_IDLE) || (irq & ~QN_IRQ_IDLE))
+    mismatch("IRQ_STATUS after the pulse: expected IDLE alone, seen " + hex(irq));
+  if ((!fetched || first_idle) && perf_cycles > busy_bound)
+    mismatch("PERF_CYC " + std::to_string(perf_cycles) + " above the " +
+             std::to_string(busy_bound) + " cycles BUSY may have been set");
+  if (tail != index)
+    mismatch("RING_TAIL " + std::to_string(tail) + " after the pulse, expected " +
+             std::to_string(index));
+
+  std::string fetch_text = "no ring fetch";
+  if (fetched) {
+    int64_t offset = int64_t(fetches.front().cycle) - int64_t(cleared);
+    fetch_text = "ring fetch accepted " + edges(offset < 0 ? -offset : offset) +
+                 (offset < 0 ? " before" : " after") + " the clearing write";
+  }
+  tb.note(label + ": " + fetch_text + ", BUSY 0 from the read set up " +
+          (first_idle ? std::to_string(first_idle - cleared) : std::string("never")) +
+          " cycles after it, PERF_CYC " + std::to_string(perf_cycles) + " of at most " +
+          std::to_string(busy_bound));
+
+  // ENABLE set again fetches the NOP from RING_TAIL and runs it
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+  tb.write_reg(QN_REG_CTRL, QN_CTRL_ENABLE);
+  uint64_t resumed = tb.cycles;
+  tb.wait_idle_or_fail(20000, label + ", ENABLE set again");
+  tb.run_model();
+  auto refetches = ring_fetches(tb, resumed, UINT64_MAX);
+  tb.check(!refetches.empty() && refetches.front().addr == tail_beat,
+           label + ": after ENABLE was set again the first ring fetch is not at " +
+               hex(tail_beat));
+  tail = tb.apb->read(QN_REG_RING_TAIL);
+  tb.check(tail == next, label + ": RING_TAIL " + std::to_string(tail) +
+                             " after the NOP ran, expected " + std::to_string(next));
+  tb.check(tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_IDLE,
+           label + ": IDLE not raised once the NOP ran");
+  tb.check_regs();
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+  return fetched;
+}
+
+}  // namespace
+
+// CTRL.ENABLE set and cleared again over one unfetched NOP, with 0 to 32 idle cycles between
+// the writes, at three read latencies. Each latency runs until three pulses have issued a ring
+// fetch.
+QN_TEST(busy_enable_pulse) {
+  tb.setup_ring(kPulseRing, kPulseLog2);
+  tb.mem->config.ar_stall = 0;
+  tb.mem->config.r_gap = 0;
+  tb.mem->config.latency_jitter = 0;
+  tb.mem->config.log_reads = true;
+  std::vector<std::string> mismatches;
+
+  // The indices run across the wrap of the ring and take both halves of a beat.
+  uint32_t index = 250;
+  for (int latency : kPulseLatencies) {
+    tb.mem->config.read_latency = latency;
+    int fetched = 0, first_fetch = -1;
+    for (int gap = 0; fetched < kFetchedPulses; gap++) {
+      tb.check(gap <= kMaxPulseGap, "fewer than " + std::to_string(kFetchedPulses) +
+                                        " ENABLE pulses up to gap " +
+                                        std::to_string(kMaxPulseGap) + " issued a ring fetch");
+      if (enable_pulse(tb, index, gap, latency, mismatches)) {
+        if (first_fetch < 0) first_fetch = gap;
+        fetched++;
+      }
+      index = (index + 1) & kPulseMask;
+    }
+    tb.note("latency " + std::to_string(latency) + ": first ring fetch at gap " +
+            std::to_string(first_fetch));
+  }
+
+  tb.write_reg(QN_REG_CTRL, 0);
+  tb.check_all();
+  tb.check(mismatches.empty(), std::to_string(mismatches.size()) + " checks failed, first: " +
                                    (mismatches.empty() ? "" : mismatches.front()));
 }
