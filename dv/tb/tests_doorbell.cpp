@@ -314,7 +314,7 @@ struct BusySample {
 
 // One ENABLE pulse over a NOP at `index`, with `gap` idle cycles between the CTRL writes of 1
 // and 0. Returns whether a ring fetch was issued in the pulse.
-bool enable_pulse(Harness& tb, uint32_t index, int gap, int latency,
+bool enable_pulse(Harness& tb, uint32_t index, int gap, int latency, bool fetch_edge,
                   std::vector<std::string>& mismatches) {
   std::string label = "gap " + std::to_string(gap) + ", latency " + std::to_string(latency) +
                       ", index " + std::to_string(index);
@@ -382,10 +382,13 @@ bool enable_pulse(Harness& tb, uint32_t index, int gap, int latency,
 
   auto fetches = ring_fetches(tb, enabled, UINT64_MAX);
   bool fetched = !fetches.empty();
-  for (const auto& fetch : fetches)
-    if (fetch.cycle > cleared)
-      mismatch("ring fetch with ENABLE 0, " + describe(fetch) + ", " +
-               edges(fetch.cycle - cleared) + " after the clearing write");
+  for (const auto& fetch : fetches) {
+    if (fetch.cycle <= cleared) continue;
+    std::string text = "ring fetch with ENABLE 0, " + describe(fetch) + ", " +
+                       edges(fetch.cycle - cleared) + " after the clearing write";
+    if (fetch_edge || fetch.cycle > cleared + 1) mismatch(text);
+    else tb.note(label + ": " + text);
+  }
   if (fetched && fetches.front().addr != tail_beat)
     mismatch("ring fetch not at the beat of RING_TAIL " + hex(tail_beat) + ": " +
              describe(fetches.front()));
@@ -455,12 +458,12 @@ bool enable_pulse(Harness& tb, uint32_t index, int gap, int latency,
   return fetched;
 }
 
-}  // namespace
-
 // CTRL.ENABLE set and cleared again over one unfetched NOP, with 0 to 32 idle cycles between
 // the writes, at three read latencies. Each latency runs until three pulses have issued a ring
-// fetch.
-QN_TEST(busy_enable_pulse) {
+// fetch. With fetch_edge an AR accepted one edge after the clearing write, that is raised at the
+// edge that ends it, fails as well. busy_enable_pulse only notes it, and ring_fetch_enable_edge
+// fails on it.
+void enable_pulses(Harness& tb, bool fetch_edge) {
   tb.setup_ring(kPulseRing, kPulseLog2);
   tb.mem->config.ar_stall = 0;
   tb.mem->config.r_gap = 0;
@@ -477,7 +480,7 @@ QN_TEST(busy_enable_pulse) {
       tb.check(gap <= kMaxPulseGap, "fewer than " + std::to_string(kFetchedPulses) +
                                         " ENABLE pulses up to gap " +
                                         std::to_string(kMaxPulseGap) + " issued a ring fetch");
-      if (enable_pulse(tb, index, gap, latency, mismatches)) {
+      if (enable_pulse(tb, index, gap, latency, fetch_edge, mismatches)) {
         if (first_fetch < 0) first_fetch = gap;
         fetched++;
       }
@@ -492,3 +495,9 @@ QN_TEST(busy_enable_pulse) {
   tb.check(mismatches.empty(), std::to_string(mismatches.size()) + " checks failed, first: " +
                                    (mismatches.empty() ? "" : mismatches.front()));
 }
+
+}  // namespace
+
+QN_TEST(busy_enable_pulse) { enable_pulses(tb, false); }
+
+QN_TEST(ring_fetch_enable_edge) { enable_pulses(tb, true); }

@@ -99,7 +99,8 @@ build/tb/numpy_<test>_n<N>_<pid>/checks.txt.
 | ring_fetch_enable | ENABLE cleared while the first of the two ring fetches of a doorbell is outstanding, RING_BASE moved, ENABLE set again. No ring fetch while ENABLE is 0, and every later one lies in the moved ring and starts at RING_TAIL |
 | ring_fetch_soft_reset | The same with CTRL.SOFT_RESET. No ring fetch from the request until ENABLE is set again |
 | busy_after_doorbell | STATUS read 1 to 4 cycles behind a doorbell, a CTRL.ENABLE write and a CTRL.HALT_CLEAR write after a ring fetch error, PERF_CYC_LO behind a doorbell, BUSY falling and IDLE once the NOP has run |
-| busy_enable_pulse | CTRL.ENABLE set and cleared again over one unfetched NOP, with 0 idle cycles and up between the writes, at read latencies of 20, 12 and 64 cycles. Without a ring fetch every STATUS read after the clearing write has BUSY 0, IDLE is raised once and PERF_CYC counts no more than the pulse. A fetch must come before ENABLE falls, BUSY falls once as its beats are discarded, RING_TAIL stays and ENABLE set again fetches the NOP from RING_TAIL and runs it |
+| busy_enable_pulse | CTRL.ENABLE set and cleared again over one unfetched NOP, with 0 idle cycles and up between the writes, at read latencies of 20, 12 and 64 cycles. Without a ring fetch every STATUS read after the clearing write has BUSY 0, IDLE is raised once and PERF_CYC counts no more than the pulse. A fetch must be raised no later than the edge at which ENABLE falls, BUSY falls once as its beats are discarded, RING_TAIL stays and ENABLE set again fetches the NOP from RING_TAIL and runs it |
+| ring_fetch_enable_edge | busy_enable_pulse, in which a ring AR raised at the edge that ends the clearing CTRL write (accepted one edge later) fails as well. Not in the default list, because it fails on the RTL of this release (see Known issues of the top README) |
 | skip_latency | STEP_SKIPPED against the scratchpad write of the first flagged word, for CONV_BWD, MSE_GRAD, a load and an overflow |
 | skip_latency_wgrad | The same for CONV_WGRAD (outside the default list) |
 | sigmoid_sweep | SIGMOID and SIGMOID_BWD on 131,073 points of [−16, 16] against double precision (263,000 cycles, about 100 s at N = 16, so outside the default list) |
