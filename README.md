@@ -115,6 +115,8 @@ measured yet (see Known issues).
 | CTRL.ENABLE, or a second SOFT_RESET, written while a soft reset drains behind a convolution | the write is ignored, and after the resume only the commands from RING_TAIL to RING_HEAD run, each once, against the model. Both tests fail on the previous RTL | `make test` (ctrl_soft_reset_enable, ctrl_soft_reset_repeat) |
 | Ring fetches when ENABLE is cleared and set again with a moved RING_BASE, and across a soft reset, while a fetch is planned | no ring fetch is accepted on AXI while ENABLE is 0 or the soft reset runs, and the later fetches lie in the current ring from RING_TAIL. Both tests fail on the previous RTL | `make test` (ring_fetch_enable, ring_fetch_soft_reset) |
 | STATUS read 1 to 4 cycles after a RING_HEAD, CTRL.ENABLE or CTRL.HALT_CLEAR write that leaves commands to fetch | BUSY 1 in every read, HALTED as written, PERF_CYC counting from the write, IDLE when the ring drains. Fails on the previous RTL (BUSY 0 up to two cycles late) | `make test` (busy_after_doorbell), `make test-unit` (dv/unit/regs) |
+| CTRL.ENABLE set and cleared again over one unfetched NOP, 0 to 32 idle cycles between the writes, at read latencies of 12, 20 and 64 cycles | with no ring AR on AXI every STATUS read after the clearing write has BUSY 0, IDLE is raised once and PERF_CYC counts no more than the pulse. With an AR, BUSY falls once after its beats are dropped, RING_TAIL stays and ENABLE set again runs the NOP once. Fails on the previous RTL (BUSY 1 up to four cycles late) | `make test` (busy_enable_pulse), `make test-unit` (dv/unit/cmd, dv/unit/regs, dv/unit/dma) |
+| RING_LOG2 shrinking the ring from 64 to 16 commands with RING_TAIL at 47, and again after an idle soft reset and after one that drops a STORE | RING_TAIL reads 15 (and the reduced kept tail), every ring fetch lies in the 256 bytes of the smaller ring, and the STOREs run once each, against the model. Fails on the previous RTL (ring read at 0x1002E0) | `make test` (ring_size_shrink), `make test-unit` (dv/unit/cmd, dv/unit/regs) |
 | Firmware moving RING_TAIL or RING_BASE while a ring fetch is outstanding (ENABLE cleared and set again before the beats return) | only the commands at the new tail run, against the model. Both tests fail on the previous RTL | `make test` (review_tail_move_in_flight, review_base_move_in_flight) |
 | Writeback unit testbench with mode B (FC_BWD) columns: BF16 and FP32, ACC, partial columns, one to four neuron groups, slow and frozen ports, FC_BWD commands with and without the distributor's gap between them | pass at N = 16 and N = 4, column write rate 1.000 words a cycle with and without the gap | `make test-unit` (unit-wb-16, unit-wb-4) |
 | Writeback transpose tile store in 16 skewed register-file banks (4 at N = 4) against a C++ transpose: wide, combining and passed groups, a group filling while the previous one is read, random stalls | pass at N = 16 and N = 4, back-to-back groups with no gap (272 vectors in 272 cycles at N = 16) | `make test-unit` (unit-wbt-16, unit-wbt-4) |
@@ -145,9 +147,8 @@ measured yet (see Known issues).
 | The top-level timing has no wires and an ideal clock, and its worst path, the scratchpad grant path, keeps +274 ps for them | The grant path runs from a requester's register through the bank hash, the 16 bank arbiters and the grant OR of qn_spad to the requester's next state, and qn_spad is 98,386 µm² with 32 macros. The unit run of qn_spad alone still shows −671 ps, because there the path runs from an input port to an output port against two half-cycle budgets. A balanced grant OR (about 100 ps) and bank numbers registered in the requesters (about 180 ps) are the fixes if layout shows it short. |
 | Only qn_regs and qn_upd have been laid out to the end | The other units are above 60,000 cells or carry macros and were not started, one layout at a time on a 23 GB machine. qn_vec (265,593 cells in the top-level synthesis) will need to be laid out as its sub-units. |
 | The unit_rst_n output of qn_rst_ctrl is one INVx1 that drives the first reset buffers of ten units | The unit run of qn_rst_ctrl sees no load on its output, so nothing sizes the driver. It takes 849 ps of the worst reset release path at N = 4, which still has +647.8 ps. A layout of the top would buffer the net. |
-| STATUS.BUSY can read 1 for up to two cycles after a write that takes the last unfetched commands away (ENABLE cleared, RING_HEAD written back to RING_TAIL) | The ring term of qn_regs follows the pointers at once, but the command unit's own busy flag, which it is ORed with, carries the ring term a further two cycles. BUSY never falls early. Not tested at the top level. |
-| RING_TAIL is not reduced when RING_LOG2 makes the ring smaller | The specification keeps RING_TAIL modulo the ring size. A tail left above the new size reads back unreduced, and fetching would start outside the ring. The busy term compares the pointers modulo the ring size. Found by reading the RTL, not tested. |
-| A ring fetch whose AR is presented at the edge at which ENABLE falls is still accepted | The AR was raised with fetching on and cannot be withdrawn under AXI. Its beats are dropped with those of every fetch outstanding when ENABLE falls, so no command runs from it. |
+| A ring fetch whose AR is presented at the edge at which ENABLE falls is still accepted | The AR was raised with fetching on and cannot be withdrawn under AXI. Its beats are dropped with those of every fetch outstanding when ENABLE falls, so no command runs from it, and STATUS.BUSY stays set until they are. `make -C dv/tb run TEST=ring_fetch_enable_edge` fails on it and is left out of `make test`. |
+| A RING_HEAD write that moves the head back while ENABLE is 1 does not withdraw a burst already planned past the new head | The specification does not say whether firmware may take back commands it has rung. The fetcher plans from a count that trails RING_HEAD by two cycles and withdraws bursts only when fetching stops, so such a burst still goes out, its commands run and the tail passes the head (a_tail_head of qn_cmd_fetch_chk fires). Found with a scratch top-level case that is not kept. |
 | The whole N = 4 top has not run a test against the model at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4` compiles the stitched netlists of `make synth UNIT=qn_top ARRAY_DIM=4` in Icarus and passes the X start, but its Verilator harness build of the whole top (about 10 GB and an hour, estimated from partial runs) has not been run. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, conv_layer passes against the model (`make gls ... RTL_PARTS=...`, on the RTL at the start of this release's work). Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | The COMMIT length is proved for tables of up to two entries of 16 elements only, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 decides pass 2 only in runs that start in it, so a larger table needs a further cut for every entry. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
