@@ -16,8 +16,8 @@ dv/mutants/draw.sh draws 30 lines once, 15 of control logic and 15 of datapath, 
 line in each of cmd, dma, spad, dist, array, wb, vec, upd and regs and at most five per unit
 while lines of other units are left. The draw uses ``shuf`` with a byte stream derived from a fixed
 seed, so the same RTL always gives the same table. The table is committed before the first run.
-Rows m31 to m34, m36, m37, m39 to m46 were written by hand afterwards (see Rows written by hand).
-m04 left the table because its line (the request load of qn_cmd_fetch.v) was rewritten around
+Rows m31 to m34, m36, m37 and m39 to m56 were written by hand afterwards (see Rows written by
+hand), so the table holds 54 rows, 30 drawn and 24 written by hand. m04 left the table because its line (the request load of qn_cmd_fetch.v) was rewritten around
 fetch_on, and m35 was drawn with ``draw.sh --append 1`` in its place. m38 left because the fetch
 handshake moved its gate from qn_cmd_fetch.v into qn_dma.v, where m44 tests it.
 
@@ -216,6 +216,77 @@ its beats in fetch_stop (m41) and withdrawals with no waiting request (m44), and
 testbench sees a request taken and put on AR after the halt in halt_first and halt_last (m45). On
 two jobs each unit row took 7 s to 16 s to build and run against its copy, and m36 took 63 s.
 
+The reduction of the tail and the fetch pointer by the current ring size, the plan hold-off after
+a RING_LOG2 write, the masked RING_TAIL read and the three terms of STATUS.BUSY got these ten:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+   * - m47
+     - qn_cmd.v, ``cmd_regs_busy``
+     - The scoreboard term is dropped, so the flag falls once the last command has left the queue
+       while it still runs in its unit.
+   * - m48
+     - qn_cmd_fetch.v, ``plan_fire``
+     - The plan no longer waits for plan_mask to follow a RING_LOG2 write, so in the cycle after
+       the write it can start from a tail and count formed with the old ring size.
+   * - m49
+     - qn_cmd_fetch.v, ``fetch_ptr``
+     - The fetch pointer is reduced only when a plan moves it, so after a shrink it keeps its index
+       in the larger ring until the next plan.
+   * - m50
+     - qn_cmd_fetch.v, ``tail_moved`` on a ring size change
+     - A ring size change no longer sets tail_moved, so a plan can fire in the second cycle after
+       the write from a start registered before the tail was reduced.
+   * - m51
+     - qn_cmd_fetch.v, tail load
+     - The tail loaded by a soft reset is not reduced, so it keeps the index its command had in a
+       larger ring until the next edge.
+   * - m52
+     - qn_cmd_fetch.v, tail hold
+     - The tail is not reduced in a cycle without a load, write or beat, so a RING_LOG2 write that
+       shrinks the ring leaves it outside the ring.
+   * - m53
+     - qn_dma_rd.v, set of ``dma_regs_fetch_busy``
+     - The flag rises when the DMA takes the request instead of with ARVALID, so a request dropped
+       before AR leaves it set.
+   * - m54
+     - qn_dma_rd.v, clear of ``dma_regs_fetch_busy``
+     - The flag falls when the first beat of a ring read is handed over instead of the last.
+   * - m55
+     - qn_regs.v, ``tail_value``
+     - Only the written value is masked, so RING_TAIL returns the processor's tail or the kept
+       tail of the larger ring right after RING_LOG2 shrinks it.
+   * - m56
+     - qn_regs.v, ``busy``
+     - The DMA flag is ANDed with the ring term, which the OR already holds, so STATUS.BUSY loses
+       the ring reads of the DMA. Dropping the term outright leaves the input unread, which
+       Verilator reports as UNUSEDSIGNAL, so the copy would not build.
+
+m47 to m52 run the command testbench, m53 and m54 the DMA testbench and m55 and m56 the register
+testbench. The top-level tests ring_size_shrink and busy_enable_pulse reach the same lines, but
+the unit testbenches drive them directly and take seconds.
+
+Six are killed. m55 and m56 fail the register testbench on its own checks. In ring_shrink m55
+reads RING_TAIL as 47 instead of 15 right after RING_LOG2 = 4, from the processor's tail and from
+the kept tail, and in fetch_busy m56 finds STATUS.BUSY clear with only the DMA flag set, PERF_CYC
+short and IDLE raised while BUSY passes from the ring term to the DMA flag. m47, m52, m53 and m54
+stop first on a checker assertion that states the mended line again (a_busy_in_flight,
+a_tail_in_ring and a_fetch_busy), so we ran their copies once more with a large
+``+verilator+error+limit``. The testbenches then fail on their own checks. For m47 the command
+testbench finds the flag low with commands in flight in busy_queue and in 24 of the random runs.
+For m52 it reads tail 47 after the RING_LOG2 write in shrink and shrink_reset, and shrink then
+sees a request outside the ring of 16. The DMA testbench finds the ring read flag set without
+ARVALID or an outstanding beat (m53) or clear with beats outstanding (m54), in fetch, fetch_stop,
+fetch_stop_blocked, fetch_busy and soak.
+
+m48, m49, m50 and m51 survive and are open (see Survivors). On two jobs each row took 11 s to
+18 s to build and run against its copy, 92 s for the ten with the three baselines, and each rerun
+took 9 s to 17 s.
+
 Running
 -------
 
@@ -375,3 +446,28 @@ the credit rule has two writers on one slot in one cycle, and the priority among
 seen. A test cannot kill the row without sending a column that has no credit. We expect it to be
 closed by a proof of qn_wb_b under the credit rule, in the way of m13, which would show the
 priority to be redundant logic.
+
+m48, m49 and m50 survive because what they change happens only while fetching is off. The
+interface specification (section Registers) allows RING_LOG2 writes only while CTRL.ENABLE is 0.
+A write takes effect at the edge that ends its access phase, so the CTRL write that sets ENABLE
+lands two edges after the RING_LOG2 write at the earliest. By that edge plan_mask has followed
+ring_mask, tail_moved has been set and cleared again, and the start and available count have been
+registered from the reduced tail, so the first plan is the same with or without the three lines.
+The stale pointer of m49 is read only while bursts are outstanding. Stopped fetching with bursts
+out sets ``dropping`` until every burst is back, and the next plan then starts from the tail and
+moves fetch_ptr before any plan reads it. The command testbench keeps ENABLE at 0 for two cycles
+on each side of its RING_LOG2 write, as APB does, and ring_size_shrink at N = 4 passes against all
+three copies too (about 72 s each). A test could kill them only by writing RING_LOG2 with ENABLE
+set, which the specification leaves to firmware. We expect them to be closed by a proof of
+qn_cmd_fetch under that rule, in the way of m13, or by taking the lines out as redundant logic.
+
+m51 changes the tail only for one cycle. The soft reset loads the tail in its flush cycle, and
+the reduction of every other cycle (the line of m52) brings it into the ring at the next edge, so
+the tail that qn_cmd reports for the write-back is reduced. a_tail_in_ring sees the one cycle,
+but with assertions off the command testbench passes all 47 runs, shrink_reset included, because
+it compares the tail with the ring only after each step. ring_size_shrink passes as well. At the
+top level qn_regs masks cmd_regs_tail in the RING_TAIL read and in the ring term of STATUS.BUSY,
+and the only other reader is the abort index of qn_cmd, which takes the tail only for an abort
+taken with the queue empty in that very cycle. So the row is not equivalent, but the command
+testbench would have to check the tail against the ring size in every cycle of shrink_reset, or
+place an abort in the first cycle of the drain, to kill it.
