@@ -267,7 +267,8 @@ synth-timing: $(TOP_GLUE)
 	  status=$$?; grep -v '^Warning 1212' $(TOP_REPORTS)/top_timing.rpt.log > $(TOP_REPORTS)/top_timing.rpt; \
 	  sed -n '/^\(Ten worst\|Scratchpad grant slack\|Other paths\|Reset release slack\|Units\|Failed\)/,/^$$/p' \
 	    $(TOP_REPORTS)/top_timing.rpt; \
-	  test $$status -eq 0 || { grep -q '^Failed' $(TOP_REPORTS)/top_timing.rpt || tail -5 $(TOP_REPORTS)/top_timing.rpt; exit 1; }
+	  test $$status -eq 0 || { grep -q '^Failed' $(TOP_REPORTS)/top_timing.rpt || tail -5 $(TOP_REPORTS)/top_timing.rpt; exit 1; }; \
+	  ! grep '^Warning 201' $(TOP_REPORTS)/top_timing.rpt || { echo "synth-timing: a unit netlist does not match the ports of the glue"; exit 1; }
 
 # The units are black boxes here, so only the top's own logic is mapped.
 $(TOP_GLUE): $(ROOT)/$(TOP_F) $(call unit_files,qn_top) $(RTL_HEADERS) $(ROOT)/syn/top_glue.tcl
