@@ -475,6 +475,10 @@ exactly once) is bounded at 16 cycles, which covers about two loads.
      - Fetch beats come back only for an open fetch whose AR went out, with the last flag on the
        last requested beat. A fetch AR goes up only for an open fetch, once, and only if fetching was
        on in the cycle before. A withdrawn fetch never had its AR up.
+   * - Ring read busy
+     - dma_regs_fetch_busy is set exactly from the first cycle of a fetch's ARVALID through the
+       cycle in which its last beat is handed to qn_cmd, so never for a withdrawn fetch
+       (a_fetch_busy_open).
    * - Load accounting
      - Each load asks for exactly the beats it needs, completes once and in order with its own tag,
        after all its beats, with the first error response, and writes each of its words exactly once.
@@ -627,33 +631,35 @@ CPU time that GNU time recorded for the task. The run took 1,062 s of wall time 
      - reached
      - 17 s (7 s)
    * - qn_dma_rd prove
-     - AR form, no AR for a busy ID, slot life, ring fetch (74 assertions, two per slot)
+     - AR form, no AR for a busy ID, slot life, ring fetch, ring read busy (75 assertions, two per
+       slot)
      - abc pdr
      - unbounded
      - pass
-     - 39 s (33 s), earlier limit reached under load
+     - 43 s (42 s)
    * - qn_dma_rd release
      - Slot release of a watched slot and its induction lemmas (7 assertions)
      - k-induction
      - unbounded
      - pass
-     - 2 s (1 s)
+     - 1 s (1 s)
    * - qn_dma_rd full
      - The prove task, load accounting and the watched-slot bound
      - abc bmc3
      - 16
      - pass
-     - 20 s (15 s)
+     - 14 s (15 s)
    * - qn_dma_rd reach
      - Witness: a two-word LOAD_CVT completes after a ring fetch, with another load open
      - abc bmc3
      - 40
      - reached
-     - 4 s (4 s)
+     - 4 s (5 s)
 
-The qn_dma_rd rows come from a later run of its four tasks and the two qn_cmd_sb tasks, two at a
-time on a shared machine, after the harness gained the fetching level and the withdrawn fetch. In
-that run qn_cmd_sb prove passed in 2 min 58 s (2 min 49 s) and qn_cmd_sb reach was reached in 4 s.
+The qn_dma_rd rows come from ``make -C dv/formal dma_rd``, which ran the four tasks one after the
+other on the shared machine in 62 s of wall time. A separate run of the qn_cmd_sb and qn_dma_rd
+tasks, two at a time on the shared machine, passed qn_cmd_sb prove in 2 min 58 s (2 min 49 s) and
+reached qn_cmd_sb reach in 4 s.
 
 The three tasks that reached the limit got about a third of a core each. enter_two reached frame 141
 of 147 after 2 min 20 s of CPU. Run alone afterwards on the same machine, at a load average of 21,
@@ -661,10 +667,9 @@ it passed in 3 min 14 s of wall time and 2 min 19 s of CPU. qn_cmd_sb prove and 
 tasks that have run into the limit before under load (see Open items). The CPU time of qn_dma_rd
 prove is missing because the limit killed its abc process before GNU time could count it.
 
-The simulation copies in qn_upd_formal_chk and qn_dma_rd_formal_chk passed in 12 top-level tests
-at N = 4 on the same RTL (step_fc, step_conv, corner_commit_table, corner_reset_commit,
-corner_loss_scale_limits, review_commit_late_fault, review_loss_scale, review_first_fault,
-skip_latency, axi_errors, soft_reset and checker_sanity). The other tests were not run with them.
+The simulation copies in qn_upd_formal_chk and qn_dma_rd_formal_chk are bound in every top-level
+test (dv/sva/qn_sva.f). With them, ``make test-top-4`` passed 37 of 37 processes on the RTL of this
+release, and busy_enable_pulse and ring_size_shrink passed at N = 16 as well.
 
 The k-induction tasks run at depth 2 (norm_one and norm_two), 3 (gate, prove and release) and 8
 (progress). We checked that
@@ -698,8 +703,8 @@ watched-slot bound, the ten load accounting assertions and the last-beat flag of
 k-induction proof would need lemmas that tie every busy slot to its load and to the beats and words
 seen so far, which the harness does not state yet.
 
-``make -C dv/formal ci`` has not been seen to pass here. It runs 22 tasks now, and in the run of
-the results above 19 passed. qn_cmd_sb prove and qn_dma_rd prove (abc pdr) reached the 360-second
+``make -C dv/formal ci`` has not been seen to pass here. It runs 22 tasks, and in the run of the
+results above 19 passed. qn_cmd_sb prove and qn_dma_rd prove (abc pdr) reached the 360-second
 limit, as they did in earlier runs at a load average of about 25, and so did enter_two. The pdr logs
 show pdr timing out on single properties and starting them again in a later pass. Summed over the
 tasks, the run needed 617 s of CPU. qn_cmd_sb prove needed 3 min 53 s of CPU when it last passed and

@@ -993,16 +993,29 @@ dispatches to four in-order unit queues.
      - cmd_upd_fault (pulse in program order), cmd_upd_set_pending (soft reset with a step open)
    * - registers
      - ring base, log2 size, head, tail write, enable, abort, halt clear, soft reset request from
-       qn_regs; tail, error index and cause, halted, busy, idle, soft reset drained back to qn_regs
+       qn_regs; tail, error index and cause, fetch halt, halted, busy, soft reset busy, ENABLE clear
+       and the tail to keep over a soft reset back to qn_regs
 
 A DMA command is dispatched once to qn_dma, which completes a load on dma_cmd_rd_done and a store on
 dma_cmd_wr_done. The _err signals carry the AXI response of the command (0 OKAY, 2 SLVERR, 3 DECERR,
 the first error seen). qn_upd decides from its own state whether a fault belongs to the open step
 or sets the pending-fault flag. Because STEP_BEGIN and COMMIT are barriers, that state agrees with
 program order at every point where qn_cmd raises the fault of a command. The scoreboard releases an entry on its completion. Faults are raised in program
-order: a malformed command when it reaches dispatch, an error completion when it arrives, and a ring
-fetch error when dispatch reaches the first lost index. This puts every fault in the step that holds
-the faulting command.
+order: a malformed command when it reaches dispatch, an error completion when it arrives (the DMA
+sends it after the command's last response), and a ring fetch error when dispatch reaches the first
+lost index. This puts every fault in the step that holds the faulting command.
+
+The fetcher (qn_cmd_fetch) keeps its tail and its fetch pointer modulo the current ring size. Both
+are masked with the size in every cycle, so a RING_LOG2 write that shrinks the ring under the tail
+is applied at the next edge. The tail loaded at a soft reset is masked too, because the index of a
+queued command may come from a larger ring. A burst plan uses a start, a count of commands
+available and a distance to the block end that were registered in the cycle before, so no plan is
+made in the two cycles after a ring size change. qn_regs masks the RING_TAIL read with the current
+size whatever its source (the fetcher's tail, a tail write on its way or the tail kept over a soft
+reset), so a read right behind the RING_LOG2 write already returns the reduced value. RING_HEAD is
+kept as written, and both units compare it with the tail modulo the ring size. For example, a tail
+of 47 in a ring of 64 becomes 15 when RING_LOG2 is set to 4, and the next fetch starts at the beat
+of index 15.
 
 An abort is raised in the first cycle that no error completion takes and no STEP_BEGIN holds the
 scoreboard. It waits for a STEP_BEGIN because qn_upd opens the step only at the end of it. It does

@@ -279,6 +279,117 @@ The upper-half copy of a _LO read is not checked at the top level, because no te
      - 1
      - 66 of 66 processes pass at either N
 
+STATUS.BUSY and the ring size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+busy_enable_pulse checks STATUS.BUSY, IDLE and PERF_CYC around a short ENABLE pulse. It sets
+CTRL.ENABLE over one unfetched NOP and clears it again 0, 1, 2 and more idle cycles later, at read
+latencies of 20, 12 and 64 cycles, until three pulses at each latency have issued a ring fetch.
+STATUS is read back to back from the cycle after the clearing write. When no ring fetch went out,
+every one of these reads must return BUSY 0, IRQ_STATUS must hold IDLE alone, and PERF_CYC may
+count no more than the cycles between the two writes. When one did, BUSY may stay set while its
+beats come back to be discarded, but it must fall once, and RING_TAIL must keep the index of the
+NOP. Every pulse ends with ENABLE set again, and the NOP must then be fetched from the beat of
+RING_TAIL and run as in the model. The indices cross the wrap of the ring.
+
+The test answers every AR at once, so the first fetch comes with 2 idle cycles at every latency.
+Its AR is accepted one edge after the clearing write, because it was raised at the edge at which
+ENABLE falls and cannot be withdrawn under AXI (README, Known issues). busy_enable_pulse notes that
+fetch and still checks BUSY, IDLE, PERF_CYC and RING_TAIL around it. ring_fetch_enable_edge runs the
+same pulses and counts the fetch as a failure, so it is left out of the default list.
+
+ring_size_shrink runs a LOAD and 46 NOPs in a ring of 64 commands, clears ENABLE and sets RING_LOG2
+to 4. RING_TAIL must then read 15 (47 mod 16), as in the model, and four STOREs written at indices
+15, 0, 1 and 2 must run once each. Every ring fetch must lie in the 256 bytes of the smaller ring,
+and the first must start at the beat of index 15. Every slot of the large ring holds an unknown
+opcode, so a fetch from a stale slot records OPCODE. The shrink is repeated after an idle soft
+reset with the tail at 44, and after a soft reset that drops a STORE waiting behind a slow LOAD
+(RING_TAIL restored to 59 with seed 1).
+
+The bound checkers below follow the same rules in every cycle of every top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker
+     - Check
+   * - a_busy_ring_read
+     - qn_top_chk
+     - STATUS.BUSY is set while a ring read is on AXI, from ARVALID until two cycles after its last
+       R beat, whether its beats are queued or discarded.
+   * - a_fetch_busy
+     - qn_dma_rd_chk
+     - dma_regs_fetch_busy is set exactly while a ring AR is valid, while the read has beats
+       outstanding and in the two cycles after its last R beat.
+   * - a_fetch_last_handed
+     - qn_dma_rd_chk
+     - The last ring beat is handed to qn_cmd exactly two cycles after its R beat.
+   * - a_fetch_busy_open
+     - qn_dma_rd_formal_chk
+     - The simulation copy of the ring read busy property that the qn_dma_rd prove task proves
+       (doc/formal.rst, Read slots).
+   * - a_busy_queued
+     - qn_cmd_chk
+     - cmd_regs_busy is set in the cycle after commands are queued from a ring beat.
+   * - a_busy_in_flight, a_busy_offered
+     - qn_cmd_chk
+     - cmd_regs_busy is set while the scoreboard holds a command and while a command is offered to
+       a unit.
+   * - a_tail_in_ring
+     - qn_cmd_fetch_chk
+     - The tail of the fetcher lies in the ring, except in the cycle in which RING_LOG2 changes.
+   * - a_plan_in_ring
+     - qn_cmd_fetch_chk
+     - A burst is planned only from a start inside the ring.
+   * - a_request_in_ring
+     - qn_cmd_fetch_chk
+     - Every beat of a ring request, the last one included, lies in the ring at the current base and
+       size.
+   * - a_in_order
+     - qn_cmd_chk
+     - Commands retire in ring order, with the expected index taken modulo the current ring size.
+
+The runs below use ``make -C dv/tb tests`` with the tests in DEFAULT_TESTS. For the RTL before a
+change, RTL_ROOT points at an export of rtl and dv/sva of main at the commit named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - RTL
+     - N
+     - Seeds
+     - Result
+   * - busy_enable_pulse, ring_size_shrink
+     - this release
+     - 4 and 16
+     - 1 to 5
+     - 10 of 10 pass at either N
+   * - ring_fetch_enable_edge
+     - this release
+     - 4 and 16
+     - 1 to 5
+     - 0 of 5 pass at either N, with 3 failed checks in every run (the fetch at 2 idle cycles, once
+       per latency)
+   * - busy_enable_pulse
+     - 20e5a87, before the three-term BUSY
+     - 4
+     - 1
+     - Fails with 12 failed checks. Without a ring fetch BUSY reads 1 one cycle after the clearing
+       write (and three cycles after it with 1 idle cycle), and PERF_CYC counts 4 and 6 cycles for
+       at most 2 and 3.
+   * - ring_size_shrink
+     - 20e5a87, before the fetch tail was reduced
+     - 4
+     - 1
+     - Fails on a_request_in_ring at the first ring request after the shrink
+   * - ring_size_shrink
+     - bda7263, before the RING_TAIL read was reduced
+     - 4
+     - 1
+     - Fails on RING_TAIL, which reads 0x2f for 0xf
+
 Targets
 -------
 
@@ -969,12 +1080,18 @@ Unit testbenches
    * - Command processor
      - dv/unit/cmd
      - Every validation cause with its ring index, RAW/WAR/WAW ordering against an independent hull
-       check, barriers, discard up to COMMIT, fetch errors, abort, soft reset, and a RING_TAIL or
-       RING_BASE write while a ring fetch is still outstanding (its late beats must be dropped)
+       check, barriers, discard up to COMMIT, fetch errors, abort, soft reset, a RING_TAIL or
+       RING_BASE write while a ring fetch is still outstanding (its late beats must be dropped),
+       cmd_regs_busy when ENABLE falls with a burst planned, offered, or taken and dropped before
+       AR (busy_plan_1 to busy_plan_6, busy_drop) and when the last beat is queued (busy_queue),
+       and a RING_LOG2 write that shrinks the ring under the tail, alone and before a soft reset
+       (shrink, shrink_reset)
    * - DMA
      - dv/unit/dma
      - Strided loads and stores with and without conversion, 4 KiB splits, 32 outstanding reads,
-       16 outstanding writes, errors mid-burst, the load/store interlock, health records
+       16 outstanding writes, errors mid-burst, the load/store interlock, health records, and
+       dma_regs_fetch_busy against the AXI ports in every phase, with a ring read held on AR, one
+       raised as fetching stops and one dropped before AR (fetch_busy)
    * - Distributor
      - dv/unit/dist
      - CONV_FWD, CONV_BWD, CONV_WGRAD, OUTER, FC_FWD and FC_BWD against the formulas, with models
@@ -993,8 +1110,11 @@ Unit testbenches
    * - Register file
      - dv/unit/regs
      - Reset values, access types, PSLVERR on unmapped and unaligned offsets, every interrupt cause,
-       the counters, and the same-cycle outcomes of the interface specification, with the
-       command processor and update unit played by the testbench
+       the counters, the same-cycle outcomes of the interface specification, STATUS.BUSY, PERF_CYC
+       and IDLE held by dma_regs_fetch_busy alone, across ENABLE falling and across the last beat
+       (fetch_busy), and the RING_TAIL read after RING_LOG2 shrinks the ring, also for the tail kept
+       over a soft reset (ring_shrink). The command processor, the DMA flag and the update unit are
+       played by the testbench.
    * - Writeback
      - dv/unit/wb
      - Random descriptors in row order, combine, transpose and both, BF16 and FP32, partial rows,
@@ -1073,6 +1193,10 @@ run at its own ports cannot close a path that goes from an input port straight t
 We keep such paths out of the units for that reason. ``make synth`` stops after synthesis and times
 the netlist without wires, and ``make pnr`` runs through detailed routing and reports the slow (WC)
 and fast (BC) corners.
+
+The synthesis, layout and gate-level results in this document do not cover the three-term
+STATUS.BUSY or the fetch tail kept modulo the ring size. qn_regs, qn_cmd and qn_dma have not been
+synthesized with them.
 
 Synthesis
 ~~~~~~~~~
@@ -1796,8 +1920,9 @@ Command path and reset timing
 -----------------------------
 
 The faults below were found in the command path and the flow of the feature-complete block. Each
-test failed on the RTL or flow before its change and passes after it. The tests of the first
-four rows are black-box tests written from the interface specification.
+test failed on the RTL or flow before its change and passes after it, except the checkers and unit
+cases that need a port added by the change and so cannot be built without it. The tests of the
+first four rows are black-box tests written from the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -1842,6 +1967,24 @@ four rows are black-box tests written from the interface specification.
    * - ``make pnr-corners`` compared no figure with zero and lost the exit status of its script
      - syn/pnr_corners.tcl fails on any miss and the recipe keeps its status
      - Sign-off of a layout
+   * - STATUS.BUSY read 1 for up to three cycles after a CTRL write cleared ENABLE with no ring read
+       on AXI, and PERF_CYC and IDLE were as late, because the busy flag of the command processor
+       was a register that also covered the unfetched ring and bursts planned or waiting for AR
+     - cmd_regs_busy covers only commands queued, in decode or in the scoreboard (qn_cmd),
+       qn_dma_rd sends dma_regs_fetch_busy for a ring read from ARVALID to the hand-over of its
+       last beat, and qn_regs ORs both with its ring term (microarchitecture document, section DMA)
+     - busy_enable_pulse, unit-cmd (busy_plan_1 to busy_plan_6, busy_drop and busy_queue, all
+       failing at bda7263), unit-regs and unit-dma (fetch_busy), a_busy_ring_read, a_fetch_busy,
+       a_fetch_last_handed, a_busy_queued and a_busy_offered, the qn_dma_rd proof
+   * - A RING_LOG2 write that shrank the ring left RING_TAIL above the new size, so it read back
+       unreduced and the next ring fetch started outside the ring
+     - qn_regs masks every source of the RING_TAIL read with the current size, and qn_cmd_fetch
+       masks its tail, its fetch pointer and the soft reset tail load in every cycle and plans no
+       burst for two cycles after a size change. The model reduces RING_TAIL at a RING_LOG2 write
+       and keeps RING_HEAD as written.
+     - ring_size_shrink, unit-regs (ring_shrink), unit-cmd (shrink and shrink_reset, both failing
+       at bda7263), a_tail_in_ring, a_plan_in_ring, a_request_in_ring and a_in_order,
+       ``make -C dv/model run``
 
 Mutants and formal proofs
 -------------------------
@@ -2234,7 +2377,7 @@ again alone (``dv/mutants/run.sh m11 m24``), see below, and the rest of the tabl
 The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, m24 proved
 equivalent by eqy in 108 s.
 
-The figures below come from one full ``bash .ci/run`` of this release on a clean clone with CI=true
+The figures below come from one full ``bash .ci/run`` on a clean clone with CI=true
 and an empty HOME, on 8 cores. The Icarus X start of the N = 4 top netlist (one thread, 6 GB)
 shared the machine for the whole run. Every step passed.
 
