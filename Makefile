@@ -157,7 +157,7 @@ TOP_N4_TESTS := conv_layer conv_random/2 conv_random_bwd_wide/2 conv_bwd_large_k
   corner_nan_last_lane corner_loss_scale_limits corner_commit_table skip_latency regs_irq \
   regs_held regs_collide pooling skip_latency_wgrad commit_norm_seeds cov_nonfinite_last_lane \
   cov_outer_acc_tiles cov_mode_a_to_b regs_read_setup regs_read_access ring_size_shrink \
-  busy_enable_pulse
+  ring_size_shrink_queued busy_enable_pulse
 
 test-top:
 	@$(MAKE) -s -j2 --output-sync=recurse test-top-16 test-top-4

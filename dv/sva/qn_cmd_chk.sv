@@ -39,26 +39,43 @@ module qn_cmd_chk (
 );
 
   logic [15:0] ring_mask;
+  logic [15:0] order_mask;
+  logic [15:0] index_mask;
   logic        expect_valid;
   logic [15:0] expect_index;
 
-  assign ring_mask = ~(16'hFFFF << regs_cmd_ring_log2);
+  assign ring_mask  = ~(16'hFFFF << regs_cmd_ring_log2);
+  assign index_mask = order_mask & ring_mask;
 
   // verilator lint_off SYNCASYNCNET
   // The checker samples rst_n synchronously while the design resets asynchronously.
+
+  // Commands keep the index they were fetched with when RING_LOG2 changes under them, so ring
+  // order holds only modulo the smallest ring in force since the unit was last empty. The
+  // expected index is reduced by that mask in every cycle, as the tail is.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !cmd_regs_busy) begin
+      order_mask <= ring_mask;
+    end else begin
+      order_mask <= order_mask & ring_mask;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush || regs_cmd_tail_wr) begin
       expect_valid <= 1'b0;
     end else if (candidate_retire) begin
       expect_valid <= 1'b1;
-      expect_index <= candidate_marker ? candidate_index : (candidate_index + 16'd1) & ring_mask;
+      expect_index <= (candidate_marker ? candidate_index : candidate_index + 16'd1) & index_mask;
+    end else begin
+      expect_index <= expect_index & index_mask;
     end
   end
 
-  // a ring that shrank since the last retire goes on at the expected index modulo its new size
   a_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      candidate_retire && expect_valid |-> candidate_index == (expect_index & ring_mask))
+      candidate_retire && expect_valid |->
+      (candidate_index & index_mask) == (expect_index & index_mask))
   else $error("qn_cmd: command retired out of ring order");
 
   a_no_retire_in_reset :

@@ -81,7 +81,7 @@ DEFAULT_TESTS := conv_layer review_commit_late_fault step_conv conv_random/3 \
   review_cvt_align pooling review_skip_latency review_raw_not_screened regs_collide regs_irq \
   skip_latency_wgrad review_first_fault review_tail_move_in_flight review_base_move_in_flight \
   regs_read_setup regs_read_access ring_fetch_enable ring_fetch_soft_reset ring_size_shrink \
-  busy_after_doorbell busy_enable_pulse checker_sanity
+  ring_size_shrink_queued busy_after_doorbell busy_enable_pulse checker_sanity
 LONG_TESTS := conv_layer_long sigmoid_sweep util_step train200 perf_conv_bwd_large_k perf_conv_wgrad \
   perf_fc_step stream_soak stream_soak_step_errors stream_soak_reset $(WGRAD_RAGGED_LONG)
 

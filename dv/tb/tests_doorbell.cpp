@@ -479,6 +479,109 @@ QN_TEST(ring_size_shrink) {
 
 namespace {
 
+// A slow LOAD at `first` and STOREs of its words to one output word behind it, all fetched
+// before the ring size changes with ENABLE clear. The STOREs wait for the LOAD, so they retire
+// with their old indices after the RING_LOG2 write, and the output word shows their order.
+void resize_queued(Harness& tb, uint32_t old_log2, uint32_t new_log2, uint32_t first,
+                   uint32_t store_count, uint32_t out_word, const std::string& label) {
+  tb.write_reg(QN_REG_CTRL, 0);
+  tb.write_reg(QN_REG_RING_LOG2, old_log2);
+  tb.write_reg(QN_REG_RING_TAIL, first);
+  tb.write_reg(QN_REG_RING_HEAD, first);
+  use_ring(tb, old_log2, first);
+  tb.write_reg(QN_REG_IRQ_STATUS, QN_IRQ_ALL);
+  tb.check_regs();
+
+  // the slow LOAD first, so it is in flight before the STOREs arrive
+  int latency = tb.mem->config.read_latency;
+  tb.mem->config.read_latency = 1500;
+  step::queue(tb, {qn_load(QN_FMT_BF16, kSlowSpad, kSizeData, 4)});
+  tb.ring->doorbell();
+  uint64_t from = tb.cycles;
+  tb.enable();
+  uint64_t end = tb.cycles + 20000;
+  for (bool load_issued = false; !load_issued;) {
+    tb.check(tb.cycles < end, label + ": the slow LOAD never issued its read");
+    tb.tick();
+    for (const auto& record : tb.mem->read_log)
+      load_issued |= record.cycle > from && record.id != tb.mem->config.ring_id;
+  }
+  tb.mem->config.read_latency = latency;
+
+  std::vector<QnCmd> held;
+  for (uint32_t j = 0; j < store_count; j++)
+    held.push_back(qn_store(kSlowSpad + j, kSizeOut + 32 * out_word, 1));
+  step::queue(tb, held);
+  tb.ring->doorbell();
+  uint32_t head = (first + 1 + store_count) & ((1u << old_log2) - 1);
+  while (tb.apb->read(QN_REG_RING_TAIL) != head)
+    tb.check(tb.cycles < end, label + ": the STOREs were never fetched");
+  expect_fetches_in_ring(tb, from, UINT64_MAX, kSizeRing, old_log2, first, label);
+
+  // The model fetches a command only when it runs it, so we run the waiting commands here, in
+  // the ring they were fetched from, before the model sees the RING_LOG2 write.
+  tb.run_model(int(1 + store_count));
+
+  // ENABLE clear, then the new size with the STOREs still waiting
+  uint64_t writes = tb.mem->stats.aw_count;
+  tb.write_reg(QN_REG_CTRL, 0);
+  tb.write_reg(QN_REG_RING_LOG2, new_log2);
+  uint32_t tail = tb.apb->read(QN_REG_RING_TAIL);
+  expect(tb, tail, tb.model->apb_read(QN_REG_RING_TAIL),
+         "RING_TAIL " + label + ", read after RING_LOG2 " + std::to_string(new_log2));
+  tb.check(tb.apb->read(QN_REG_STATUS) & QN_STAT_BUSY,
+           label + ": BUSY clear after the RING_LOG2 write, so no command was left waiting");
+  expect(tb, tb.mem->stats.aw_count - writes, 0, "STORE bursts before the LOAD returned " + label);
+
+  tb.wait_idle_or_fail(200000, "the waiting STOREs " + label);
+  expect(tb, tb.mem->stats.aw_count - writes, store_count, "STORE bursts " + label);
+  expect(tb, tb.apb->read(QN_REG_RING_TAIL), tail, "RING_TAIL after the waiting STOREs " + label);
+  expect_no_error(tb, label);
+  tb.check_all();
+
+  // the next STOREs from the new tail, each to its own output word
+  std::vector<QnCmd> next;
+  for (uint32_t j = 0; j < 3; j++)
+    next.push_back(qn_store(kSlowSpad + j, kSizeOut + 32 * (out_word + 1 + j), 1));
+  from = tb.cycles;
+  use_ring(tb, new_log2, tail);
+  tb.model->apb_write(QN_REG_RING_HEAD, tail);
+  step::queue(tb, next);
+  tb.ring->doorbell();
+  writes = tb.mem->stats.aw_count;
+  tb.enable();
+  tb.wait_idle_or_fail(200000, "the next STOREs " + label);
+  print_fetches(tb, from);
+  expect_fetches_in_ring(tb, from, UINT64_MAX, kSizeRing, new_log2, tail, label);
+  expect(tb, tb.mem->stats.aw_count - writes, next.size(), "next STORE bursts " + label);
+  tb.run_model();
+  expect_no_error(tb, label);
+  tb.check_all();
+}
+
+}  // namespace
+
+// Ring size changes with commands fetched and waiting in the command unit. A ring of 64 with
+// the LOAD at 15 and STOREs at 16 and 17 shrinks to 16, so RING_TAIL goes from 18 to 2. A ring
+// of 16 with the LOAD at 14 and STOREs at 15 and 0 grows to 32, so RING_TAIL stays 1. The
+// waiting STOREs must run once each in ring order, and the next STOREs start at the new tail.
+QN_TEST(ring_size_shrink_queued) {
+  tb.mem->config.log_reads = true;
+  tb.setup_ring(kSizeRing, kLargeLog2);
+  std::vector<uint8_t> pattern(32 * kOutWords);
+  for (size_t i = 0; i < pattern.size(); i++) pattern[i] = uint8_t(i * 29 + 3);
+  tb.write_mem(kSizeOut, pattern.data(), pattern.size());
+  tb.store_region(kSizeOut, pattern.size());
+  std::vector<uint16_t> data(16 * 4);
+  for (auto& value : data) value = tb.random_bf16(1.0f);
+  tb.write_mem(kSizeData, data.data(), data.size() * 2);
+
+  resize_queued(tb, kLargeLog2, kSmallLog2, 15, 2, 0, "after the shrink from 64");
+  resize_queued(tb, kSmallLog2, kSmallLog2 + 1, 14, 2, 4, "after the growth to 32");
+}
+
+namespace {
+
 constexpr uint64_t kPulseRing = 0x194000;
 constexpr uint32_t kPulseLog2 = 8;
 constexpr uint32_t kPulseMask = (1u << kPulseLog2) - 1;

@@ -1,4 +1,5 @@
 // Unit testbench for qn_cmd
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -1905,6 +1906,130 @@ int run_ring_shrink(VerilatedContext* ctx, bool soft_reset) {
   return tb.finish();
 }
 
+// Directed cases around RING_LOG2 writes made with ENABLE clear while fetched commands wait in
+// the command unit. Those commands keep the index they were fetched with, so they must still
+// retire once each in ring order, and the tail must read modulo every size written.
+//  - shrink_queued: 64 to 16 with commands 15, 16 and 17 queued, tail 18 becomes 2.
+//  - grow_queued: 16 to 32 with commands 14, 15 and 0 queued, tail 1 stays 1.
+//  - shrink_grow: 64 to 16 to 64 with commands 40 to 46 already run, tail 47 becomes 15.
+// Afterwards, head 4 (or 18) with ENABLE runs the next commands from the reduced tail.
+enum Resize { R_SHRINK, R_GROW, R_SHRINK_GROW };
+
+int run_ring_resize(VerilatedContext* ctx, Resize mode) {
+  struct Plan {
+    const char* name;
+    int old_log2;
+    std::vector<int> writes;
+    int first, head, next_head;
+    bool queued;
+  };
+  const Plan plans[] = {
+      {"shrink_queued", 6, {4}, 15, 18, 4, true},
+      {"grow_queued", 4, {5}, 14, 1, 3, true},
+      {"shrink_grow", 6, {4, 6}, 40, 47, 18, false},
+  };
+  const Plan& plan = plans[mode];
+  const uint64_t base = 0x100000;
+  const int latency = 20;
+  int largest = plan.old_log2;
+  for (int w : plan.writes) largest = std::max(largest, w);
+  DirectedBench tb(ctx, plan.name, base, 0, largest, plan.head, false);
+  Vqn_cmd* d = tb.d;
+  const uint64_t& cycle = tb.cycle;
+  int log2 = plan.old_log2;
+  d->regs_cmd_ring_log2 = log2;
+  tb.write_tail(plan.first);
+  d->vseq_cmd_ready = !plan.queued;
+
+  // commands expected in dispatch order and the tail after each size write
+  std::vector<int> want;
+  int tail = plan.head;
+  for (int i = plan.first; i != plan.head; i = (i + 1) % (1 << plan.old_log2)) want.push_back(i);
+  for (int w : plan.writes) tail &= (1 << w) - 1;
+  const int new_size = 1 << plan.writes.back();
+  for (int i = tail; i != plan.next_head; i = (i + 1) % new_size) want.push_back(i);
+
+  // one cycle of the DMA and the vector unit, false once a request leaves the ring
+  bool left = false;
+  auto run_cycle = [&](bool enable) {
+    d->regs_cmd_enable = enable;
+    d->regs_cmd_ring_log2 = log2;
+    tb.drive_withdraw();
+    bool last_beat = tb.drive_beat().last;
+    d->dma_cmd_fetch_ready = !tb.dma_busy;
+    d->dma_idle = !tb.dma_busy;
+    tb.drive_completion();
+
+    d->eval();
+    tb.drop_waiting();
+    if (fetch_take(d)) {
+      uint64_t addr = d->cmd_dma_fetch_addr;
+      int beats = (int)d->cmd_dma_fetch_beats;
+      if (addr < base || addr + 32 * beats > base + (16ull << log2)) {
+        printf("  [%s] cycle %llu: request at %llx for %d beats outside the ring of %d\n",
+               plan.name, (unsigned long long)cycle, (unsigned long long)addr, beats, 1 << log2);
+        tb.errors++;
+        left = true;
+        return false;
+      }
+      tb.dma_busy = true;
+      tb.bursts.push_back({addr, beats, cycle + 1, cycle + latency});
+    }
+    if (last_beat) tb.dma_busy = false;
+    bool within = tb.take_dispatch(want.size());
+    tb.check_no_error();
+    tb.tick();
+    return within;
+  };
+  auto settled = [&] {
+    return !d->cmd_regs_busy && tb.bursts.empty() && !tb.dma_busy && tb.completions.empty();
+  };
+  auto check_tail = [&](int expected, const char* when) {
+    if ((int)d->cmd_regs_tail == expected) return;
+    printf("  [%s] tail %d %s, expected %d\n", plan.name, (int)d->cmd_regs_tail, when, expected);
+    tb.errors++;
+  };
+
+  // fetch up to the head, queued behind a stalled vector unit or run to the end
+  bool ok = true;
+  for (int step = 0; ok && step < 400; step++) {
+    ok = run_cycle(true);
+    bool fetched = (int)d->cmd_regs_tail == plan.head && tb.bursts.empty() && !tb.dma_busy;
+    if (fetched && (plan.queued || settled())) break;
+  }
+  check_tail(plan.head, "before the size change");
+  if (plan.queued && (!tb.dispatched.empty() || !d->cmd_regs_busy)) {
+    printf("  [%s] %zu commands dispatched before the size change, busy %d\n", plan.name,
+           tb.dispatched.size(), (int)d->cmd_regs_busy);
+    tb.errors++;
+  }
+
+  // ENABLE off, then each RING_LOG2 write two cycles apart
+  for (int i = 0; ok && i < 2; i++) ok = run_cycle(false);
+  for (int w : plan.writes) {
+    log2 = w;
+    for (int i = 0; ok && i < 2; i++) ok = run_cycle(false);
+  }
+  check_tail(tail, "after the RING_LOG2 writes");
+
+  // the queued commands retire with ENABLE still clear
+  d->vseq_cmd_ready = 1;
+  for (int step = 0; ok && step < 400 && !settled(); step++) ok = run_cycle(false);
+  check_tail(tail, "after the queued commands");
+
+  // the next commands from the reduced tail
+  d->regs_cmd_head = plan.next_head;
+  for (int i = 0; ok && i < 2; i++) ok = run_cycle(false);
+  for (int step = 0; ok && step < 600; step++) {
+    ok = run_cycle(true);
+    if ((int)d->cmd_regs_tail == plan.next_head && settled()) break;
+  }
+
+  if (!left) tb.check_slots(want);
+  check_tail(plan.next_head, "at the end");
+  return tb.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1946,15 +2071,18 @@ int main(int argc, char** argv) {
   const int shrinks = 2;
   for (int mode = 0; mode < shrinks; mode++)
     if (run_ring_shrink(ctx.get(), mode == 1)) failed++;
+  const int resizes = 3;
+  for (int mode = 0; mode < resizes; mode++)
+    if (run_ring_resize(ctx.get(), (Resize)mode)) failed++;
   for (const Scenario& s : list) {
     Bench bench(s, ctx.get());
     if (bench.run()) failed++;
   }
   if (failed) {
     printf("FAIL: %d of %zu runs failed\n", failed,
-           list.size() + 4 + restarts + busy_cases + shrinks);
+           list.size() + 4 + restarts + busy_cases + shrinks + resizes);
     return 1;
   }
-  printf("PASS: %zu runs\n", list.size() + 4 + restarts + busy_cases + shrinks);
+  printf("PASS: %zu runs\n", list.size() + 4 + restarts + busy_cases + shrinks + resizes);
   return 0;
 }

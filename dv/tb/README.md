@@ -99,6 +99,7 @@ build/tb/numpy_<test>_n<N>_<pid>/checks.txt.
 | ring_fetch_enable | ENABLE cleared while the first of the two ring fetches of a doorbell is outstanding, RING_BASE moved, ENABLE set again. No ring fetch while ENABLE is 0, and every later one lies in the moved ring and starts at RING_TAIL |
 | ring_fetch_soft_reset | The same with CTRL.SOFT_RESET. No ring fetch from the request until ENABLE is set again |
 | ring_size_shrink | RING_LOG2 shrunk from 64 to 16 commands with RING_TAIL at 47, and again after an idle soft reset and after one that drops a STORE held behind a slow LOAD. RING_TAIL reads reduced, every later ring fetch lies inside the smaller ring and starts at the tail, and the STOREs written from there, across the wrap, run once each |
+| ring_size_shrink_queued | RING_LOG2 written with ENABLE clear while two STOREs to one output word wait behind a slow LOAD, shrinking a ring of 64 with the LOAD at 15 and growing a ring of 16 with the LOAD at 14. RING_TAIL reads 2 and 1, the waiting STOREs run once each in ring order against the model without an error, and the next STOREs start at that tail inside the new ring |
 | busy_after_doorbell | STATUS read 1 to 4 cycles behind a doorbell, a CTRL.ENABLE write and a CTRL.HALT_CLEAR write after a ring fetch error, PERF_CYC_LO behind a doorbell, BUSY falling and IDLE once the NOP has run |
 | busy_enable_pulse | CTRL.ENABLE set and cleared again over one unfetched NOP, with 0 idle cycles and up between the writes, at read latencies of 20, 12 and 64 cycles. Without a ring fetch every STATUS read after the clearing write has BUSY 0, IDLE is raised once and PERF_CYC counts no more than the pulse. A fetch must be raised no later than the edge at which ENABLE falls, BUSY falls once as its beats are discarded, RING_TAIL stays and ENABLE set again fetches the NOP from RING_TAIL and runs it |
 | ring_fetch_enable_edge | busy_enable_pulse, in which a ring AR raised at the edge that ends the clearing CTRL write (accepted one edge later) fails as well. Not in the default list, because it fails on the RTL of this release (see Known issues of the top README) |
