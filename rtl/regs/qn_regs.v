@@ -135,8 +135,8 @@ module qn_regs #(
 
   // The fetch unit takes a tail write one cycle after the APB write, so we return the written
   // value in that cycle to keep a read behind the write coherent. A RING_LOG2 write reaches the
-  // fetch unit's tail a cycle late and the kept tail only at its write-back, so every source is
-  // reduced by the current ring size here.
+  // fetch unit's tail and the kept tail a cycle late, so every source is reduced by the current
+  // ring size here.
   wire [15:0] tail_mask = ~(16'hFFFF << regs_cmd_ring_log2);
   wire [15:0] tail_value = (restoring ? kept_tail :
                             regs_cmd_tail_wr ? regs_cmd_tail_wdata : cmd_regs_tail) & tail_mask;
@@ -315,6 +315,12 @@ module qn_regs #(
         endcase
       end
 
+      // The kept tail is reduced by every ring size written during the restore, as the fetch
+      // unit's tail would be, so it ends modulo the smallest of them.
+      if (restoring) begin
+        kept_tail <= kept_tail & tail_mask;
+      end
+
       // tail kept over the unit reset
       case (restore_state)
         RESTORE_IDLE: begin
@@ -335,7 +341,7 @@ module qn_regs #(
         end
         default: begin
           regs_cmd_tail_wr    <= 1'b1;
-          regs_cmd_tail_wdata <= kept_tail;
+          regs_cmd_tail_wdata <= kept_tail & tail_mask;
           restore_state       <= RESTORE_IDLE;
         end
       endcase

@@ -816,8 +816,8 @@ void fetch_busy(Bench& b) {
 }
 
 // RING_TAIL reads modulo the ring size from the edge that ends a RING_LOG2 write. The command
-// processor's tail is reduced one edge later, and the tail kept over a soft reset only when it is
-// written back. Tail 47 in a ring of 64 reads 47 mod 16 = 15 once RING_LOG2 is 4.
+// processor's tail and the tail kept over a soft reset are reduced one edge later. Tail 47 in a
+// ring of 64 reads 47 mod 16 = 15 once RING_LOG2 is 4.
 void ring_shrink(Bench& b) {
   Vqn_regs* t = b.top();
   const uint32_t tail = 47, reduced = 15;
@@ -862,6 +862,57 @@ void ring_shrink(Bench& b) {
   b.write(QN_REG_IRQ_STATUS, kIrqAll);
 }
 
+// A shrink and a growth of the ring with the tail at 47. Without a soft reset the processor's
+// tail drops to 15 at the shrink and stays there, so RING_TAIL reads 15 and 15. With the tail
+// kept over a soft reset and both RING_LOG2 writes made before the write-back, the kept tail is
+// reduced the same way, so it reads 15 after each write and 15 is written back.
+void ring_shrink_grow_kept(Bench& b) {
+  Vqn_regs* t = b.top();
+  const uint32_t tail = 47, reduced = 15;
+  auto processor_reduces = [t, reduced] { t->cmd_regs_tail = reduced; };
+  b.write(QN_REG_CTRL, 0);
+  b.write(QN_REG_RING_LOG2, 6);
+  t->cmd_regs_tail = tail;
+  b.write(QN_REG_RING_LOG2, 4);
+  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces), reduced,
+           "RING_TAIL after RING_LOG2 = 4 with tail 47");
+  b.write(QN_REG_RING_LOG2, 6);
+  b.expect(b.read(QN_REG_RING_TAIL), reduced, "RING_TAIL after RING_LOG2 = 6 again");
+
+  // tail 47 kept over a soft reset
+  t->cmd_regs_tail = tail;
+  b.write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
+  t->cmd_regs_soft_reset_busy = 1;
+  t->cmd_regs_enable_clear = 1;
+  b.tick();
+  t->cmd_regs_tail_load = 1;
+  t->cmd_regs_tail_value = tail;
+  b.tick();
+  b.expect(b.read(QN_REG_RING_TAIL), tail, "kept RING_TAIL in the ring of 64");
+
+  // shrink and growth while the processor is in its unit reset
+  t->cmd_regs_soft_reset_busy = 0;
+  t->unit_rst_n = 0;
+  t->cmd_regs_tail = 0;
+  b.write(QN_REG_RING_LOG2, 4);
+  b.expect(b.read(QN_REG_RING_TAIL), reduced, "kept RING_TAIL after RING_LOG2 = 4");
+  b.write(QN_REG_RING_LOG2, 6);
+  b.expect(b.read(QN_REG_RING_TAIL), reduced, "kept RING_TAIL after RING_LOG2 = 6 again");
+
+  // release and write-back
+  t->unit_rst_n = 1;
+  b.tick();
+  b.tick();
+  b.check(t->regs_cmd_tail_wr, "kept tail not written back");
+  b.expect(t->regs_cmd_tail_wdata, reduced, "kept tail written back");
+  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces), reduced,
+           "RING_TAIL read in the cycle of the write-back");
+  b.expect(b.read(QN_REG_RING_TAIL), reduced, "RING_TAIL after the write-back");
+  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_RESET);
+  t->cmd_regs_tail = 0;
+  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -882,6 +933,7 @@ int main(int argc, char** argv) {
   status_busy(bench);
   fetch_busy(bench);
   ring_shrink(bench);
+  ring_shrink_grow_kept(bench);
   if (bench.errors()) {
     std::printf("FAIL tb_regs: %d errors\n", bench.errors());
     return 1;
