@@ -270,7 +270,7 @@ m47 to m52 run the command testbench, m53 and m54 the DMA testbench and m55 and 
 testbench. The top-level tests ring_size_shrink and busy_enable_pulse reach the same lines, but
 the unit testbenches drive them directly and take seconds.
 
-Six are killed. m55 and m56 fail the register testbench on its own checks. In ring_shrink m55
+Seven are killed. m55 and m56 fail the register testbench on its own checks. In ring_shrink m55
 reads RING_TAIL as 47 instead of 15 right after RING_LOG2 = 4, from the processor's tail and from
 the kept tail, and in fetch_busy m56 finds STATUS.BUSY clear with only the DMA flag set, PERF_CYC
 short and IDLE raised while BUSY passes from the ring term to the DMA flag. m47, m52, m53 and m54
@@ -283,9 +283,16 @@ sees a request outside the ring of 16. The DMA testbench finds the ring read fla
 ARVALID or an outstanding beat (m53) or clear with beats outstanding (m54), in fetch, fetch_stop,
 fetch_stop_blocked, fetch_busy and soak.
 
-m48, m49, m50 and m51 survive and are open (see Survivors). On two jobs each row took 11 s to
-18 s to build and run against its copy, 92 s for the ten with the three baselines, and each rerun
-took 9 s to 17 s.
+m51 is killed by a_tail_in_ring alone. The soft reset loads the tail in its flush cycle, and the
+reduction of every other cycle (the line of m52) brings it into the ring at the next edge, so the
+tail lies outside the ring for that one cycle. a_tail_in_ring checks in every cycle that the tail
+is kept modulo the ring size, as the interface specification requires, and fires there. With
+assertions off the command testbench passes, because it compares the tail with the ring only after
+each step, and at the top level qn_regs masks cmd_regs_tail wherever it reads it.
+
+m48, m49 and m50 are proved equivalent (see Survivors). On two jobs each row took 11 s to 18 s to
+build and run against its copy, 92 s for the ten with the three baselines, and each rerun took 9 s
+to 17 s.
 
 Running
 -------
@@ -447,27 +454,15 @@ seen. A test cannot kill the row without sending a column that has no credit. We
 closed by a proof of qn_wb_b under the credit rule, in the way of m13, which would show the
 priority to be redundant logic.
 
-m48, m49 and m50 survive because what they change happens only while fetching is off. The
-interface specification (section Registers) allows RING_LOG2 writes only while CTRL.ENABLE is 0.
-A write takes effect at the edge that ends its access phase, so the CTRL write that sets ENABLE
-lands two edges after the RING_LOG2 write at the earliest. By that edge plan_mask has followed
-ring_mask, tail_moved has been set and cleared again, and the start and available count have been
-registered from the reduced tail, so the first plan is the same with or without the three lines.
-The stale pointer of m49 is read only while bursts are outstanding. Stopped fetching with bursts
-out sets ``dropping`` until every burst is back, and the next plan then starts from the tail and
-moves fetch_ptr before any plan reads it. The command testbench keeps ENABLE at 0 for two cycles
-on each side of its RING_LOG2 write, as APB does, and ring_size_shrink at N = 4 passes against all
-three copies too (about 72 s each). A test could kill them only by writing RING_LOG2 with ENABLE
-set, which the specification leaves to firmware. We expect them to be closed by a proof of
-qn_cmd_fetch under that rule, in the way of m13, or by taking the lines out as redundant logic.
-
-m51 changes the tail only for one cycle. The soft reset loads the tail in its flush cycle, and
-the reduction of every other cycle (the line of m52) brings it into the ring at the next edge, so
-the tail that qn_cmd reports for the write-back is reduced. a_tail_in_ring sees the one cycle,
-but with assertions off the command testbench passes all 47 runs, shrink_reset included, because
-it compares the tail with the ring only after each step. ring_size_shrink passes as well. At the
-top level qn_regs masks cmd_regs_tail in the RING_TAIL read and in the ring term of STATUS.BUSY,
-and the only other reader is the abort index of qn_cmd, which takes the tail only for an abort
-taken with the queue empty in that very cycle. So the row is not equivalent, but the command
-testbench would have to check the tail against the ring size in every cycle of shrink_reset, or
-place an abort in the first cycle of the drain, to kill it.
+m48, m49 and m50 change how qn_cmd_fetch follows a RING_LOG2 change, and dv/mutants/sby/m48.sby,
+m49.sby and m50.sby prove each one equivalent from reset. Their miter
+(dv/mutants/sby/qn_cmd_fetch_miter.sv) holds the RTL and a copy with the row applied, which
+dv/mutants/sby/mutant.py makes from the table with the line check of prove.sh, and asserts every
+output equal in every cycle. It assumes RING_LOG2 in 4 to 16 and ENABLE low in the cycle before a
+new ring size shows, in that cycle and in the next, because RING_LOG2 is written only while
+ENABLE is 0 and qn_regs loads the two from separate APB writes of at least two cycles each. For
+m49 it also assumes the qn_dma rules that beats come only while a burst is recorded and that only
+the last burst is withdrawn. abc pdr proves the task prove of each row in about three minutes. The
+task check drops the ring rule and fails for every row, so the plan hold-off, the reduction of
+fetch_ptr without a plan and the extra tail_moved cycle act only when RING_LOG2 is written with
+ENABLE set. They stay in the RTL, so that such a write cannot send a fetch outside the ring.

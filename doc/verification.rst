@@ -1990,8 +1990,9 @@ Mutants and formal proofs
 -------------------------
 
 The mutation table and its rules are in doc/mutants.rst, the proofs in doc/formal.rst.
-Two rows are proved equivalent instead of killed (m24 with eqy, m13 with a SymbiYosys miter of
-the writeback from reset), and run.sh proves them again in every run.
+Five rows are proved equivalent instead of killed (m24 with eqy, m13 with a SymbiYosys miter of
+the writeback from reset, m48 to m50 with miters of the ring fetcher under the rule that RING_LOG2
+is written only while ENABLE is 0), and run.sh proves them again in every run.
 
 The COMMIT length proof has 12 tasks, so ``make formal`` runs 22. Their times from one run with two
 jobs on the shared machine are in doc/formal.rst, Results. The COMMIT length proof is also checked in every top-level test by
