@@ -1194,10 +1194,6 @@ We keep such paths out of the units for that reason. ``make synth`` stops after 
 the netlist without wires, and ``make pnr`` runs through detailed routing and reports the slow (WC)
 and fast (BC) corners.
 
-The synthesis, layout and gate-level results in this document do not cover the three-term
-STATUS.BUSY or the fetch tail kept modulo the ring size. qn_regs, qn_cmd and qn_dma have not been
-synthesized with them.
-
 Synthesis
 ~~~~~~~~~
 
@@ -1231,13 +1227,13 @@ registers, from an input and to an output.
      - 158,589
      - +591 / +554
      - +701
-     - +591
+     - +663
    * - qn_cmd
-     - 76,470
-     - 10,096
-     - +255 / +193
-     - +300
-     - +962
+     - 76,268
+     - 10,058
+     - +247 / +187
+     - +350
+     - +914
    * - qn_dist
      - 644,768
      - 95,732
@@ -1245,17 +1241,17 @@ registers, from an input and to an output.
      - +382
      - +274
    * - qn_dma
-     - 88,103
-     - 13,302
-     - +439 / +468
-     - +791
+     - 88,167
+     - 13,320
+     - +439 / +461
+     - +723
      - +533
    * - qn_regs
-     - 3,988
-     - 580
-     - +293 / +291
-     - +1,079
-     - +637
+     - 3,975
+     - 577
+     - +361 / +307
+     - +1,062
+     - +709
    * - qn_rst_ctrl
      - 26
      - 4
@@ -1267,7 +1263,7 @@ registers, from an input and to an output.
      - 98,386
      - −579 / −671
      - +1,242
-     - +630
+     - +702
    * - qn_upd
      - 42,094
      - 5,681
@@ -1302,10 +1298,10 @@ pins, so every path between units is timed whole, from register to register. "In
 register-to-register path within the unit, and "entering" the worst path that starts in another
 unit, the release of the reset from qn_rst_ctrl included. The areas of qn_spad and qn_dist contain
 their SRAM macros (32 and 2 of fakeram7_256x256). Units that take no parameter from the top are
-synthesized once, at N = 16, and serve every size. The stitched run took 4.5 minutes. The unit runs
-took from half a minute (qn_rst_ctrl) to 21 minutes (qn_dist, beside qn_array and qn_wb), and
-Yosys took 15.6 minutes and 1.9 GB of that for qn_dist. The reset release reaches every unit with at least +590.9 ps (into a set pin of
-the PE tag pipe of qn_array) and qn_regs with +1,608.4 ps.
+synthesized once, at N = 16, and serve every size. On two threads the stitched run took 5 minutes
+and the eleven unit runs, one after another, about an hour, of which qn_dist took 15 minutes
+(Yosys 10.5 minutes and 1.9 GB). The reset release reaches every unit with at least +663.3 ps
+(into a set pin of the PE tag pipe of qn_array) and qn_regs with +1,608.4 ps.
 
 No path of the top fails at the slow corner with an ideal clock and no wires. The worst path
 between units is the scratchpad grant path at +274 ps: a read request register of the FC
@@ -1388,17 +1384,17 @@ extracted parasitics.
    * - Result
      - Figure
    * - Cells and area
-     - 4,989 cells, 610 µm²
+     - 4,979 cells, 608 µm²
    * - Routing
-     - every net routed (4,963 signal nets), 0 router DRC violations
+     - every net routed (4,952 signal nets), 0 router DRC violations
    * - Setup slack (WC / BC)
-     - +334.4 ps / +668.2 ps
+     - +390.3 ps / +685.9 ps
    * - Hold slack (WC / BC)
-     - +61.5 ps / +31.1 ps
+     - +57.1 ps / +33.9 ps
    * - Core reset release (WC)
-     - recovery +696.7 ps, removal +61.5 ps
+     - recovery +731.6 ps, removal +57.1 ps
    * - Peak memory, run time
-     - 2.8 GB in detailed routing, 9 minutes for the whole flow on four threads
+     - 3.7 GB in detailed routing, 11 minutes for the whole flow on two threads
 
 A register file with a combinational read also routed with no violation but missed setup by
 525.8 ps on the input-to-output path that synthesis showed.
