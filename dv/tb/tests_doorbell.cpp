@@ -329,9 +329,50 @@ void grow_to(Harness& tb, uint32_t first) {
   tb.check_regs();
 }
 
+// a known pattern in the output words and `words` random BF16 source words
+void fill_memory(Harness& tb, int scale, int offset, size_t words) {
+  std::vector<uint8_t> pattern(32 * kOutWords);
+  for (size_t i = 0; i < pattern.size(); i++) pattern[i] = uint8_t(i * scale + offset);
+  tb.write_mem(kSizeOut, pattern.data(), pattern.size());
+  tb.store_region(kSizeOut, pattern.size());
+  std::vector<uint16_t> data(words);
+  for (auto& value : data) value = tb.random_bf16(1.0f);
+  tb.write_mem(kSizeData, data.data(), data.size() * 2);
+}
+
 void expect_no_error(Harness& tb, const std::string& when) {
   expect(tb, tb.apb->read(QN_REG_ERR_CAUSE), 0, "ERR_CAUSE " + when);
   tb.check(!(tb.apb->read(QN_REG_IRQ_STATUS) & QN_IRQ_ERROR), "ERROR raised " + when);
+}
+
+// The STOREs written from `tail` of the ring of 1 << log2 run once each, with every ring fetch
+// after edge `from` inside that ring. `which` goes in front of STOREs in the messages.
+void run_stores(Harness& tb, uint32_t log2, uint32_t tail, const std::vector<QnCmd>& cmds,
+                uint64_t from, const std::string& which, const std::string& when) {
+  use_ring(tb, log2, tail);
+  tb.model->apb_write(QN_REG_RING_HEAD, tail);
+  step::queue(tb, cmds);
+  tb.ring->doorbell();
+  uint64_t writes = tb.mem->stats.aw_count;
+  tb.enable();
+  tb.wait_idle_or_fail(200000, "the " + which + "STOREs " + when);
+
+  print_fetches(tb, from);
+  expect_fetches_in_ring(tb, from, UINT64_MAX, kSizeRing, log2, tail, when);
+  expect(tb, tb.mem->stats.aw_count - writes, cmds.size(), which + "STORE bursts " + when);
+  tb.run_model();
+  expect_no_error(tb, when);
+  tb.check_all();
+}
+
+// ticks until a read other than a ring fetch is accepted after edge `from`
+void wait_data_read(Harness& tb, uint64_t from, uint64_t end, const std::string& failure) {
+  for (bool issued = false; !issued;) {
+    tb.check(tb.cycles < end, failure);
+    tb.tick();
+    for (const auto& record : tb.mem->read_log)
+      issued |= record.cycle > from && record.id != tb.mem->config.ring_id;
+  }
 }
 
 // With ENABLE clear, RING_LOG2 shrinks the ring to 16 commands. RING_TAIL must read reduced,
@@ -347,20 +388,7 @@ void shrink_and_run(Harness& tb, const std::vector<QnCmd>& cmds, const std::stri
          "RING_TAIL " + when + ", read after RING_LOG2 " + std::to_string(kSmallLog2) +
              " with the tail at " + std::to_string(before));
 
-  use_ring(tb, kSmallLog2, tail);
-  tb.model->apb_write(QN_REG_RING_HEAD, tail);
-  step::queue(tb, cmds);
-  tb.ring->doorbell();
-  uint64_t writes = tb.mem->stats.aw_count;
-  tb.enable();
-  tb.wait_idle_or_fail(200000, "the STOREs " + when);
-
-  print_fetches(tb, from);
-  expect_fetches_in_ring(tb, from, UINT64_MAX, kSizeRing, kSmallLog2, tail, when);
-  expect(tb, tb.mem->stats.aw_count - writes, cmds.size(), "STORE bursts " + when);
-  tb.run_model();
-  expect_no_error(tb, when);
-  tb.check_all();
+  run_stores(tb, kSmallLog2, tail, cmds, from, "", when);
 }
 
 // CTRL.SOFT_RESET on the DUT alone, up to the end of its drain
@@ -394,14 +422,8 @@ QN_TEST(ring_size_shrink) {
     junk.bytes(bytes);
     tb.mem->write(kSizeRing + 16 * i, bytes, 16);
   }
-  std::vector<uint8_t> pattern(32 * kOutWords);
-  for (size_t i = 0; i < pattern.size(); i++) pattern[i] = uint8_t(i * 23 + 7);
-  tb.write_mem(kSizeOut, pattern.data(), pattern.size());
-  tb.store_region(kSizeOut, pattern.size());
   // four words for the first LOAD and four for the slow one
-  std::vector<uint16_t> data(16 * 8);
-  for (auto& value : data) value = tb.random_bf16(1.0f);
-  tb.write_mem(kSizeData, data.data(), data.size() * 2);
+  fill_memory(tb, 23, 7, 16 * 8);
 
   // a LOAD and 46 NOPs, indices 0 to 46
   uint64_t from = tb.cycles;
@@ -450,13 +472,7 @@ QN_TEST(ring_size_shrink) {
   tb.ring->doorbell();
   from = tb.cycles;
   tb.enable();
-  uint64_t end = tb.cycles + 20000;
-  for (bool load_issued = false; !load_issued;) {
-    tb.check(tb.cycles < end, "the slow LOAD never issued its read");
-    tb.tick();
-    for (const auto& record : tb.mem->read_log)
-      load_issued |= record.cycle > from && record.id != tb.mem->config.ring_id;
-  }
+  wait_data_read(tb, from, tb.cycles + 20000, "the slow LOAD never issued its read");
   soft_reset_dut(tb);
   tb.mem->config.read_latency = latency;
   uint32_t tail = tb.apb->read(QN_REG_RING_TAIL);
@@ -500,12 +516,7 @@ void resize_queued(Harness& tb, uint32_t old_log2, uint32_t new_log2, uint32_t f
   uint64_t from = tb.cycles;
   tb.enable();
   uint64_t end = tb.cycles + 20000;
-  for (bool load_issued = false; !load_issued;) {
-    tb.check(tb.cycles < end, label + ": the slow LOAD never issued its read");
-    tb.tick();
-    for (const auto& record : tb.mem->read_log)
-      load_issued |= record.cycle > from && record.id != tb.mem->config.ring_id;
-  }
+  wait_data_read(tb, from, end, label + ": the slow LOAD never issued its read");
   tb.mem->config.read_latency = latency;
 
   std::vector<QnCmd> held;
@@ -543,20 +554,7 @@ void resize_queued(Harness& tb, uint32_t old_log2, uint32_t new_log2, uint32_t f
   std::vector<QnCmd> next;
   for (uint32_t j = 0; j < 3; j++)
     next.push_back(qn_store(kSlowSpad + j, kSizeOut + 32 * (out_word + 1 + j), 1));
-  from = tb.cycles;
-  use_ring(tb, new_log2, tail);
-  tb.model->apb_write(QN_REG_RING_HEAD, tail);
-  step::queue(tb, next);
-  tb.ring->doorbell();
-  writes = tb.mem->stats.aw_count;
-  tb.enable();
-  tb.wait_idle_or_fail(200000, "the next STOREs " + label);
-  print_fetches(tb, from);
-  expect_fetches_in_ring(tb, from, UINT64_MAX, kSizeRing, new_log2, tail, label);
-  expect(tb, tb.mem->stats.aw_count - writes, next.size(), "next STORE bursts " + label);
-  tb.run_model();
-  expect_no_error(tb, label);
-  tb.check_all();
+  run_stores(tb, new_log2, tail, next, tb.cycles, "next ", label);
 }
 
 }  // namespace
@@ -568,13 +566,7 @@ void resize_queued(Harness& tb, uint32_t old_log2, uint32_t new_log2, uint32_t f
 QN_TEST(ring_size_shrink_queued) {
   tb.mem->config.log_reads = true;
   tb.setup_ring(kSizeRing, kLargeLog2);
-  std::vector<uint8_t> pattern(32 * kOutWords);
-  for (size_t i = 0; i < pattern.size(); i++) pattern[i] = uint8_t(i * 29 + 3);
-  tb.write_mem(kSizeOut, pattern.data(), pattern.size());
-  tb.store_region(kSizeOut, pattern.size());
-  std::vector<uint16_t> data(16 * 4);
-  for (auto& value : data) value = tb.random_bf16(1.0f);
-  tb.write_mem(kSizeData, data.data(), data.size() * 2);
+  fill_memory(tb, 29, 3, 16 * 4);
 
   resize_queued(tb, kLargeLog2, kSmallLog2, 15, 2, 0, "after the shrink from 64");
   resize_queued(tb, kSmallLog2, kSmallLog2 + 1, 14, 2, 4, "after the growth to 32");

@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -1251,7 +1252,7 @@ struct DirectedBench {
   std::deque<Pending> bursts;
   std::deque<std::pair<uint64_t, int>> completions;
   std::vector<int> dispatched;
-  bool withdraw = false, dma_busy = false;
+  bool withdraw = false, dma_busy = false, left_ring = false;
   int withdrawn = 0;
 
   DirectedBench(VerilatedContext* ctx, const char* name, uint64_t base, uint64_t second_base,
@@ -1390,6 +1391,54 @@ struct DirectedBench {
     printf(", expected");
     for (int i : want) printf(" %d", i);
     printf("\n");
+    errors++;
+  }
+
+  // One cycle of a DMA that takes one ring burst at a time and returns its beats `latency`
+  // cycles after the take, and of a vector unit that completes two cycles after dispatch. False
+  // once a request leaves the ring of 1 << log2, which ends the cycle before its edge, or once
+  // more than limit commands have gone out. observe runs before the edge.
+  bool ring_cycle(bool enable, int log2, int latency, size_t limit,
+                  const std::function<void()>& observe = nullptr) {
+    d->regs_cmd_enable = enable;
+    d->regs_cmd_ring_log2 = log2;
+    drive_withdraw();
+    bool last_beat = drive_beat().last;
+    d->dma_cmd_fetch_ready = !dma_busy;
+    d->dma_idle = !dma_busy;
+    drive_completion();
+
+    d->eval();
+    drop_waiting();
+    if (fetch_take(d)) {
+      uint64_t addr = d->cmd_dma_fetch_addr;
+      int beats = (int)d->cmd_dma_fetch_beats;
+      if (addr < first_base || addr + 32 * beats > first_base + (16ull << log2)) {
+        printf("  [%s] cycle %llu: request at %llx for %d beats outside the ring of %d at %llx\n",
+               name, (unsigned long long)cycle, (unsigned long long)addr, beats, 1 << log2,
+               (unsigned long long)first_base);
+        errors++;
+        left_ring = true;
+        return false;
+      }
+      dma_busy = true;
+      bursts.push_back({addr, beats, cycle + 1, cycle + latency});
+    }
+    if (last_beat) dma_busy = false;
+    if (observe) observe();
+    bool within = take_dispatch(limit);
+    check_no_error();
+    tick();
+    return within;
+  }
+
+  bool settled() const {
+    return !d->cmd_regs_busy && bursts.empty() && !dma_busy && completions.empty();
+  }
+
+  void check_tail(int want, const char* when) {
+    if ((int)d->cmd_regs_tail == want) return;
+    printf("  [%s] tail %d %s, expected %d\n", name, (int)d->cmd_regs_tail, when, want);
     errors++;
   }
 
@@ -1804,61 +1853,31 @@ int run_ring_shrink(VerilatedContext* ctx, bool soft_reset) {
   const int new_head = soft_reset ? new_tail + 3 : 3;
   DirectedBench tb(ctx, name, base, 0, old_log2, old_head, false);
   Vqn_cmd* d = tb.d;
-  const uint64_t& cycle = tb.cycle;
   int log2 = old_log2;
-  bool shrunk = false, requested = false, left = false, soft_reset_done = false;
+  bool shrunk = false, requested = false, soft_reset_done = false;
   int tail_loaded = -1;
   tb.write_tail(first);
   d->vseq_cmd_ready = !soft_reset;
 
-  // one cycle of the DMA and the vector unit, false once a request has left the ring
-  auto run_cycle = [&](bool enable, bool reset_request) {
-    d->regs_cmd_enable = enable;
-    d->regs_cmd_ring_log2 = log2;
-    d->regs_cmd_soft_reset = reset_request;
-    tb.drive_withdraw();
-    bool last_beat = tb.drive_beat().last;
-    d->dma_cmd_fetch_ready = !tb.dma_busy;
-    d->dma_idle = !tb.dma_busy;
-    tb.drive_completion();
-
-    d->eval();
-    tb.drop_waiting();
-    if (fetch_take(d)) {
+  // the first request after the shrink, the tail load and the end of the soft reset
+  auto observe = [&] {
+    if (fetch_take(d) && shrunk && !requested) {
+      requested = true;
       uint64_t addr = d->cmd_dma_fetch_addr;
-      int beats = (int)d->cmd_dma_fetch_beats;
-      if (addr < base || addr + 32 * beats > base + (16ull << log2)) {
-        printf("  [%s] cycle %llu: request at %llx for %d beats outside the ring of %d at %llx\n",
-               name, (unsigned long long)cycle, (unsigned long long)addr, beats, 1 << log2,
-               (unsigned long long)base);
+      uint64_t want = base + 32 * (new_tail / 2);
+      if (addr != want) {
+        printf("  [%s] first request after the shrink at %llx, expected %llx\n", name,
+               (unsigned long long)addr, (unsigned long long)want);
         tb.errors++;
-        left = true;
-        return false;
       }
-      if (shrunk && !requested) {
-        requested = true;
-        uint64_t want = base + 32 * (new_tail / 2);
-        if (addr != want) {
-          printf("  [%s] first request after the shrink at %llx, expected %llx\n", name,
-                 (unsigned long long)addr, (unsigned long long)want);
-          tb.errors++;
-        }
-      }
-      tb.dma_busy = true;
-      tb.bursts.push_back({addr, beats, cycle + 1, cycle + latency});
     }
-    if (last_beat) tb.dma_busy = false;
     if (d->cmd_regs_tail_load) tail_loaded = d->cmd_regs_tail_value;
     if (d->cmd_regs_soft_reset_done) soft_reset_done = true;
-    bool within = tb.take_dispatch((size_t)(old_head - first + new_head - new_tail));
-    tb.check_no_error();
-    tb.tick();
-    return within;
   };
-  auto check_tail = [&](int want, const char* when) {
-    if ((int)d->cmd_regs_tail == want) return;
-    printf("  [%s] tail %d %s, expected %d\n", name, (int)d->cmd_regs_tail, when, want);
-    tb.errors++;
+  const size_t limit = (size_t)(old_head - first + new_head - new_tail);
+  auto run_cycle = [&](bool enable, bool reset_request) {
+    d->regs_cmd_soft_reset = reset_request;
+    return tb.ring_cycle(enable, log2, latency, limit, observe);
   };
 
   // the old ring up to tail 47
@@ -1866,16 +1885,16 @@ int run_ring_shrink(VerilatedContext* ctx, bool soft_reset) {
   for (int step = 0; ok && step < 400; step++) {
     ok = run_cycle(true, false);
     bool fetched = d->cmd_regs_tail == old_head && tb.bursts.empty() && !tb.dma_busy;
-    if (fetched && (soft_reset || (!d->cmd_regs_busy && tb.completions.empty()))) break;
+    if (fetched && (soft_reset || tb.settled())) break;
   }
-  check_tail(old_head, "before the shrink");
+  tb.check_tail(old_head, "before the shrink");
 
   // ENABLE off, then RING_LOG2
   for (int i = 0; ok && i < 2; i++) ok = run_cycle(false, false);
   log2 = new_log2;
   shrunk = true;
   for (int i = 0; ok && i < 2; i++) ok = run_cycle(false, false);
-  check_tail(old_head % new_size, "after the RING_LOG2 write");
+  tb.check_tail(old_head % new_size, "after the RING_LOG2 write");
 
   if (soft_reset) {
     ok = ok && run_cycle(false, true);
@@ -1885,7 +1904,7 @@ int run_ring_shrink(VerilatedContext* ctx, bool soft_reset) {
              soft_reset_done ? "done" : "not done", tail_loaded, new_tail);
       tb.errors++;
     }
-    check_tail(new_tail, "after the soft reset");
+    tb.check_tail(new_tail, "after the soft reset");
     d->vseq_cmd_ready = 1;
   }
 
@@ -1901,8 +1920,8 @@ int run_ring_shrink(VerilatedContext* ctx, bool soft_reset) {
   if (!soft_reset)
     for (int i = first; i < old_head; i++) want.push_back(i);
   for (int i = new_tail; i != new_head; i = (i + 1) % new_size) want.push_back(i);
-  if (!left) tb.check_slots(want);
-  check_tail(new_head, "at the end");
+  if (!tb.left_ring) tb.check_slots(want);
+  tb.check_tail(new_head, "at the end");
   return tb.finish();
 }
 
@@ -1935,7 +1954,6 @@ int run_ring_resize(VerilatedContext* ctx, Resize mode) {
   for (int w : plan.writes) largest = std::max(largest, w);
   DirectedBench tb(ctx, plan.name, base, 0, largest, plan.head, false);
   Vqn_cmd* d = tb.d;
-  const uint64_t& cycle = tb.cycle;
   int log2 = plan.old_log2;
   d->regs_cmd_ring_log2 = log2;
   tb.write_tail(plan.first);
@@ -1949,55 +1967,16 @@ int run_ring_resize(VerilatedContext* ctx, Resize mode) {
   const int new_size = 1 << plan.writes.back();
   for (int i = tail; i != plan.next_head; i = (i + 1) % new_size) want.push_back(i);
 
-  // one cycle of the DMA and the vector unit, false once a request leaves the ring
-  bool left = false;
-  auto run_cycle = [&](bool enable) {
-    d->regs_cmd_enable = enable;
-    d->regs_cmd_ring_log2 = log2;
-    tb.drive_withdraw();
-    bool last_beat = tb.drive_beat().last;
-    d->dma_cmd_fetch_ready = !tb.dma_busy;
-    d->dma_idle = !tb.dma_busy;
-    tb.drive_completion();
-
-    d->eval();
-    tb.drop_waiting();
-    if (fetch_take(d)) {
-      uint64_t addr = d->cmd_dma_fetch_addr;
-      int beats = (int)d->cmd_dma_fetch_beats;
-      if (addr < base || addr + 32 * beats > base + (16ull << log2)) {
-        printf("  [%s] cycle %llu: request at %llx for %d beats outside the ring of %d\n",
-               plan.name, (unsigned long long)cycle, (unsigned long long)addr, beats, 1 << log2);
-        tb.errors++;
-        left = true;
-        return false;
-      }
-      tb.dma_busy = true;
-      tb.bursts.push_back({addr, beats, cycle + 1, cycle + latency});
-    }
-    if (last_beat) tb.dma_busy = false;
-    bool within = tb.take_dispatch(want.size());
-    tb.check_no_error();
-    tb.tick();
-    return within;
-  };
-  auto settled = [&] {
-    return !d->cmd_regs_busy && tb.bursts.empty() && !tb.dma_busy && tb.completions.empty();
-  };
-  auto check_tail = [&](int expected, const char* when) {
-    if ((int)d->cmd_regs_tail == expected) return;
-    printf("  [%s] tail %d %s, expected %d\n", plan.name, (int)d->cmd_regs_tail, when, expected);
-    tb.errors++;
-  };
+  auto run_cycle = [&](bool enable) { return tb.ring_cycle(enable, log2, latency, want.size()); };
 
   // fetch up to the head, queued behind a stalled vector unit or run to the end
   bool ok = true;
   for (int step = 0; ok && step < 400; step++) {
     ok = run_cycle(true);
     bool fetched = (int)d->cmd_regs_tail == plan.head && tb.bursts.empty() && !tb.dma_busy;
-    if (fetched && (plan.queued || settled())) break;
+    if (fetched && (plan.queued || tb.settled())) break;
   }
-  check_tail(plan.head, "before the size change");
+  tb.check_tail(plan.head, "before the size change");
   if (plan.queued && (!tb.dispatched.empty() || !d->cmd_regs_busy)) {
     printf("  [%s] %zu commands dispatched before the size change, busy %d\n", plan.name,
            tb.dispatched.size(), (int)d->cmd_regs_busy);
@@ -2010,23 +1989,23 @@ int run_ring_resize(VerilatedContext* ctx, Resize mode) {
     log2 = w;
     for (int i = 0; ok && i < 2; i++) ok = run_cycle(false);
   }
-  check_tail(tail, "after the RING_LOG2 writes");
+  tb.check_tail(tail, "after the RING_LOG2 writes");
 
   // the queued commands retire with ENABLE still clear
   d->vseq_cmd_ready = 1;
-  for (int step = 0; ok && step < 400 && !settled(); step++) ok = run_cycle(false);
-  check_tail(tail, "after the queued commands");
+  for (int step = 0; ok && step < 400 && !tb.settled(); step++) ok = run_cycle(false);
+  tb.check_tail(tail, "after the queued commands");
 
   // the next commands from the reduced tail
   d->regs_cmd_head = plan.next_head;
   for (int i = 0; ok && i < 2; i++) ok = run_cycle(false);
   for (int step = 0; ok && step < 600; step++) {
     ok = run_cycle(true);
-    if ((int)d->cmd_regs_tail == plan.next_head && settled()) break;
+    if ((int)d->cmd_regs_tail == plan.next_head && tb.settled()) break;
   }
 
-  if (!left) tb.check_slots(want);
-  check_tail(plan.next_head, "at the end");
+  if (!tb.left_ring) tb.check_slots(want);
+  tb.check_tail(plan.next_head, "at the end");
   return tb.finish();
 }
 

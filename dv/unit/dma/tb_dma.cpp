@@ -168,6 +168,7 @@ class Testbench {
   uint64_t phase_limit_ = 0;
   std::string phase_name_;
   int phase_failures_ = 0;
+  bool step_timed_out_ = false;
 
   // scratchpad model
   Word spad_[kSpadWords];
@@ -777,6 +778,7 @@ class Testbench {
     phase_failures_ = 0;
     phase_start_ = cycle_;
     phase_limit_ = limit;
+    step_timed_out_ = false;
     for (int i = 0; i < kSpadWords; i++) {
       ref_spad_[i] = spad_[i];
       ref_spad_known_[i] = true;
@@ -822,6 +824,16 @@ class Testbench {
     return next_cmd_ == program_.size() && open_.empty() && fetch_todo_.empty() &&
            fetch_expect_.empty() && rec_todo_.empty() && rec_open_.empty() &&
            top_->dma_idle && mem_->idle() && read_returns_.empty();
+  }
+
+  // Ticks until done or for at most `cycles`. The first step of a phase that times out fails it,
+  // and every later step of that phase returns at once.
+  void tick_until(const std::function<bool()>& done, uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !done() && !step_timed_out_; i++) tick();
+    if (!done() && !step_timed_out_) {
+      fail("watchdog: directed step did not finish");
+      step_timed_out_ = true;
+    }
   }
 
   // Runs the reference over the whole program first, then the DUT, then compares.
@@ -1422,14 +1434,6 @@ void Testbench::phase_fetch_stop(bool ar_blocked) {
   fetch_taken_.clear();
   fetch_withdrawn_ = 0;
 
-  bool timed_out = false;
-  auto tick_until = [&](const std::function<bool()>& done, uint64_t cycles) {
-    for (uint64_t i = 0; i < cycles && !done() && !timed_out; i++) tick();
-    if (!done() && !timed_out) {
-      fail("watchdog: directed step did not finish");
-      timed_out = true;
-    }
-  };
   auto wait = [&](int cycles) {
     for (int i = 0; i < cycles; i++) tick();
   };
@@ -1491,14 +1495,6 @@ void Testbench::phase_fetch_busy() {
   busy_cycles_ = 0;
   rises_stopped_ = 0;
 
-  bool timed_out = false;
-  auto tick_until = [&](const std::function<bool()>& done, uint64_t cycles) {
-    for (uint64_t i = 0; i < cycles && !done() && !timed_out; i++) tick();
-    if (!done() && !timed_out) {
-      fail("watchdog: directed step did not finish");
-      timed_out = true;
-    }
-  };
   auto returned = [&] { return fetch_todo_.empty() && fetch_expect_.empty(); };
 
   mem_->config.ar_stall = 0;

@@ -741,6 +741,21 @@ void fetch_busy(Bench& b) {
   };
   auto perf_cycles = [&] { return b.read(QN_REG_PERF_CYC_LO); };
 
+  // The last source of BUSY drops in the setup cycle of a STATUS read, which must see BUSY clear.
+  // PERF_CYC counts from start up to that cycle.
+  auto busy_falls = [&](const std::function<void()>& drop, uint64_t start, const std::string& when,
+                        const std::string& perf_what) {
+    uint64_t fall = 0;
+    b.check(!busy([&] {
+              drop();
+              fall = b.cycle();
+            }),
+            "STATUS.BUSY set in the cycle " + when);
+    b.expect(perf_cycles(), uint32_t(fall - start), perf_what);
+    idle_once(when);
+  };
+  auto fetch_busy_drops = [t] { t->dma_regs_fetch_busy = 0; };
+
   b.write(QN_REG_CTRL, 0);
   b.write(QN_REG_RING_LOG2, QN_RING_LOG2_MIN);
   b.write(QN_REG_RING_HEAD, 4);
@@ -757,14 +772,8 @@ void fetch_busy(Bench& b) {
   for (int i = 0; i < 5; i++) b.tick();
   b.check(busy(), "STATUS.BUSY clear with the DMA flag held (alone)");
   b.check(!idle(), "IDLE raised while the DMA flag holds BUSY (alone)");
-  uint64_t fall = 0;
-  b.check(!busy([&] {
-            t->dma_regs_fetch_busy = 0;
-            fall = b.cycle();
-          }),
-          "STATUS.BUSY set in the cycle the DMA flag fell (alone)");
-  b.expect(perf_cycles(), uint32_t(fall - rise), "PERF_CYC_LO over the DMA flag (alone)");
-  idle_once("the DMA flag fell (alone)");
+  busy_falls(fetch_busy_drops, rise, "the DMA flag fell (alone)",
+             "PERF_CYC_LO over the DMA flag (alone)");
 
   // enable_off
   b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
@@ -778,13 +787,8 @@ void fetch_busy(Bench& b) {
   b.check(busy(), "STATUS.BUSY clear in the first cycle with ENABLE 0 (enable_off)");
   for (int i = 0; i < 6; i++) b.tick();
   b.check(!idle(), "IDLE raised while BUSY passed from the ring to the DMA flag (enable_off)");
-  b.check(!busy([&] {
-            t->dma_regs_fetch_busy = 0;
-            fall = b.cycle();
-          }),
-          "STATUS.BUSY set in the cycle the DMA flag fell (enable_off)");
-  b.expect(perf_cycles(), uint32_t(fall - start), "PERF_CYC_LO across ENABLE falling (enable_off)");
-  idle_once("the DMA flag fell (enable_off)");
+  busy_falls(fetch_busy_drops, start, "the DMA flag fell (enable_off)",
+             "PERF_CYC_LO across ENABLE falling (enable_off)");
 
   // last_beat
   b.write(QN_REG_CTRL, QN_CTRL_ENABLE);
@@ -800,13 +804,8 @@ void fetch_busy(Bench& b) {
   b.check(busy(), "STATUS.BUSY clear once the last beat was queued (last_beat)");
   for (int i = 0; i < 3; i++) b.tick();
   b.check(!idle(), "IDLE raised while BUSY passed from the DMA flag to the queue (last_beat)");
-  b.check(!busy([&] {
-            t->cmd_regs_busy = 0;
-            fall = b.cycle();
-          }),
-          "STATUS.BUSY set in the cycle the queue emptied (last_beat)");
-  b.expect(perf_cycles(), uint32_t(fall - start), "PERF_CYC_LO across the last beat (last_beat)");
-  idle_once("the queue emptied (last_beat)");
+  busy_falls([t] { t->cmd_regs_busy = 0; }, start, "the queue emptied (last_beat)",
+             "PERF_CYC_LO across the last beat (last_beat)");
 
   b.write(QN_REG_CTRL, 0);
   b.write(QN_REG_RING_HEAD, 4);
@@ -815,51 +814,78 @@ void fetch_busy(Bench& b) {
   b.write(QN_REG_IRQ_STATUS, kIrqAll);
 }
 
-// RING_TAIL reads modulo the ring size from the edge that ends a RING_LOG2 write. The command
-// processor's tail and the tail kept over a soft reset are reduced one edge later. Tail 47 in a
-// ring of 64 reads 47 mod 16 = 15 once RING_LOG2 is 4.
-void ring_shrink(Bench& b) {
-  Vqn_regs* t = b.top();
-  const uint32_t tail = 47, reduced = 15;
-  auto processor_reduces = [t, reduced] { t->cmd_regs_tail = reduced; };
+// Tail 47 in a ring of 64 reads 47 mod 16 = 15 once RING_LOG2 is 4
+constexpr uint32_t kShrinkTail = 47, kShrinkReduced = 15;
+
+// the command processor's own tail, reduced one edge after the RING_LOG2 write
+std::function<void()> processor_reduces(Vqn_regs* t) {
+  return [t] { t->cmd_regs_tail = kShrinkReduced; };
+}
+
+void ring_of_64(Bench& b) {
   b.write(QN_REG_CTRL, 0);
   b.write(QN_REG_RING_LOG2, 6);
-  t->cmd_regs_tail = tail;
-  b.expect(b.read(QN_REG_RING_TAIL), tail, "RING_TAIL with tail 47 in a ring of 64");
-  b.write(QN_REG_RING_LOG2, 4);
-  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces), reduced,
-           "RING_TAIL read right after RING_LOG2 = 4");
-  b.expect(b.read(QN_REG_RING_TAIL), reduced, "RING_TAIL read later in the ring of 16");
+  b.top()->cmd_regs_tail = kShrinkTail;
+}
 
-  // soft reset with tail 47 kept in a ring of 64, RING_LOG2 = 4 before the write-back
-  b.write(QN_REG_RING_LOG2, 6);
-  t->cmd_regs_tail = tail;
+// flush and tail load of a soft reset that keeps tail 47
+void keep_tail(Bench& b) {
+  Vqn_regs* t = b.top();
+  t->cmd_regs_tail = kShrinkTail;
   b.write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
   t->cmd_regs_soft_reset_busy = 1;
   t->cmd_regs_enable_clear = 1;
   b.tick();
   t->cmd_regs_tail_load = 1;
-  t->cmd_regs_tail_value = tail;
+  t->cmd_regs_tail_value = kShrinkTail;
   b.tick();
-  b.expect(b.read(QN_REG_RING_TAIL), tail, "kept RING_TAIL in the ring of 64");
-  b.write(QN_REG_RING_LOG2, 4);
-  b.expect(b.read(QN_REG_RING_TAIL), reduced, "kept RING_TAIL right after RING_LOG2 = 4");
+  b.expect(b.read(QN_REG_RING_TAIL), kShrinkTail, "kept RING_TAIL in the ring of 64");
+}
 
-  // unit reset, when the processor's tail is 0, then release and write-back
+// drain done, unit reset with the processor's tail at 0
+void enter_unit_reset(Vqn_regs* t) {
   t->cmd_regs_soft_reset_busy = 0;
   t->unit_rst_n = 0;
   t->cmd_regs_tail = 0;
-  b.expect(b.read(QN_REG_RING_TAIL), reduced, "kept RING_TAIL during the unit reset");
+}
+
+// release, write-back of the reduced tail, then back to the reset ring size
+void write_back_reduced(Bench& b) {
+  Vqn_regs* t = b.top();
   t->unit_rst_n = 1;
   b.tick();
   b.tick();
   b.check(t->regs_cmd_tail_wr, "kept tail not written back");
-  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces), reduced,
+  b.expect(t->regs_cmd_tail_wdata, kShrinkReduced, "kept tail written back");
+  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces(t)), kShrinkReduced,
            "RING_TAIL read in the cycle of the write-back");
-  b.expect(b.read(QN_REG_RING_TAIL), reduced, "RING_TAIL after the write-back");
+  b.expect(b.read(QN_REG_RING_TAIL), kShrinkReduced, "RING_TAIL after the write-back");
   b.write(QN_REG_RING_LOG2, QN_RING_LOG2_RESET);
   t->cmd_regs_tail = 0;
   b.write(QN_REG_IRQ_STATUS, kIrqAll);
+}
+
+// RING_TAIL reads modulo the ring size from the edge that ends a RING_LOG2 write. The command
+// processor's tail and the tail kept over a soft reset are reduced one edge later.
+void ring_shrink(Bench& b) {
+  Vqn_regs* t = b.top();
+  ring_of_64(b);
+  b.expect(b.read(QN_REG_RING_TAIL), kShrinkTail, "RING_TAIL with tail 47 in a ring of 64");
+  b.write(QN_REG_RING_LOG2, 4);
+  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces(t)), kShrinkReduced,
+           "RING_TAIL read right after RING_LOG2 = 4");
+  b.expect(b.read(QN_REG_RING_TAIL), kShrinkReduced, "RING_TAIL read later in the ring of 16");
+
+  // soft reset with tail 47 kept in a ring of 64, RING_LOG2 = 4 before the write-back
+  b.write(QN_REG_RING_LOG2, 6);
+  keep_tail(b);
+  b.write(QN_REG_RING_LOG2, 4);
+  b.expect(b.read(QN_REG_RING_TAIL), kShrinkReduced, "kept RING_TAIL right after RING_LOG2 = 4");
+
+  // unit reset, then release and write-back
+  enter_unit_reset(t);
+  b.expect(b.read(QN_REG_RING_TAIL), kShrinkReduced, "kept RING_TAIL during the unit reset");
+  write_back_reduced(b);
 }
 
 // A shrink and a growth of the ring with the tail at 47. Without a soft reset the processor's
@@ -868,49 +894,23 @@ void ring_shrink(Bench& b) {
 // reduced the same way, so it reads 15 after each write and 15 is written back.
 void ring_shrink_grow_kept(Bench& b) {
   Vqn_regs* t = b.top();
-  const uint32_t tail = 47, reduced = 15;
-  auto processor_reduces = [t, reduced] { t->cmd_regs_tail = reduced; };
-  b.write(QN_REG_CTRL, 0);
-  b.write(QN_REG_RING_LOG2, 6);
-  t->cmd_regs_tail = tail;
+  ring_of_64(b);
   b.write(QN_REG_RING_LOG2, 4);
-  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces), reduced,
+  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces(t)), kShrinkReduced,
            "RING_TAIL after RING_LOG2 = 4 with tail 47");
   b.write(QN_REG_RING_LOG2, 6);
-  b.expect(b.read(QN_REG_RING_TAIL), reduced, "RING_TAIL after RING_LOG2 = 6 again");
+  b.expect(b.read(QN_REG_RING_TAIL), kShrinkReduced, "RING_TAIL after RING_LOG2 = 6 again");
 
-  // tail 47 kept over a soft reset
-  t->cmd_regs_tail = tail;
-  b.write(QN_REG_CTRL, QN_CTRL_SOFT_RESET);
-  t->cmd_regs_soft_reset_busy = 1;
-  t->cmd_regs_enable_clear = 1;
-  b.tick();
-  t->cmd_regs_tail_load = 1;
-  t->cmd_regs_tail_value = tail;
-  b.tick();
-  b.expect(b.read(QN_REG_RING_TAIL), tail, "kept RING_TAIL in the ring of 64");
+  keep_tail(b);
 
   // shrink and growth while the processor is in its unit reset
-  t->cmd_regs_soft_reset_busy = 0;
-  t->unit_rst_n = 0;
-  t->cmd_regs_tail = 0;
+  enter_unit_reset(t);
   b.write(QN_REG_RING_LOG2, 4);
-  b.expect(b.read(QN_REG_RING_TAIL), reduced, "kept RING_TAIL after RING_LOG2 = 4");
+  b.expect(b.read(QN_REG_RING_TAIL), kShrinkReduced, "kept RING_TAIL after RING_LOG2 = 4");
   b.write(QN_REG_RING_LOG2, 6);
-  b.expect(b.read(QN_REG_RING_TAIL), reduced, "kept RING_TAIL after RING_LOG2 = 6 again");
+  b.expect(b.read(QN_REG_RING_TAIL), kShrinkReduced, "kept RING_TAIL after RING_LOG2 = 6 again");
 
-  // release and write-back
-  t->unit_rst_n = 1;
-  b.tick();
-  b.tick();
-  b.check(t->regs_cmd_tail_wr, "kept tail not written back");
-  b.expect(t->regs_cmd_tail_wdata, reduced, "kept tail written back");
-  b.expect(b.read(QN_REG_RING_TAIL, nullptr, processor_reduces), reduced,
-           "RING_TAIL read in the cycle of the write-back");
-  b.expect(b.read(QN_REG_RING_TAIL), reduced, "RING_TAIL after the write-back");
-  b.write(QN_REG_RING_LOG2, QN_RING_LOG2_RESET);
-  t->cmd_regs_tail = 0;
-  b.write(QN_REG_IRQ_STATUS, kIrqAll);
+  write_back_reduced(b);
 }
 
 }  // namespace
