@@ -1333,14 +1333,14 @@ balanced grant OR saves about 100 ps and requesters that register their bank num
 
 The writeback stall enable, from the port-queue flags and the tile-store occupancy to the combine
 adder registers, has +941 ps at N = 16, so it needs no skid buffers. The worst path from a top
-input has +311 ps and the worst to a top output +732 ps. The buffered figures leave out wire delay,
+input has +307 ps and the worst to a top output +732 ps. The buffered figures leave out wire delay,
 and every path that crosses the array runs on nets that will be long after placement.
 
 ``make synth UNIT=qn_top ARRAY_DIM=4`` builds the 4×4 top the same way, with qn_regs, qn_dist,
-qn_array and qn_wb synthesized at N = 4 (1,121,482 cells, 2.8 minutes and 4.2 GB for the stitched
-run). On the RTL of this release its worst path between units is again the scratchpad grant path
-into qn_dist (+288.4 ps), the worst inside a unit +299.7 ps (qn_cmd, from the scoreboard to the
-command queue count), and the writeback stall enable has +1,070.2 ps. These are the netlists of the
+qn_array and qn_wb synthesized at N = 4 (1,121,349 cells, about 2 minutes for the stitched run).
+On the RTL of this release its worst path between units is again the scratchpad grant path into
+qn_dist (+288.4 ps), the worst inside a unit +349.7 ps (qn_cmd), and the writeback stall enable
+has +1,070.2 ps. These are the netlists of the
 gate-level checks below.
 
 Yosys used to merge the replicated fan-out registers of qn_array, so the mode bit drove 2,049
@@ -1364,9 +1364,9 @@ reset nets like any other net and fails when one of them keeps more than 16 load
 top timing ends paths at the reset pins as well and prints the worst recovery slack into each unit.
 
 At N = 4 (``make synth UNIT=qn_top ARRAY_DIM=4``) the release of unit_rst_n reaches the nine units
-behind it with +647.8 ps to +661.2 ps, the worst into a set pin of a scratchpad bank arbiter, and
+behind it with +720.1 ps to +733.5 ps, the worst into a set pin of a scratchpad bank arbiter, and
 core_rst_n reaches qn_regs with +1,608.4 ps. The unit_rst_n output of qn_rst_ctrl is one INVx1
-that drives the first buffers of all ten units and takes 849 ps of that path, because the unit
+that drives the first buffers of all ten units and takes 792 ps of that path, because the unit
 run of qn_rst_ctrl sees no load on its output. A layout of the top would buffer this net.
 Removal is not checked in the stitched run, which times the slow corner only.
 

@@ -129,7 +129,7 @@ measured yet (see Known issues).
 | Update unit on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 42,591 cells, 5,573 µm², every net routed with 0 router DRC violations (13.7 GB peak, 58 minutes on 8 cores). Setup slack +83.9 ps (WC) and +634.6 ps (BC), hold slack +62.5 ps (WC) and +27.1 ps (BC), reset recovery +706.4 ps and removal +87.0 ps (WC) | `make pnr UNIT=qn_upd` |
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
 | Whole top at N = 4 from the stitched synthesis of this release's RTL (1,121,482 cells and 50 macros in its timing report): X start in Icarus with the ASAP7 cell functions and the macro models | every control output of qn_top known after reset release; without reset 710 unknown output samples, so it fails as it must (Icarus compile 1,581 s and 6.0 GB on a shared machine) | `make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart` |
-| The whole design at N = 4 on ASAP7 from this release's RTL, as below, with the flop reset pins as timing ends | no negative setup slack. Worst path between units +288.4 ps (scratchpad grant path into qn_dist), worst inside a unit +299.7 ps (qn_cmd), reset release into every unit at least +647.8 ps, top inputs +344.5 ps and outputs +732.3 ps. 1,121,482 cells | `make synth UNIT=qn_top ARRAY_DIM=4` |
+| The whole design at N = 4 on ASAP7 from this release's RTL, as below, with the flop reset pins as timing ends | no negative setup slack. Worst path between units +288.4 ps (scratchpad grant path into qn_dist), worst inside a unit +349.7 ps (qn_cmd), reset release into every unit at least +720.1 ps, top inputs +333.2 ps and outputs +732.3 ps. 1,121,349 cells | `make synth UNIT=qn_top ARRAY_DIM=4` |
 | The whole design at N = 16 on ASAP7 from this release's RTL, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run with the flop reset pins as timing ends (target 533 MHz) | no negative setup slack. Worst path between units +273.7 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +349.7 ps (qn_cmd), reset release into every unit at least +663.3 ps, writeback stall enable +941.3 ps, top inputs +307.3 ps and outputs +732.3 ps. 2,826,204 cells and 470,703 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
 | Commit gate of qn_upd (no word reaches the writeback outside pass 2 of a clean step), for any table and gradient data | proved, unbounded (k-induction) | `make formal` |
@@ -146,7 +146,7 @@ measured yet (see Known issues).
 | A CONV_WGRAD pass with fewer than 4N slots still costs a whole sweep of the map (3 input channels at K = 3: 0.356 of the array rate at N = 16, 2 channels 0.259 on the distributor testbench) | Every pass is now one block and one sweep. A slot in sequential order owns one phase accumulator of its PE and takes one term per quad, so a short pass leaves phases idle. Packing more terms into such a pass would change the accumulation order of the specification. |
 | The top-level timing has no wires and an ideal clock, and its worst path, the scratchpad grant path, keeps +274 ps for them | The grant path runs from a requester's register through the bank hash, the 16 bank arbiters and the grant OR of qn_spad to the requester's next state, and qn_spad is 98,386 µm² with 32 macros. The unit run of qn_spad alone still shows −671 ps, because there the path runs from an input port to an output port against two half-cycle budgets. A balanced grant OR (about 100 ps) and bank numbers registered in the requesters (about 180 ps) are the fixes if layout shows it short. |
 | Only qn_regs and qn_upd have been laid out to the end | The other units are above 60,000 cells or carry macros and were not started, one layout at a time on a 23 GB machine. qn_vec (265,593 cells in the top-level synthesis) will need to be laid out as its sub-units. |
-| The unit_rst_n output of qn_rst_ctrl is one INVx1 that drives the first reset buffers of ten units | The unit run of qn_rst_ctrl sees no load on its output, so nothing sizes the driver. It takes 849 ps of the worst reset release path at N = 4, which still has +647.8 ps. A layout of the top would buffer the net. |
+| The unit_rst_n output of qn_rst_ctrl is one INVx1 that drives the first reset buffers of ten units | The unit run of qn_rst_ctrl sees no load on its output, so nothing sizes the driver. It takes 792 ps of the worst reset release path at N = 4, which still has +720.1 ps. A layout of the top would buffer the net. |
 | A ring fetch whose AR is presented at the edge at which ENABLE falls is still accepted | The AR was raised with fetching on and cannot be withdrawn under AXI. Its beats are dropped with those of every fetch outstanding when ENABLE falls, so no command runs from it, and STATUS.BUSY stays set until they are. `make -C dv/tb run TEST=ring_fetch_enable_edge` fails on it and is left out of `make test`. |
 | A RING_HEAD write that moves the head back while ENABLE is 1 does not withdraw a burst already planned past the new head | The specification does not say whether firmware may take back commands it has rung. The fetcher plans from a count that trails RING_HEAD by two cycles and withdraws bursts only when fetching stops, so such a burst still goes out, its commands run and the tail passes the head (a_tail_head of qn_cmd_fetch_chk fires). Found with a scratch top-level case that is not kept. |
 | The whole N = 4 top has not run a test against the model at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4` compiles the stitched netlists of `make synth UNIT=qn_top ARRAY_DIM=4` in Icarus and passes the X start, but its Verilator harness build of the whole top (about 10 GB and an hour, estimated from partial runs) has not been run. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, conv_layer passes against the model (`make gls ... RTL_PARTS=...`, on the RTL at the start of this release's work). Routed netlists need models of their filler and tap cells. |
