@@ -183,9 +183,9 @@ module qn_cmd_fetch (
   assign size_limit = (available_q < room_clamped) ? available_q : room_clamped;
   assign next_size = (size_limit < boundary_q) ? size_limit : boundary_q;
 
-  // Start, available count and block distance are registered from the cycle before, so a plan
-  // waits a cycle after the last one has moved the fetch pointer and two after a ring size
-  // change. Room can only have grown since, because arrivals move reserved entries into the queue.
+  // Start, count and block distance are registered from the cycle before, so a plan waits a cycle
+  // after a fetch pointer move and two after a ring size change, which guards a RING_LOG2 write
+  // with ENABLE set. Room can only have grown since, as arrivals move reserved entries in.
   assign plan_fire = fetch_on && !dropping && !tail_moved && (plan_mask == ring_mask) &&
       !plan_valid && !plan_gap && (burst_count != BURSTS_FULL) &&
       (available_q != {SIZE_W{1'b0}}) && (room != {COUNT_W{1'b0}});
