@@ -1845,9 +1845,9 @@ all 118 checked cycles, and the reads of STATUS and RING_LOG2 return X in their 
 compile needed about 5.3 KB a cell, a little less than qn_cmd on its own.
 
 The same call was then run on the netlists of ``make synth UNIT=qn_top ARRAY_DIM=4`` from the RTL of
-this release. The Icarus compile took 1,581 s and 6,011 MB while CI shared the machine, the X start
-passed in 58 s, and the run without reset failed as it must with the same 710 unknown output
-samples (63 s).
+this release. The Icarus compile took 512 s and 6,009 MB while CI shared the machine, the X start
+passed in 42 s, and the run without reset failed as it must with the same 710 unknown output
+samples (41 s).
 
 The Verilator build of the harness on the whole top was not run, so regs and conv_layer have not
 run on it at gate level. It is expected to need about 10 GB and an hour, and the shared machine

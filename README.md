@@ -128,7 +128,7 @@ measured yet (see Known issues).
 | Register file on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 4,979 cells, 608 µm², every net routed with 0 router DRC violations. Setup slack +390.3 ps (WC) and +685.9 ps (BC), hold slack +57.1 ps (WC) and +33.9 ps (BC), core reset recovery +731.6 ps and removal +57.1 ps (WC) | `make pnr UNIT=qn_regs` |
 | Update unit on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 42,591 cells, 5,573 µm², every net routed with 0 router DRC violations (13.7 GB peak, 58 minutes on 8 cores). Setup slack +83.9 ps (WC) and +634.6 ps (BC), hold slack +62.5 ps (WC) and +27.1 ps (BC), reset recovery +706.4 ps and removal +87.0 ps (WC) | `make pnr UNIT=qn_upd` |
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
-| Whole top at N = 4 from the stitched synthesis of this release's RTL (1,121,482 cells and 50 macros in its timing report): X start in Icarus with the ASAP7 cell functions and the macro models | every control output of qn_top known after reset release; without reset 710 unknown output samples, so it fails as it must (Icarus compile 1,581 s and 6.0 GB on a shared machine) | `make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart` |
+| Whole top at N = 4 from the stitched synthesis of this release's RTL (1,121,349 cells and 50 macros in its timing report): X start in Icarus with the ASAP7 cell functions and the macro models | every control output of qn_top known after reset release; without reset 710 unknown output samples, so it fails as it must (Icarus compile 512 s and 6.0 GB, beside the CI run) | `make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart` |
 | The whole design at N = 4 on ASAP7 from this release's RTL, as below, with the flop reset pins as timing ends | no negative setup slack. Worst path between units +288.4 ps (scratchpad grant path into qn_dist), worst inside a unit +349.7 ps (qn_cmd), reset release into every unit at least +720.1 ps, top inputs +333.2 ps and outputs +732.3 ps. 1,121,349 cells | `make synth UNIT=qn_top ARRAY_DIM=4` |
 | The whole design at N = 16 on ASAP7 from this release's RTL, slow corner, ideal clock and no wires, each unit synthesized once and buffered to 16 loads, the stitched netlist timed in one run with the flop reset pins as timing ends (target 533 MHz) | no negative setup slack. Worst path between units +273.7 ps (the scratchpad grant path from qn_dist through qn_spad back into qn_dist), worst inside a unit +349.7 ps (qn_cmd), reset release into every unit at least +663.3 ps, writeback stall enable +941.3 ps, top inputs +307.3 ps and outputs +732.3 ps. 2,826,204 cells and 470,703 µm² with the macros. Per-unit figures in doc/verification.rst | `make synth UNIT=qn_top ARRAY_DIM=16` |
 | Yosys elaboration check of qn_top on one thread | 10 of 10 runs passed with the same log | `make elab` |
