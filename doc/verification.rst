@@ -2376,7 +2376,7 @@ equivalent by eqy in 108 s.
 
 The figures below come from one full ``bash .ci/run`` on a clean clone with CI=true
 and an empty HOME, on 8 cores. The Icarus X start of the N = 4 top netlist (one thread, 6 GB)
-shared the machine for the whole run. Every step passed.
+shared the machine for the first 15 minutes. Every step passed.
 
 .. list-table::
    :header-rows: 1
@@ -2386,27 +2386,27 @@ shared the machine for the whole run. Every step passed.
      - Wall clock
    * - lint (with the storage wrappers on their macro models)
      - ``make lint``
-     - 28 s
+     - 22 s
    * - elab (slang and the Yosys Verilog front end)
      - ``make elab``
-     - 61 s
-   * - test (model, 12 unit testbenches, 75 processes at N = 16 and 35 at N = 4)
+     - 47 s
+   * - test (model, 12 unit testbenches, 78 processes at N = 16 and 38 at N = 4)
      - ``make test``
-     - 278 s
+     - 255 s
    * - coverage (N = 4 on the instrumented model)
      - ``make coverage``
-     - 156 s
+     - 187 s
    * - formal (22 tasks)
      - ``make formal``
-     - 172 s
-   * - mutants (44 rows: 39 killed, 2 proved equivalent, 2 waived, m33 open)
+     - 151 s
+   * - mutants (54 rows: 46 killed, 5 proved equivalent, 2 waived, m33 open)
      - ``make mutants``
-     - 532 s
+     - 505 s
    * - whole run
      - ``bash .ci/run``
-     - 20 min 33 s
+     - 19 min 32 s
 
-lint, elab and test took 6 min 7 s together, within the ten-minute aim, and the whole run is
+lint, elab and test took 5 min 24 s together, within the ten-minute aim, and the whole run is
 within the thirty-minute aim.
 
 Time of lint, elab and test

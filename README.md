@@ -122,8 +122,8 @@ measured yet (see Known issues).
 | Writeback transpose tile store in 16 skewed register-file banks (4 at N = 4) against a C++ transpose: wide, combining and passed groups, a group filling while the previous one is read, random stalls | pass at N = 16 and N = 4, back-to-back groups with no gap (272 vectors in 272 cycles at N = 16) | `make test-unit` (unit-wbt-16, unit-wbt-4) |
 | Random single commands on the distributor testbench (K up to 16, COUT up to 64, IN and OUT up to 1,024, OUTER with and without ACC) under five stall profiles | 1,120 runs at N = 4 and N = 16 pass | `dv/unit/dist/sweep.py` on the binary of `make test-unit` |
 | Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4), the harness setting the reset synchronizers released at time 0 | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
-| Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100.0% (2,184 of 2,185, 19 excluded with reasons in dv/cov/exclusions.txt), branches 99.8% (644 of 645), 32 of 32 cover points hit | `make coverage` |
-| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 28 s, elab 61 s, test 278 s (6 min 7 s together), coverage 156 s, formal 172 s (22 tasks), mutants 532 s. Whole run 20 min 33 s, with the Icarus X start of the N = 4 top sharing the machine | `make ci` |
+| Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100.0% (2,187 of 2,188, 19 excluded with reasons in dv/cov/exclusions.txt), branches 99.8% (647 of 648), 32 of 32 cover points hit | `make coverage` |
+| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 22 s, elab 47 s, test 255 s (5 min 24 s together), coverage 187 s, formal 151 s (22 tasks), mutants 505 s. Whole run 19 min 32 s, with the Icarus X start of the N = 4 top sharing the machine for its first 15 minutes | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Register file on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 4,979 cells, 608 µm², every net routed with 0 router DRC violations. Setup slack +390.3 ps (WC) and +685.9 ps (BC), hold slack +57.1 ps (WC) and +33.9 ps (BC), core reset recovery +731.6 ps and removal +57.1 ps (WC) | `make pnr UNIT=qn_regs` |
 | Update unit on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 42,591 cells, 5,573 µm², every net routed with 0 router DRC violations (13.7 GB peak, 58 minutes on 8 cores). Setup slack +83.9 ps (WC) and +634.6 ps (BC), hold slack +62.5 ps (WC) and +27.1 ps (BC), reset recovery +706.4 ps and removal +87.0 ps (WC) | `make pnr UNIT=qn_upd` |
@@ -136,7 +136,7 @@ measured yet (see Known issues).
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
 | COMMIT length for a table of one or two entries of 16 elements (two gradient words each), each port stalled for at most 2 cycles: the health record request comes within 330 cycles for one entry and 457 for two, and within 86 and 141 when the COMMIT skips at the table check or after pass 1 | proved for every such COMMIT, in parts cut at the start of NORM, of pass 2 and of its second entry (abc bmc3 runs past each deadline, k-induction through NORM) | `make formal` |
 | Scoreboard ordering, DMA read slots (each slot released two cycles after its last beat, so each read is returned exactly once) | proved, unbounded (abc pdr, k-induction) | `make formal` |
-| Mutation table, 44 deliberate one-line faults (30 drawn, 14 written by hand for later changes) | 39 killed, 2 proved equivalent (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset), 2 waived, 1 open (m33, below) | `make mutants` |
+| Mutation table, 54 deliberate one-line faults (30 drawn, 24 written by hand for later changes) | 46 killed, 5 proved equivalent (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset, m48 to m50 with miters of qn_cmd_fetch under the rule that RING_LOG2 is written only while ENABLE is 0), 2 waived, 1 open (m33, below) | `make mutants` |
 
 ## Known issues
 
