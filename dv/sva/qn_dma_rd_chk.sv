@@ -30,27 +30,26 @@ module qn_dma_rd_chk (
     input logic        dma_spad_wr_req
 );
 
-  // ring read seen on AXI, and its last beat in the intake stage and then handed to qn_cmd
-  logic ring_open;
-  logic ring_intake;
+  // ring read seen on AXI, and its last beat handed to qn_cmd
+  logic ring_read;
   logic ring_handed;
-  wire  ring_last_beat = axi_rvalid && axi_rready && axi_rid == 6'd32 && axi_rlast;
+
+  qn_ring_read_track u_ring (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .axi_arid   (axi_arid),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_rid    (axi_rid),
+      .axi_rlast  (axi_rlast),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready),
+      .ring_read  (ring_read),
+      .ring_handed(ring_handed)
+  );
 
   // verilator lint_off SYNCASYNCNET
   // The checker samples rst_n synchronously while the engine resets asynchronously.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ring_open   <= 1'b0;
-      ring_intake <= 1'b0;
-      ring_handed <= 1'b0;
-    end else begin
-      if (axi_arvalid && axi_arready && axi_arid == 6'd32) ring_open <= 1'b1;
-      else if (ring_last_beat) ring_open <= 1'b0;
-      ring_intake <= ring_last_beat;
-      ring_handed <= ring_intake;
-    end
-  end
-
   a_land_room :
   assert property (@(posedge clk) disable iff (!rst_n) write_s2 |-> land_push_ready)
   else $error("qn_dma_rd: landing FIFO overflow, RREADY margin too small");
@@ -74,12 +73,8 @@ module qn_dma_rd_chk (
   a_fetch_no_skid :
   assert property (@(posedge clk) disable iff (!rst_n) ar_skid_valid |-> ar_skid_id != 6'd32);
 
-  // A ring read is busy while its AR is valid, while it has beats outstanding, and in the two
-  // cycles after its last R beat, the second being the one in which that beat goes to qn_cmd.
   a_fetch_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dma_regs_fetch_busy == ((axi_arvalid && axi_arid == 6'd32) || ring_open || ring_intake ||
-                              ring_handed))
+  assert property (@(posedge clk) disable iff (!rst_n) dma_regs_fetch_busy == ring_read)
   else $error("qn_dma_rd: ring read busy flag does not follow AXI");
 
   a_fetch_last_handed :

@@ -7,6 +7,7 @@ dv/sva/qn_cmd_sb_formal_chk.sv
 dv/sva/qn_dist_chk.sv
 dv/sva/qn_dist_ktrans_chk.sv
 dv/sva/qn_dma_chk.sv
+dv/sva/qn_ring_read_track.sv
 dv/sva/qn_dma_rd_chk.sv
 dv/sva/qn_dma_rd_formal_chk.sv
 dv/sva/qn_dma_wr_chk.sv

@@ -23,25 +23,29 @@ module qn_top_chk (
   logic ring_rise;
   assign ring_rise = axi_arvalid && axi_arid == FetchId && !ar_held;
 
-  // ring read from ARVALID until its last beat has reached qn_cmd, two cycles after its R beat
-  logic       ring_open;
-  logic [1:0] ring_last;
-  logic       ring_read;
-  assign ring_read = (axi_arvalid && axi_arid == FetchId) || ring_open || |ring_last;
+  // ring read from ARVALID until its last beat has reached qn_cmd
+  logic ring_read;
+  logic ring_handed;
+
+  qn_ring_read_track u_ring (
+      .clk        (clk),
+      .rst_n      (unit_rst_n),
+      .axi_arid   (axi_arid),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(axi_arready),
+      .axi_rid    (axi_rid),
+      .axi_rlast  (axi_rlast),
+      .axi_rvalid (axi_rvalid),
+      .axi_rready (axi_rready),
+      .ring_read  (ring_read),
+      .ring_handed(ring_handed)
+  );
 
   // verilator lint_off SYNCASYNCNET
   // The checker samples the unit reset synchronously while the units reset asynchronously.
   always_ff @(posedge clk) begin
-    if (!unit_rst_n) begin
-      ar_held   <= 1'b0;
-      ring_open <= 1'b0;
-      ring_last <= 2'b00;
-    end else begin
-      ar_held <= axi_arvalid && !axi_arready;
-      if (axi_arvalid && axi_arready && axi_arid == FetchId) ring_open <= 1'b1;
-      else if (axi_rvalid && axi_rready && axi_rid == FetchId && axi_rlast) ring_open <= 1'b0;
-      ring_last <= {ring_last[0], axi_rvalid && axi_rready && axi_rid == FetchId && axi_rlast};
-    end
+    if (!unit_rst_n) ar_held <= 1'b0;
+    else ar_held <= axi_arvalid && !axi_arready;
   end
 
   a_ring_ar_enabled :

@@ -9,7 +9,7 @@ VERILATOR ?= verilator
 OPT_FLAGS := OPT_FAST=-O1 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 OUT       := $(abspath $(BUILD))
 BIN       := $(OUT)/tb_dma
-SVA       := dv/sva/qn_dma_chk.sv dv/sva/qn_dma_rd_chk.sv dv/sva/qn_dma_wr_chk.sv dv/sva/qn_fifo_chk.sv \
+SVA       := dv/sva/qn_dma_chk.sv dv/sva/qn_ring_read_track.sv dv/sva/qn_dma_rd_chk.sv dv/sva/qn_dma_wr_chk.sv dv/sva/qn_fifo_chk.sv \
              dv/sva/qn_fifo_rf_chk.sv
 DEPS      := $(ROOT)/dv/unit/dma/tb_dma.cpp $(ROOT)/dv/tb/qn_axi_mem.h $(ROOT)/rtl/dma.f \
              $(addprefix $(ROOT)/,$(shell cat $(ROOT)/rtl/dma.f) $(SVA))
