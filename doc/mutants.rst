@@ -455,7 +455,8 @@ closed by a proof of qn_wb_b under the credit rule, in the way of m13, which wou
 priority to be redundant logic.
 
 m48, m49 and m50 change how qn_cmd_fetch follows a RING_LOG2 change, and dv/mutants/sby/m48.sby,
-m49.sby and m50.sby prove each one equivalent from reset. Their miter
+m49.sby and m50.sby prove each one equivalent from reset. The three are links to one script,
+dv/mutants/sby/qn_cmd_fetch.sby, which takes the row from MUTANT_ID as prove.sh sets it. Their miter
 (dv/mutants/sby/qn_cmd_fetch_miter.sv) holds the RTL and a copy with the row applied, which
 dv/mutants/sby/mutant.py makes from the table with the line check of prove.sh, and asserts every
 output equal in every cycle. It assumes RING_LOG2 in 4 to 16 and ENABLE low in the cycle before a

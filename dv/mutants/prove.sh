@@ -23,7 +23,7 @@ if [ -f "$sby_script" ]; then
   rm -rf "$dir"
   mkdir -p "$dir"
   start=$(date +%s)
-  (cd "$root/dv/mutants/sby" && TMPDIR=/tmp timeout -k 10 "$limit" sby -f "$id.sby" prove -d "$dir/proof") >"$dir/sby.log" 2>&1
+  (cd "$root/dv/mutants/sby" && TMPDIR=/tmp MUTANT_ID="$id" timeout -k 10 "$limit" sby -f "$id.sby" prove -d "$dir/proof") >"$dir/sby.log" 2>&1
   status=$?
   seconds=$(($(date +%s) - start))
   if [ $status -eq 0 ] && grep -q "^PASS" "$dir/proof/status" 2>/dev/null; then
