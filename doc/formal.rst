@@ -704,7 +704,7 @@ k-induction proof would need lemmas that tie every busy slot to its load and to 
 seen so far, which the harness does not state yet.
 
 ``make -C dv/formal ci`` runs 22 tasks. In the CI run of this release on 8 cores all 22 passed in
-151 s of wall clock and 506 s of CPU. In the run of the results above, at a load average of 21 to
+141 s of wall clock and 512 s of CPU. In the run of the results above, at a load average of 21 to
 25, qn_cmd_sb prove, qn_dma_rd prove (abc pdr) and enter_two reached the 360-second limit, with pdr
 timing out on single properties and starting them again in a later pass, so the target needs a
 machine that is not shared with other heavy jobs.

@@ -2375,8 +2375,7 @@ The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, 
 equivalent by eqy in 108 s.
 
 The figures below come from one full ``bash .ci/run`` on a clean clone with CI=true
-and an empty HOME, on 8 cores. The Icarus X start of the N = 4 top netlist (one thread, 6 GB)
-shared the machine for the first 15 minutes. Every step passed.
+and an empty HOME, on 8 cores with nothing else running. Every step passed.
 
 .. list-table::
    :header-rows: 1
@@ -2386,27 +2385,27 @@ shared the machine for the first 15 minutes. Every step passed.
      - Wall clock
    * - lint (with the storage wrappers on their macro models)
      - ``make lint``
-     - 22 s
+     - 20 s
    * - elab (slang and the Yosys Verilog front end)
      - ``make elab``
-     - 47 s
+     - 43 s
    * - test (model, 12 unit testbenches, 78 processes at N = 16 and 38 at N = 4)
      - ``make test``
-     - 255 s
+     - 193 s
    * - coverage (N = 4 on the instrumented model)
      - ``make coverage``
-     - 187 s
+     - 145 s
    * - formal (22 tasks)
      - ``make formal``
-     - 151 s
+     - 142 s
    * - mutants (54 rows: 46 killed, 5 proved equivalent, 2 waived, m33 open)
      - ``make mutants``
-     - 505 s
+     - 465 s
    * - whole run
      - ``bash .ci/run``
-     - 19 min 32 s
+     - 16 min 51 s
 
-lint, elab and test took 5 min 24 s together, within the ten-minute aim, and the whole run is
+lint, elab and test took 4 min 16 s together, within the ten-minute aim, and the whole run is
 within the thirty-minute aim.
 
 Time of lint, elab and test
