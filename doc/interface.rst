@@ -963,7 +963,8 @@ FC_BWD, OUTER, BIAS_GRAD, RELU_BWD, SIGMOID_BWD, MAXPOOL_BWD, AVGPOOL_BWD, MSE_G
 overflow flag for a finite value v with \|v|·2^−e ≥ 2^56, meaning an unbiased exponent of 56 + e or
 more. A fault in the step sets the fault flag. The step is skipped if any of these flags is set
 when COMMIT decides, and STEP_SKIPPED is raised, with the step number in SKIP_STEP, within 16 cycles
-of the write or fault that first sets a flag.
+of the write or fault that first sets a flag (an error completion sets it when it takes effect, see
+Error completions).
 
 COMMIT closes the step in all cases and runs in this order:
 
@@ -1100,13 +1101,14 @@ after a fault are not checked and record nothing.
 Error completions
 ~~~~~~~~~~~~~~~~~
 
-An error completion is known, and takes effect, when the last outstanding response of the failing
-command arrives, and the engine keeps dispatching younger commands of the step until then, so that
-loads can overlap compute. We therefore treat bus errors as imprecise, as most DMA engines do. Each
-command between the failing load or store and the step's COMMIT may have run in full or been
-discarded. The scratchpad words these commands write and the memory they store to are unspecified.
-The COMMIT itself runs as usual and closes the step as a skip, so every master word and BF16 copy
-stays bit-identical.
+An error completion is known, and takes effect, when the failing command completes, and the engine
+keeps dispatching younger commands of the step until then, so that loads can overlap compute. The
+DMA completes loads in ring order, and stores in ring order, each once its last response has arrived
+and, for a load, the data of its OKAY beats is written. We therefore treat bus errors as imprecise,
+as most DMA engines do. Each command between the failing load or store and the step's COMMIT may
+have run in full or been discarded. The scratchpad words these commands write and the memory they
+store to are unspecified. The COMMIT itself runs as usual and closes the step as a skip, so every
+master word and BF16 copy stays bit-identical.
 
 A command in that window can fault as well, because it is malformed or gets an error response of its
 own. Its fault may be recorded before or after the error completion, so ERR_INDEX and ERR_CAUSE hold
@@ -1119,9 +1121,9 @@ command at 13 and the COMMIT at 14. The RELU output is unspecified. ERR_INDEX is
 0x10, or 13 with the cause of the malformed command, and the record holds either cause. The step is
 skipped with the fault cause bit set.
 
-Outside a step the same rule holds for the registers. ERR_INDEX and ERR_CAUSE are written when that
-last response arrives, so a malformed command or another error completion behind the failing load
-or store may be recorded before or after it, and the registers keep the fault recorded last.
+Outside a step the same rule holds for the registers. ERR_INDEX and ERR_CAUSE are written when the
+failing command completes, so a malformed command or another error completion behind the failing
+load or store may be recorded before or after it, and the registers keep the fault recorded last.
 
 Ordering
 --------

@@ -998,12 +998,13 @@ dispatches to four in-order unit queues.
 
 A DMA command is dispatched once to qn_dma, which completes a load on dma_cmd_rd_done and a store on
 dma_cmd_wr_done. The _err signals carry the AXI response of the command (0 OKAY, 2 SLVERR, 3 DECERR,
-the first error seen). qn_upd decides from its own state whether a fault belongs to the open step
-or sets the pending-fault flag. Because STEP_BEGIN and COMMIT are barriers, that state agrees with
-program order at every point where qn_cmd raises the fault of a command. The scoreboard releases an entry on its completion. Faults are raised in program
-order: a malformed command when it reaches dispatch, an error completion when it arrives (the DMA
-sends it after the command's last response), and a ring fetch error when dispatch reaches the first
-lost index. This puts every fault in the step that holds the faulting command.
+the first error seen). qn_upd decides from its own state whether a fault belongs to the open step or
+sets the pending-fault flag. Because STEP_BEGIN and COMMIT are barriers, that state agrees with
+program order at every point where qn_cmd raises the fault of a command. The scoreboard releases an
+entry on its completion. Faults are raised in program order: a malformed command when it reaches
+dispatch, an error completion when it arrives (the DMA sends it when the command completes, see
+qn_dma), and a ring fetch error when dispatch reaches the first lost index. This puts every fault in
+the step that holds the faulting command.
 
 The fetcher (qn_cmd_fetch) keeps its tail and its fetch pointer modulo the current ring size. Both
 are masked with the size in every cycle, so a RING_LOG2 write that shrinks the ring under the tail
@@ -1028,12 +1029,14 @@ DMA (qn_dma)
 qn_dma takes DMA commands in order and overlaps a load with a later store and a store with a later
 load, except where their memory ranges overlap. It owns read port DMA and write port DMA of the
 scratchpad. The read engine serves ring fetches (ARID QN_FETCH_ID) and loads (ARID = slot), and the
-write engine serves stores and health records (AWID QN_WR_ID). Each engine retires its commands
-in order through its own qn_dma_retire, which holds the tag, the first error and the issued flag of
-up to eight commands. The engine tells it which entries still wait for scratchpad words (loads) or
-B responses (stores). axi_bready comes from a flop that is low in reset and rises one cycle after
-the unit reset is released, so the port is not part of the reset tree. No write can be outstanding
-in that cycle.
+write engine serves stores and health records (AWID QN_WR_ID). Each engine retires its commands in
+order through its own qn_dma_retire, which holds the tag, the first error and the issued flag of up
+to eight commands. The engine tells it which entries still wait for scratchpad words (loads) or B
+responses (stores). The oldest entry completes, with its first error, once its last burst has been
+issued and nothing is left to wait for, so a failing command completes only after every older
+command of its engine and, for a load, after the words of its OKAY beats are written. axi_bready
+comes from a flop that is low in reset and rises one cycle after the unit reset is released, so the
+port is not part of the reset tree. No write can be outstanding in that cycle.
 
 The read engine takes one ring fetch at a time. Fetching is on while regs_dma_enable (CTRL.ENABLE
 straight from qn_regs) and cmd_dma_fetch_run are both high. qn_dma and qn_cmd each form that AND

@@ -137,17 +137,17 @@ already run those. In the runs below 262 of 487 soft resets dropped part of thei
 while a COMMIT was running. stream_memory_a and stream_memory_b spend another third of their
 commands on stores and reloads, the second with transfer errors inside steps and soft resets.
 
-A load or store that fails outside a step is recorded in ERR_INDEX when its last response arrives, so a
-younger malformed command can be recorded before it, while the model records faults in ring order.
-After such a transfer error the streams start no other fault until the next STEP_BEGIN, COMMIT or
-the end of the segment. Behind a load or store that fails inside a step the engine may run younger
-commands that were dispatched before the response came back. The model marks every word and beat
-those commands write as unknown, and the generator takes no later input or commit table from them,
-so it still knows the outcome of every COMMIT it compares. stream_case_load_error_in_step and
-stream_case_store_error_in_step check that such a step skips with its cause recorded and the
-masters unchanged. stream_case_partial_overlap runs an ADD whose output starts 40 words above an
-input it partly overlaps. Every output word of such a command is unspecified, so only the
-registers, the other words and the absence of stray writes are compared.
+A load or store that fails outside a step is recorded in ERR_INDEX when it completes (see Error
+completions in the interface specification), so a younger malformed command can be recorded before
+it, while the model records faults in ring order. After such a transfer error the streams start no
+other fault until the next STEP_BEGIN, COMMIT or the end of the segment. Behind a load or store that
+fails inside a step the engine may run younger commands that were dispatched before it completed.
+The model marks every word and beat those commands write as unknown, and the generator takes no
+later input or commit table from them, so it still knows the outcome of every COMMIT it compares.
+stream_case_load_error_in_step and stream_case_store_error_in_step check that such a step skips with
+its cause recorded and the masters unchanged. stream_case_partial_overlap runs an ADD whose output
+starts 40 words above an input it partly overlaps. Every output word of such a command is
+unspecified, so only the registers, the other words and the absence of stray writes are compared.
 
 The runs below were made with the final generator and model, one process per test and seed. On
 the shared development machine stream_reset_a takes 38 s at N = 4 and 42 s at N = 16 with seed 1,

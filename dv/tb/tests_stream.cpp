@@ -1270,7 +1270,7 @@ void Stream::soft_reset_tail() {
   tb_.check_memory();
 }
 
-// A transfer error outside a step is recorded when its response arrives, so ERR_INDEX takes
+// A transfer error outside a step is recorded when its command completes, so ERR_INDEX takes
 // whichever fault comes last in time. No other fault follows it before the next barrier.
 void Stream::action() {
   if (profile_.memory_heavy && chance(35)) {
@@ -1446,7 +1446,7 @@ void check_error_skip(Harness& tb, uint32_t cause) {
 }  // namespace
 
 // The RELU and the STORE behind the failing load do not depend on it, so they may run before its
-// response arrives. Their words are left unchecked, and the step must still skip.
+// completion. Their words are left unchecked, and the step must still skip.
 QN_TEST(stream_case_load_error_in_step) {
   run_case(tb, {qn_step_begin(), qn_load(QN_FMT_BF16, 100, kPoisonLoad, 16),
                 qn_relu({0, false}, {200, false}, 1, 1, 16), qn_store(300, kArena + 0x1000, 1),
