@@ -467,3 +467,23 @@ the last burst is withdrawn. abc pdr proves the task prove of each row in about 
 task check drops the ring rule and fails for every row, so the plan hold-off, the reduction of
 fetch_ptr without a plan and the extra tail_moved cycle act only when RING_LOG2 is written with
 ENABLE set. They stay in the RTL, so that such a write cannot send a fetch outside the ring.
+
+m57 drops fetch_on from the command side of the take, so a request that meets a high fetch_ready
+with fetching off counts as taken there. That request is withdrawn in the same cycle anyway, and
+the only other effect is a load of taken_size, which is read only when qn_dma reports the
+withdrawal of a request it took. qn_dma_rd never raises fetch_ready from its take of a ring fetch
+until the last beat or the drop, so no such take can fall between the take and the withdrawal of
+the request it holds. The command testbench stops only on a_request_on. Past assertions every case
+passes, because the random DMA model raises ready at random but never withdraws, and the directed
+cases that withdraw keep ready low while they hold a burst. We proved the row equivalent with the script of
+m48, which defines QN_MITER_DMA for m57. The miter then models qn_dma_rd in place of the ring rule
+and the burst record rules. A taken request is held until a free issue input puts it on AR, which
+is allowed only while fetching is on, or until the first cycle with fetching off drops it.
+fetch_withdraw is the drop of the cycle before, beats come only while a ring read is on AR, and
+fetch_ready must be low while a request is held. This is weaker than qn_dma_rd, which keeps ready
+low until the last beat, and it relies on qn_cmd and qn_dma sharing the unit reset and ENABLE and
+on the AXI subordinate answering only ARs that went out. abc pdr proves the task prove in two to
+three minutes. The task check drops the ready rule, and bitwuzla finds at step 12 that a
+6-command request taken by the mutant copy while qn_dma holds one of 16 gives back 6 queue entries
+instead of 16 at the withdrawal, so the next plans differ. The fetch_on term is redundant as long
+as qn_dma keeps its ready rule, and the line stays in the RTL.

@@ -18,7 +18,8 @@ module qn_cmd_fetch_miter (
     input wire [255:0] beat_data,
     input wire [1:0] beat_resp,
     input wire beat_last,
-    input wire [5:0] queue_count
+    input wire [5:0] queue_count,
+    input wire dma_issue
 );
 
   // outputs of both copies
@@ -114,6 +115,7 @@ module qn_cmd_fetch_miter (
     assume (ring_log2 >= 5'd4 && ring_log2 <= 5'd16);
   end
 
+`ifndef QN_MITER_DMA
   // Firmware writes RING_LOG2 only while ENABLE is 0, and qn_regs loads ENABLE and RING_LOG2 from
   // different APB writes of two cycles at least. So ENABLE is 0 in the cycle before a new size
   // shows, in that cycle and in the next. Unit resets are left free, because qn_regs keeps its
@@ -145,6 +147,54 @@ module qn_cmd_fetch_miter (
               !u_rtl.plan_fire);
     end
   end
+`else
+  // Rows that change only the take see qn_dma_rd in place of the ring rule and the burst record
+  // rules. qn_dma and qn_cmd share the unit reset and form fetching on from the same flops.
+  wire dma_on = enable && fetch_run[0];
+  wire dma_take = fetch_valid[0] && dma_on && fetch_ready;
+  reg dma_holding;
+  reg dma_dropped;
+  reg [2:0] dma_issued;
+  wire dma_drop = dma_holding && !dma_on;
+
+  // taken request not yet on AR, drop of the cycle before, ARs whose last beat is still to come
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dma_holding <= 1'b0;
+      dma_dropped <= 1'b0;
+      dma_issued  <= 3'd0;
+    end else begin
+      dma_holding <= dma_take || (dma_holding && !dma_issue && !dma_drop);
+      dma_dropped <= dma_drop;
+      dma_issued  <= dma_issued + {2'd0, dma_issue} - {2'd0, beat_valid && beat_last};
+    end
+  end
+
+  always @(*) begin
+    // fetch_issue needs fetch_pend and fetching on
+    if (dma_issue) assume (dma_holding && dma_on);
+
+    // dma_cmd_fetch_withdraw is the registered fetch_drop and has no other source
+    assume (fetch_withdraw == dma_dropped);
+
+    // the subordinate answers only ARs that went out, and fetch beats pass straight on
+    if (beat_valid) assume (dma_issued != 3'd0);
+  end
+
+  // The ready flag is never high while fetch_busy is set, from the take until the last beat or
+  // the drop, so it is low in the cycle after a take and while the fetch waits for AR. We leave it
+  // free otherwise. The check task drops this rule, so it must fail.
+`ifndef QN_MITER_CHECK
+  always @(*) begin
+    if (dma_holding) assume (!fetch_ready);
+  end
+`endif
+
+  // Every AR still to be answered holds a burst record, so the count cannot wrap.
+  always @(*) begin
+    assert (dma_issued <= u_rtl.burst_count);
+  end
+`endif
 
   always @(*) begin
     assert (tail[0] == tail[1]);

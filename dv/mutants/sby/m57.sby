@@ -1,0 +1,1 @@
+qn_cmd_fetch.sby
