@@ -359,9 +359,9 @@ The first full run killed 23 rows and left seven survivors. Three got a new test
 scratchpad write of the DMA after reset) is killed by a new assertion in the DMA read engine's
 checker, m23 (the record keeping the latest instead of the first fault cause) by the top-level test
 review_first_fault, and m08 (subnormal BF16 operands in the multiplier) by the array testbench,
-which drives subnormal operands that the top-level tests do not. m27 and m28 are waived because the
-registers they change are loaded from each command before any use. m13, m14 and m24 were left
-open.
+which drives subnormal operands that the top-level tests do not. m27 and m28 were waived at first,
+because the registers they change are loaded from each command before any use, and they are now
+proved equivalent. m13, m14 and m24 were left open.
 
 m14 lets the preload stream of qn_dist_pre read one more phase than the block has. The results of
 that phase are never written, so no output word changes, but the file's own rule is that rows and
@@ -467,3 +467,26 @@ the last burst is withdrawn. abc pdr proves the task prove of each row in about 
 task check drops the ring rule and fails for every row, so the plan hold-off, the reduction of
 fetch_ptr without a plan and the extra tail_moved cycle act only when RING_LOG2 is written with
 ENABLE set. They stay in the RTL, so that such a write cannot send a fetch outside the ring.
+
+m27 and m28 set the reset value of walk_row_last and of b_row_ptr in qn_vseq to all ones. Every
+command loads both registers when qn_vseq takes it, and the walk reads them only while walk_busy is
+set, so their reset values never reach an output. dv/mutants/sby/m27.sby and m28.sby are links to
+dv/mutants/sby/qn_vseq.sby, which builds its copy with the row applied through mutant.py as the
+script of m48 does. The miter (dv/mutants/sby/qn_vseq_miter.sv) has no assumption at all, not even
+on the reset, so every run that starts in reset is covered, and so is a reset at any later cycle.
+Registers without a reset (the FIFO storage, the staged group and the outputs to qn_vec) and
+undefined values start at zero in both copies. Other power-up values of those registers are not
+covered.
+
+The outputs alone are not inductive, because an idle walk can hold two different values in the
+changed register for any number of cycles. So the task ``prove`` asserts every output together
+with every register of both copies. They must be equal in every cycle, except walk_row_last and
+b_row_ptr, which must be equal only while walk_busy is set. smtbmc with bitwuzla proves this by
+k-induction at depth 2 in 10 s to 13 s per row. abc pdr on the outputs alone, as for m48, had
+proved none of the 17 outputs when we stopped it after seven minutes.
+
+The task ``check`` makes both copies keep the changed register over a command instead of loading
+it, and asserts only the outputs. The walk then runs on the reset value, and BMC finds
+vseq_cmd_ready differing at step 2 for m27 and a read address differing at step 5 for m28. The
+check holds the register rather than dropping its load line, because read_slang reads a register
+that is written only under reset as x.
