@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run the drawn RTL faults of dv/mutants/mutants.tsv, each on its own copy of the tree
+# Run the RTL faults of dv/mutants/mutants.tsv, each on its own copy of the tree
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -216,7 +216,8 @@ fi
 
 # a survivor of a row marked open is reported, it stands in the README known issues
 open_ids=$(rows | awk -F '\t' '$9 ~ /^open/ { printf "%s ", $1 }')
-awk -F '\t' -v open="$open_ids" '
+waived_selected=$(echo "$selected" | awk -F '\t' '$9 ~ /^waived/' | wc -l)
+awk -F '\t' -v open="$open_ids" -v waived="$waived_selected" '
   BEGIN { split(open, o, " "); for (k in o) is_open[o[k]] = 1 }
   {
     split($3, word, " ")
@@ -228,8 +229,9 @@ awk -F '\t' -v open="$open_ids" '
     if (count["line-gone"]) print count["line-gone"] " row(s) whose line is gone"
     if (count["unclassified"]) print count["unclassified"] " row(s) not classified"
     if (count["unproved"]) print count["unproved"] " row(s) marked equivalent failed their proof"
-    printf "mutants: %d killed, %d proved, %d survived, %d no-build, %d timeout\n",
-      count["killed"], count["proved"], count["survived"], count["no-build"], count["timeout"]
+    printf "mutants: %d killed, %d proved, %d waived, %d open, %d survived, %d no-build, %d timeout\n",
+      count["killed"], count["proved"], waived, count["open"], count["survived"], count["no-build"],
+      count["timeout"]
     exit (count["survived"] + count["timeout"] + count["no-build"] + count["line-gone"] + count["unclassified"] + count["unproved"] > 0)
   }' "$MUTANT_WORK/results.tsv" || failed=1
 exit $failed
