@@ -1428,6 +1428,40 @@ extracted parasitics.
 The earlier runs of the unit, before its FP32 units were shared, reached 74,523 cells after global
 route and did not fit the router in memory.
 
+Layout of the vector sequencer and the reset controller
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr UNIT=qn_vseq`` and ``make pnr UNIT=qn_rst_ctrl`` took the two units through the whole
+flow at 533 MHz from the RTL of this release, and ``make pnr-corners`` passed on both. The cell
+counts leave out the fill and tap cells of the final report. The reset figures were read from the
+final database with its parasitics by the asynchronous path group of OpenSTA. In qn_rst_ctrl
+rst_n itself is a false path by syn/constraint.sdc, so its figures are for the synchronizer flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - qn_vseq
+     - qn_rst_ctrl
+   * - Cells and area
+     - 41,295 cells, 5,964 µm²
+     - 42 cells, 6 µm²
+   * - Routing
+     - every net routed (41,548), 0 router DRC violations
+     - every net routed (45), 0 router DRC violations
+   * - Setup slack (WC / BC)
+     - +481.7 ps / +696.1 ps
+     - +723.4 ps / +841.9 ps
+   * - Hold slack (WC / BC)
+     - +70.7 ps / +37.0 ps
+     - +67.0 ps / +27.5 ps
+   * - Reset (WC)
+     - recovery +732.2 ps and removal +98.8 ps from rst_n
+     - recovery +1,774.9 ps and removal +72.5 ps inside the synchronizers
+   * - Peak memory, run time
+     - 14.7 GiB in detailed routing on eight threads, 46 minutes
+     - 1.0 GiB, 2 minutes on two threads
+
 Sign-off of a layout
 ~~~~~~~~~~~~~~~~~~~~
 

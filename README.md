@@ -127,6 +127,8 @@ measured yet (see Known issues).
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Register file on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 4,979 cells, 608 µm², every net routed with 0 router DRC violations. Setup slack +390.3 ps (WC) and +685.9 ps (BC), hold slack +57.1 ps (WC) and +33.9 ps (BC), core reset recovery +731.6 ps and removal +57.1 ps (WC) | `make pnr UNIT=qn_regs` |
 | Update unit on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 42,591 cells, 5,573 µm², every net routed with 0 router DRC violations (13.7 GB peak, 58 minutes on 8 cores). Setup slack +83.9 ps (WC) and +634.6 ps (BC), hold slack +62.5 ps (WC) and +27.1 ps (BC), reset recovery +706.4 ps and removal +87.0 ps (WC) | `make pnr UNIT=qn_upd` |
+| Vector sequencer on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 41,295 cells without fill and tap cells, 5,964 µm², every net routed (41,548) with 0 router DRC violations (14.7 GiB peak, 46 minutes on 8 cores). Setup slack +481.7 ps (WC) and +696.1 ps (BC), hold slack +70.7 ps (WC) and +37.0 ps (BC), reset recovery +732.2 ps and removal +98.8 ps (WC) | `make pnr UNIT=qn_vseq` |
+| Reset controller on ASAP7 at 533 MHz, laid out alone | 42 cells without fill and tap cells, 6 µm², every net routed with 0 router DRC violations. Setup slack +723.4 ps (WC) and +841.9 ps (BC), hold slack +67.0 ps (WC) and +27.5 ps (BC) | `make pnr UNIT=qn_rst_ctrl` |
 | Synthesized update unit (1,361 flops with and 4,395 without reset): X start in Icarus with the ASAP7 cell models, and the netlist in place of rtl/upd in the N = 4 top | every control and register output known in each of the 80 cycles after reset release (the same run without reset fails as it must). step_fc passes against the model | `make gls UNIT=qn_upd` |
 | Whole top at N = 4 from the stitched synthesis of this release's RTL (1,121,349 cells and 50 macros in its timing report): X start in Icarus with the ASAP7 cell functions and the macro models | every control output of qn_top known after reset release; without reset 710 unknown output samples, so it fails as it must (Icarus compile 512 s and 6.0 GB, beside the CI run) | `make gls UNIT=qn_top ARRAY_DIM=4 GLS_TARGET=xstart` |
 | The whole design at N = 4 on ASAP7 from this release's RTL, as below, with the flop reset pins as timing ends | no negative setup slack. Worst path between units +288.4 ps (scratchpad grant path into qn_dist), worst inside a unit +349.7 ps (qn_cmd), reset release into every unit at least +720.1 ps, top inputs +333.2 ps and outputs +732.3 ps. 1,121,349 cells | `make synth UNIT=qn_top ARRAY_DIM=4` |
@@ -145,7 +147,7 @@ measured yet (see Known issues).
 | CONV_BWD with K ≥ 12 runs at less than half the CONV_FWD rate (23.5% against 53.2% at K = 12, 16-channel 32×32 layer, N = 16, distributor testbench) | From K = 12 on the kernel transposer moves one output channel a unit and needs N scratchpad reads for every kernel word, which the two read ports cannot give in the four cycles the word is used. Without stalls CONV_BWD comes within two points of CONV_FWD up to K = 8, and K = 9 reaches 87% of it. |
 | A CONV_WGRAD pass with fewer than 4N slots still costs a whole sweep of the map (3 input channels at K = 3: 0.356 of the array rate at N = 16, 2 channels 0.259 on the distributor testbench) | Every pass is now one block and one sweep. A slot in sequential order owns one phase accumulator of its PE and takes one term per quad, so a short pass leaves phases idle. Packing more terms into such a pass would change the accumulation order of the specification. |
 | The top-level timing has no wires and an ideal clock, and its worst path, the scratchpad grant path, keeps +274 ps for them | The grant path runs from a requester's register through the bank hash, the 16 bank arbiters and the grant OR of qn_spad to the requester's next state, and qn_spad is 98,386 µm² with 32 macros. The unit run of qn_spad alone still shows −671 ps, because there the path runs from an input port to an output port against two half-cycle budgets. A balanced grant OR (about 100 ps) and bank numbers registered in the requesters (about 180 ps) are the fixes if layout shows it short. |
-| Only qn_regs and qn_upd have been laid out to the end | The other units are above 60,000 cells or carry macros and were not started, one layout at a time on a 23 GB machine. qn_vec (265,593 cells in the top-level synthesis) will need to be laid out as its sub-units. |
+| Only qn_regs, qn_upd, qn_vseq and qn_rst_ctrl have been laid out to the end | The other units are above 60,000 cells or carry macros and were not started, one layout at a time on a 23 GB machine (qn_vseq at 41,295 cells took 14.7 GiB). qn_vec (265,593 cells in the top-level synthesis) will need to be laid out as its sub-units. |
 | The unit_rst_n output of qn_rst_ctrl is one INVx1 that drives the first reset buffers of ten units | The unit run of qn_rst_ctrl sees no load on its output, so nothing sizes the driver. It takes 792 ps of the worst reset release path at N = 4, which still has +720.1 ps. A layout of the top would buffer the net. |
 | A ring fetch whose AR is presented at the edge at which ENABLE falls is still accepted | The AR was raised with fetching on and cannot be withdrawn under AXI. Its beats are dropped with those of every fetch outstanding when ENABLE falls, so no command runs from it, and STATUS.BUSY stays set until they are. `make -C dv/tb run TEST=ring_fetch_enable_edge` fails on it and is left out of `make test`. |
 | A RING_HEAD write that moves the head back while ENABLE is 1 does not withdraw a burst already planned past the new head | The specification does not say whether firmware may take back commands it has rung. The fetcher plans from a count that trails RING_HEAD by two cycles and withdraws bursts only when fetching stops, so such a burst still goes out, its commands run and the tail passes the head (a_tail_head of qn_cmd_fetch_chk fires). Found with a scratch top-level case that is not kept. |
