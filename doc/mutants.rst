@@ -6,8 +6,8 @@ sure the tests fail. Every fault is a deliberate test bug. It is applied only to
 tree under build/mutants/, never to rtl/, and the product has no switch that enables it.
 
 The faults are listed in dv/mutants/mutants.tsv, which is the single record of what was drawn and
-how each fault is dealt with. Results are read from that table and from the run output, so this
-page does not repeat them.
+how each fault is dealt with. Each run prints its own results. This page explains how the rows
+came about and how each survivor was dealt with.
 
 The table
 ---------
@@ -16,10 +16,9 @@ dv/mutants/draw.sh draws 30 lines once, 15 of control logic and 15 of datapath, 
 line in each of cmd, dma, spad, dist, array, wb, vec, upd and regs and at most five per unit
 while lines of other units are left. The draw uses ``shuf`` with a byte stream derived from a fixed
 seed, so the same RTL always gives the same table. The table is committed before the first run.
-Rows m31 to m34, m36, m37 and m39 to m56 were written by hand afterwards (see Rows written by
-hand), so the table holds 54 rows, 30 drawn and 24 written by hand. m04 left the table because its line (the request load of qn_cmd_fetch.v) was rewritten around
-fetch_on, and m35 was drawn with ``draw.sh --append 1`` in its place. m38 left because the fetch
-handshake moved its gate from qn_cmd_fetch.v into qn_dma.v, where m44 tests it.
+Rows m31 to m34, m36, m37 and m39 to m58 were written by hand afterwards (see Rows written by
+hand), and m35 was drawn later with ``draw.sh --append 1``. So the table holds 57 rows, 31 drawn
+and 26 written by hand. m31 to m34 entered the table in the same commit as their first results.
 
 .. list-table::
    :header-rows: 1
@@ -27,7 +26,7 @@ handshake moved its gate from qn_cmd_fetch.v into qn_dma.v, where m44 tests it.
    * - Column
      - Contents
    * - id
-     - m01, m02, ... numbered in file and line order
+     - m01 to m30 numbered in file and line order, later rows after the last id
    * - unit
      - folder under rtl/ (common and top are units too)
    * - class
@@ -41,17 +40,52 @@ handshake moved its gate from qn_cmd_fetch.v into qn_dma.v, where m44 tests it.
    * - status
      - blank, ``equivalent`` with the proof, ``waived`` with the reason, or ``open`` with the reason
 
-Each row names the shortest test we know that kills it, so a fault of one unit does not wait for
-the whole top-level suite. A unit with its own testbench is caught by that testbench (for example
-``make -f dv/unit/spad/Makefile run``). The FP blocks of rtl/common are caught by the array
-testbench and qn_fifo by the DMA testbench. upd has no testbench of its own, so its rows name
+Each row that is not proved names the shortest test we know that kills it, so a fault of one unit
+does not wait for the whole top-level suite. A unit with its own testbench is caught by that
+testbench (for example ``make -f dv/unit/spad/Makefile run``). The FP blocks of rtl/common are
+caught by the array testbench and the FIFO pointers of qn_fifo_ptr by the DMA testbench. upd has no testbench of its own, so its rows name
 single top-level tests (``make -C dv/tb run TEST=conv_layer``). The drawn regs row m20 names the
 top-level test regs, and the rows of qn_regs written by hand use the register testbench
 (``make -f dv/unit/regs/Makefile run``). The test of a row may be
 changed when a shorter one is found. Whoever moves a line or renames a signal on it updates the
-line number or the names of its row, and the fault itself stays the same. A row leaves the table
-only when its line has gone from the RTL. Replacements are added with ``draw.sh --append N``, which keeps the existing rows,
-draws half of the new ones from control logic and numbers them after the last id.
+line number or the names of its row, and the fault itself stays the same. When the logic of a line
+moves to another line, the row moves with it and keeps its fault. A row leaves the table only when
+the logic it tests has gone from the RTL. Replacements are added with ``draw.sh --append N``, which
+keeps the existing rows, draws half of the new ones from control logic and numbers them after the
+last id.
+
+Rows that changed
+-----------------
+
+Most moves only renamed signals on the line (m02, m03, m05, m06, m10 to m12, m14, m22, m24, m29
+and m30) or shifted its number. Five rows changed more than that, and two left the table for a
+time. Every one of them was killed when it changed or left.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Change
+   * - m07, m08
+     - The operand unpacking of qn_bf16_mul.v moved into the shared qn_fp_unpack.v, so the same
+       fault now hits every unpacker of qn_bf16_mul and qn_fp_mul instead of one operand.
+   * - m09
+     - The read pointer reset of qn_fifo.v moved into qn_fifo_ptr.v, so it now also hits the
+       FIFOs of qn_fifo_rf.
+   * - m19
+     - The entry tail of the write engine moved into qn_dma_retire.v, which both DMA engines use.
+   * - m42
+     - When the STATUS.BUSY line gained the DMA flag, its fault was rewritten to turn both ``||``
+       into ``&&``. The one-operator fault it had before, on the first ``||``, is m58.
+   * - m04
+     - Its request load line was rewritten around fetch_on, the row left the table, and m35 was
+       drawn in its place. It is back with its fault on the rewritten line
+       (``fetch_on && (plan_valid || !request_valid)``, the fetch_on term kept) and is killed by
+       the command testbench, both on a_burst_shape and, past assertions, on its own checks.
+   * - m38
+     - It dropped fetch_on from the request that qn_cmd_fetch offered. The fetch handshake moved
+       that gate into qn_dma.v, where the same fault is m44. m57 puts the fault on the take of the
+       command side, which is now the other half of the handshake.
 
 Candidate lines
 ---------------
@@ -294,6 +328,25 @@ m48, m49 and m50 are proved equivalent (see Survivors). On two jobs each row too
 build and run against its copy, 92 s for the ten with the three baselines, and each rerun took 9 s
 to 17 s.
 
+Two rows came from the review of the table's history:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+   * - m57
+     - qn_cmd_fetch.v, ``fetch_take``
+     - The command side counts a request as taken by qn_dma while fetching is off.
+   * - m58
+     - qn_regs.v, ``busy``
+     - ``&&`` in place of the first ``||``, the fault m42 had before its line gained the DMA flag.
+
+m58 fails the register testbench on its own checks (IRQ_STATUS, PERF_CYC and STATUS.BUSY after a
+doorbell, 34 errors). m57 stops the command testbench only on a_request_on, which restates the
+line, and past assertions every case passes. It is proved equivalent (see Survivors).
+
 Running
 -------
 
@@ -355,9 +408,10 @@ with more than two waivers. A survivor that has neither a killing test nor a pro
 ``open`` with its reason and stands in the known issues of the README. run.sh still runs it and
 reports it, and a kill of an open row is welcome, but its survival does not fail the run.
 
-The first full run killed 23 rows and left seven survivors. Three got a new test: m18 (a stray
-scratchpad write of the DMA after reset) is killed by a new assertion in the DMA read engine's
-checker, m23 (the record keeping the latest instead of the first fault cause) by the top-level test
+A first run of the 26 rows that could run left m18 (a stray scratchpad write of the DMA after
+reset) among its survivors, and a new assertion in the DMA read engine's checker kills it. The
+first full run then killed 23 of the 30 rows and left seven survivors. Two got a new test: m23 (the
+record keeping the latest instead of the first fault cause) is killed by the top-level test
 review_first_fault, and m08 (subnormal BF16 operands in the multiplier) by the array testbench,
 which drives subnormal operands that the top-level tests do not. m27 and m28 were waived at first,
 because the registers they change are loaded from each command before any use, and they are now
