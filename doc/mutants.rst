@@ -516,8 +516,8 @@ dv/mutants/sby/mutant.py makes from the table with the line check of prove.sh, a
 output equal in every cycle. It assumes RING_LOG2 in 4 to 16 and ENABLE low in the cycle before a
 new ring size shows, in that cycle and in the next, because RING_LOG2 is written only while
 ENABLE is 0 and qn_regs loads the two from separate APB writes of at least two cycles each. For
-m49 it also assumes the qn_dma rules that beats come only while a burst is recorded and that only
-the last burst is withdrawn. abc pdr proves the task prove of each row in about three minutes. The
+each of the three rows it also assumes the qn_dma rules that beats come only while a burst is
+recorded and that only the last burst is withdrawn. abc pdr proves the task prove of each row in about three minutes. The
 task check drops the ring rule and fails for every row, so the plan hold-off, the reduction of
 fetch_ptr without a plan and the extra tail_moved cycle act only when RING_LOG2 is written with
 ENABLE set. They stay in the RTL, so that such a write cannot send a fetch outside the ring.

@@ -2019,7 +2019,8 @@ first four rows are black-box tests written from the interface specification.
 Mutants and formal proofs
 -------------------------
 
-The mutation table and its rules are in doc/mutants.rst, the proofs in doc/formal.rst.
+The mutation table, its rules and the proofs of its equivalent rows are in doc/mutants.rst, and the
+formal proofs of the design in doc/formal.rst.
 Five rows are proved equivalent instead of killed (m24 with eqy, m13 with a SymbiYosys miter of
 the writeback from reset, m48 to m50 with miters of the ring fetcher under the rule that RING_LOG2
 is written only while ENABLE is 0), and run.sh proves them again in every run.
@@ -2298,7 +2299,8 @@ everything.
    * - test
      - The model self-check, the unit testbenches and the top-level tests at N = 16 and N = 4.
    * - mutants
-     - Every row of the mutation table (doc/mutants.rst).
+     - Every row of the mutation table (doc/mutants.rst), each killed by its test or proved
+       again, a waived row only reported.
 
 Most of the time goes into Verilator builds and the longest top-level tests, so the steps are
 arranged to run those side by side:
@@ -2329,7 +2331,8 @@ arranged to run those side by side:
   the Verilator runtime library at -O2. Before, -O2 was passed in the compiler flags and so applied
   to every file.
 * ``make mutants`` reuses the builds of ``make test`` for its baseline and gives every row the
-  shortest test that kills it, so only the rows of qn_upd and qn_regs need a top-level build.
+  shortest test that kills it, so only the rows of qn_upd, m20 of qn_regs and m36 of qn_cmd need a
+  top-level build.
 
 Elaboration crash
 ~~~~~~~~~~~~~~~~~

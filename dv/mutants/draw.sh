@@ -27,8 +27,7 @@ while [ $# -gt 0 ]; do
 done
 
 # Catching test of a unit, a make command run from the top of the tree. The array, dma,
-# spad and wb makefiles expect that folder as their working directory, cmd, dist and vec
-# their own folder.
+# spad and wb rows use make -f from the top, the cmd, dist and vec rows make -C.
 test_of() {
   case $1 in
     array | dma | spad | wb) echo "make -f dv/unit/$1/Makefile run" ;;

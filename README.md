@@ -70,7 +70,7 @@ port on an asynchronous reset net), `test` (the model self-check, the unit
 testbenches and the top-level tests with assertions on, several at a time), `coverage` (the N = 4
 top-level tests again on a model with line, branch and cover-point counts), `formal` (the decided
 SymbiYosys proofs and witnesses) and `mutants` (the mutation table of doc/mutants.rst, including an
-eqy and a SymbiYosys proof). Verilator 5.052, slang, Yosys with read_slang, sby with yices, eqy,
+eqy proof and the SymbiYosys proofs). Verilator 5.052, slang, Yosys with read_slang, sby with yices, eqy,
 g++, GNU time and Python 3 with numpy and ml_dtypes are needed. `make -C dv/tb long` runs the long
 top-level tests (sigmoid_sweep, util_step, train200, stream_soak, stream_soak_step_errors,
 stream_soak_reset).
