@@ -20,6 +20,10 @@ gold-nomatch env_return*
 gold-nomatch *spad_upd_rd_valid*
 gold-nomatch *spad_upd_rd_gnt*
 
-[strategy sat]
-use sat
+# The sat strategy of this eqy cannot fail a partition that holds registers. Its base case has no
+# model at all once formalff has turned the gate registers into $anyinit cells, so it even passes
+# q <= a against q <= !a. smtbmc through sby does find such differences.
+[strategy sby]
+use sby
 depth 6
+engine smtbmc yices

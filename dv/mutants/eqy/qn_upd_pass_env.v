@@ -41,7 +41,13 @@ module qn_upd_pass_env (
 
   `include "qn_params.vh"
 
+  // m24_check.eqy sets QN_ENV_FREE_GRANT to drop the grant rule, so it must find the row
+  // not equivalent.
+`ifdef QN_ENV_FREE_GRANT
+  wire spad_upd_rd_gnt = spad_grant_offer;
+`else
   wire spad_upd_rd_gnt = spad_grant_offer && upd_spad_rd_req;
+`endif
 
   reg [QN_SPAD_RD_LAT-1:0] env_return;
 
