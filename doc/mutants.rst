@@ -310,6 +310,12 @@ under build/mutants/<id>/tree with the new text on its line, and its test runs a
 with ``ROOT`` and ``BUILD`` pointing into it. Rows of the top-level testbench start first because
 they take longest.
 
+A row marked ``equivalent`` is proved again by dv/mutants/prove.sh instead of a test. Once the proof
+passes, its failing variant runs as well (the task ``check`` of the sby script, or <id>_check.eqy
+beside the eqy script), and it must fail. A variant that passes, stops with an error, finds no
+differing partition or runs past ``CHECK_LIMIT`` (900 s by default) leaves the row unproved, and
+so does a proof without a variant.
+
 .. code-block:: sh
 
    dv/mutants/run.sh --check           # every row still applies
@@ -327,7 +333,8 @@ they take longest.
    * - killed
      - the test failed, by a mismatch, an assertion or the cycle watchdog
    * - proved
-     - a row marked ``equivalent`` passed its proof again
+     - a row marked ``equivalent`` passed its proof again, and the failing variant of the proof
+       failed
    * - survived
      - the test passed
    * - no-build
@@ -337,7 +344,8 @@ they take longest.
    * - line-gone
      - the old text is no longer on its line
    * - unproved
-     - a row marked ``equivalent`` failed its proof or could not run it
+     - a row marked ``equivalent`` failed its proof, its failing variant did not fail, or either
+       could not run
 
 The run ends with ``mutants: K killed, P proved, S survived, B no-build, T timeout`` and exits
 non-zero when any row survived, timed out, did not build, lost its line, failed its proof or was
@@ -375,14 +383,32 @@ qualifies ``spad_upd_rd_valid``, and the scratchpad raises that exactly QN_SPAD_
 it grants a port that requests, so the pipeline never changes the outcome. dv/mutants/prove.sh
 builds a gold tree (the RTL as it is) and a gate tree (the row applied) and runs eqy on
 dv/mutants/eqy/m24.eqy. The design under proof is qn_upd_pass with its pass 2 pipeline
-(qn_upd_pass_two) and its shared FP32 units (qn_upd_fpu) inside a small wrapper (dv/mutants/eqy/qn_upd_pass_env.v) that gives the grant
-only to a requesting port and raises the read valid from the grants, as the scratchpad does. The FP
-blocks are black boxes, which is sound here because both sides share them. The grant, the read
-valid and both valid pipelines are kept out of the name matching so that they stay inside one
-partition. Without that, eqy sees the read valid as a free input and cannot prove the walker's
-entry registers, which is what our first attempt showed. With it, all 2,727 partitions pass, so
-read_valid_pipe is redundant logic. run.sh proves every ``equivalent`` row again in each run, so a
-later RTL change cannot leave a stale proof. The eqy run takes about ten minutes of CPU time.
+(qn_upd_pass_two) and its shared FP32 units (qn_upd_fpu) inside a small wrapper
+(dv/mutants/eqy/qn_upd_pass_env.v) that gives the grant only to a requesting port and raises the
+read valid from the grants, as the scratchpad does. The FP blocks are black boxes, which is sound
+here because both sides share them. The grant, the read valid and both valid pipelines are kept
+out of the name matching so that they stay inside one partition. Without that, eqy sees the read
+valid as a free input and cannot prove the walker's entry registers, which is what our first
+attempt showed.
+
+Every partition is proved by the sby strategy of eqy with smtbmc and yices at depth 6. We first
+used the sat strategy, but with the eqy and Yosys we run it cannot fail a partition that holds
+registers. Its base case has no model at all once the gate registers have become ``$anyinit``
+cells, and it passed a register loaded with ``a`` against one loaded with ``!a``. The earlier
+result of 2,727 passing partitions came from that strategy and showed nothing. With smtbmc all
+3,352 partitions pass, so read_valid_pipe is redundant logic. The proof takes about 14 minutes on
+two jobs (35 minutes of CPU time). run.sh proves every ``equivalent`` row again in each run, so a
+later RTL change cannot leave a stale proof.
+
+The failing variant, dv/mutants/eqy/m24_check.eqy, reads the same two trees with
+QN_ENV_FREE_GRANT defined. The wrapper then passes the grant offer on without a request
+(``spad_upd_rd_gnt = spad_grant_offer``), so data can come back for a read that was never
+requested, and the row is no longer equivalent. Only the six partitions that read read_valid_pipe
+are solved (walk_state, entry_grad_base, entry_master_base, entry_copy_base, entry_elements and
+entry_eta), and the dummy strategy leaves the others unknown. smtbmc finds entry_elements and
+entry_eta not equivalent at step 5. In its trace no request is pending when the read valid rises,
+and the gate takes the returned word into the entry registers while gold keeps them. The other
+four stay unknown at depth 6. The variant takes about 30 s.
 
 m13 clears the grad flag of the descriptor of a discard group. It is proved equivalent with
 SymbiYosys, so the flag of a discard group is redundant logic, and the line stays.
