@@ -360,8 +360,9 @@ are reported as not run. This baseline runs in place with its build folders unde
 ``--base-build DIR``. ``make mutants`` points that at the build folder of ``make test``, so the
 baseline finds its testbenches already built. Then every row gets its own copy of rtl/, dv/ and sw/
 under build/mutants/<id>/tree with the new text on its line, and its test runs against the copy
-with ``ROOT`` and ``BUILD`` pointing into it. Rows of the top-level testbench start first because
-they take longest.
+with ``ROOT`` and ``BUILD`` pointing into it. The proofs start first and the rows of the top-level
+testbench next, because they take longest (the proof of m24 about 15 minutes on two jobs). A proof
+has ``PROVE_LIMIT`` (3600 s by default).
 
 A row marked ``equivalent`` is proved again by dv/mutants/prove.sh instead of a test. Once the proof
 passes, its failing variant runs as well (the task ``check`` of the sby script, or <id>_check.eqy
@@ -506,14 +507,14 @@ the entry belongs to a discard descriptor or to a vector or word that neither wr
 transposed.
 These are assertions, not assumptions, so they only add to what is proved. pdr proves the whole
 property at frame 20 in under 3 seconds, and every other output is merged away before pdr starts.
-The task takes about 9 minutes on one core, most of it in Yosys building the AIG.
+The task takes about 2 minutes on one core, most of it in Yosys building the AIG.
 
 The task ``check`` gives copy B the free flag on the descriptors that are not discarded and asserts
 only the overflow report. bmc3 finds a counterexample at frame 25, so the miter can fail. The task
 ``prove_n16`` is the same proof at N = 16, where qn_wb_pack has no assembly stage. It passed once
 in 21 minutes (twice the latches of N = 4), at frame 18, when the transpose tile store was still
-in flops. dv/mutants/prove.sh runs only ``prove``, on the RTL as it is, after checking that the row
-still applies.
+in flops. dv/mutants/prove.sh runs ``prove`` and then ``check``, on the RTL as it is, after
+checking that the row still applies.
 
 eqy could not prove this row. It proves each partition by induction from any state, including
 queue and pipeline contents that no run reaches. On qn_wb_pack alone every base case to depth 8

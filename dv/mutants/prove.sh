@@ -5,7 +5,7 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 work=${MUTANT_WORK:-$root/build/mutants}
-limit=${PROVE_LIMIT:-1800}
+limit=${PROVE_LIMIT:-3600}
 check_limit=${CHECK_LIMIT:-900}
 id=${1:?usage: prove.sh ID}
 script=$root/dv/mutants/eqy/$id.eqy

@@ -202,10 +202,11 @@ if [ -n "$to_run" ]; then
   rm -f "$MUTANT_TESTS"
 fi
 
-# Rows of the top-level testbench start first, they take longest.
+# Proofs start first and then rows of the top-level testbench, they take longest.
 if [ -n "$to_run" ]; then
   for id in $(echo "$to_run" | cut -f 1); do rm -f "$MUTANT_WORK/$id/result"; done
-  echo "$to_run" | awk -F '\t' '{ print ($8 ~ /dv\/tb/ ? 0 : 1) "\t" $1 }' | sort -s -k 1,1n | cut -f 2 |
+  echo "$to_run" | awk -F '\t' '{ print ($9 ~ /^equivalent/ ? 0 : $8 ~ /dv\/tb/ ? 1 : 2) "\t" $1 }' |
+    sort -s -k 1,1n | cut -f 2 |
     xargs -r -P "$jobs" -n 1 "$0" --one
   for id in $(echo "$to_run" | cut -f 1); do
     cat "$MUTANT_WORK/$id/result" 2>/dev/null || printf '%s\t?\tunclassified\n' "$id"
