@@ -526,14 +526,15 @@ output mismatch of an accumulating FP32 FC_FWD in a random batch. m32 fails it i
 CONV_WGRAD case, on the fields of a descriptor and then on descriptors past the end of the command.
 m34 fails the writeback testbench on writes past the column count of a transposed group.
 
-m33 survives and is open. The writeback testbench returns the two column credits of mode B as
+m33 survives and is waived, the only waived row now that m27 and m28 are proved. The writeback testbench returns the two column credits of mode B as
 qn_wb_b does, so a tile takes the vectors of a new column only after its previous column has
 drained. By then the second adder has written its last sum into that tile, and within one column
 the direct write and the adder writes of a feature fall in different cycles. So no run that keeps
 the credit rule has two writers on one slot in one cycle, and the priority among them cannot be
-seen. A test cannot kill the row without sending a column that has no credit. We expect it to be
-closed by a proof of qn_wb_b under the credit rule, in the way of m13, which would show the
-priority to be redundant logic.
+seen. A test cannot kill the row without sending a column that has no credit. A miter of qn_wb_b
+under the credit rule, in the way of m13, was tried and is not part of the table. In
+one development run ABC's scorr reduced it to constants in 24 minutes, which is too long for CI,
+and its harness has not been reviewed, so we do not count it as a proof.
 
 m48, m49 and m50 change how qn_cmd_fetch follows a RING_LOG2 change, and dv/mutants/sby/m48.sby,
 m49.sby and m50.sby prove each one equivalent from reset. The three are links to one script,

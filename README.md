@@ -138,7 +138,7 @@ measured yet (see Known issues).
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
 | COMMIT length for a table of one or two entries of 16 elements (two gradient words each), each port stalled for at most 2 cycles: the health record request comes within 330 cycles for one entry and 457 for two, and within 86 and 141 when the COMMIT skips at the table check or after pass 1 | proved for every such COMMIT, in parts cut at the start of NORM, of pass 2 and of its second entry (abc bmc3 runs past each deadline, k-induction through NORM) | `make formal` |
 | Scoreboard ordering, DMA read slots (each slot released two cycles after its last beat, so each read is returned exactly once) | proved, unbounded (abc pdr, k-induction) | `make formal` |
-| Mutation table, 54 deliberate one-line faults (30 drawn, 24 written by hand for later changes) | 46 killed, 5 proved equivalent (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset, m48 to m50 with miters of qn_cmd_fetch under the rule that RING_LOG2 is written only while ENABLE is 0), 2 waived, 1 open (m33, below) | `make mutants` |
+| Mutation table, 57 deliberate one-line faults (31 drawn, 26 written by hand for later changes) | 48 killed, 8 proved equivalent, each proof's failing variant failing as it must (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset, m27 and m28 with miters of qn_vseq, m48 to m50 with miters of qn_cmd_fetch under the rule that RING_LOG2 is written only while ENABLE is 0, m57 with the same miter and a model of the qn_dma side of the fetch handshake), 1 waived (m33, below) | `make mutants` |
 
 ## Known issues
 
@@ -154,7 +154,7 @@ measured yet (see Known issues).
 | The whole N = 4 top has not run a test against the model at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4` compiles the stitched netlists of `make synth UNIT=qn_top ARRAY_DIM=4` in Icarus and passes the X start, but its Verilator harness build of the whole top (about 10 GB and an hour, estimated from partial runs) has not been run. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, conv_layer passes against the model (`make gls ... RTL_PARTS=...`, on the RTL at the start of this release's work). Routed netlists need models of their filler and tap cells. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | The COMMIT length is proved for tables of up to two entries of 16 elements only, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 decides pass 2 only in runs that start in it, so a larger table needs a further cut for every entry. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
-| The mutant m33 (a direct mode B vector written ahead of the second group adder's sum to the same slot of qn_wb_b) survives | Under the two-column credit rule a tile takes a new column only after its previous one has drained, so the two writes should never meet in one cycle, and no test can send them. That the writer priority is redundant is argued, not proved. A SymbiYosys proof of qn_wb_b under the credit rule, like the m13 miter, would settle it. |
+| The mutant m33 (a direct mode B vector written ahead of the second group adder's sum to the same slot of qn_wb_b) survives and is waived | Under the two-column credit rule a tile takes a new column only after its previous one has drained, so the two writes should never meet in one cycle, and no test can send them. That the writer priority is redundant is argued, not proved. A development miter of qn_wb_b under the credit rule was reduced to constants by ABC scorr in 24 minutes, too long for CI, and it is neither reviewed nor kept. |
 | `make elab` runs Yosys on one thread | The multithreaded opt_clean of this Yosys crashed at random on the flattened qn_top. |
 | The stream tests compare LS_EXP only after a COMMIT whose gradients the model knows | The stream generator avoids reading words that an imprecise error may have changed, so the model knows the outcome of every COMMIT it compares. |
 | Some assertions of qn_wb_transpose_chk restate the RTL they check | Its bank read and collision checks follow from the lines that drive them, so they cannot fail first. The checker also asserts that a forwarded word belongs to the group being read, which they do not imply. |
