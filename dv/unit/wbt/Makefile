@@ -14,7 +14,8 @@ RUN_ARGS  := +verilator+rand+reset+2 +verilator+seed+7
 .PHONY: all run clean
 
 WBT_BIN   := $(BUILD)/tb_wbt_n$(N)
-RF_BIN    := $(BUILD)/tb_ram_rf
+# one register file build per N, because unit-wbt-16 and unit-wbt-4 run side by side
+RF_BIN    := $(BUILD)/tb_ram_rf_n$(N)
 
 all: $(WBT_BIN) $(RF_BIN)
 
@@ -27,7 +28,7 @@ $(WBT_BIN): $(TB_DIR)/tb_wbt.cpp $(WBT_SRC) $(CHECKERS)
 $(RF_BIN): $(TB_DIR)/tb_ram_rf.cpp $(ROOT)/rtl/common/qn_ram_rf.v
 	mkdir -p $(BUILD)
 	$(VERILATOR) $(VFLAGS) -GAW=$(RF_AW) -GDW=$(RF_DW) -CFLAGS "-DTB_AW=$(RF_AW) -DTB_DW=$(RF_DW)" \
-	  --top-module qn_ram_rf --Mdir $(BUILD)/obj_rf -o $(abspath $@) \
+	  --top-module qn_ram_rf --Mdir $(BUILD)/obj_rf_n$(N) -o $(abspath $@) \
 	  $(ROOT)/rtl/common/qn_ram_rf.v $(TB_DIR)/tb_ram_rf.cpp
 
 run: all
