@@ -2412,7 +2412,8 @@ The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, 
 equivalent by eqy in 108 s.
 
 The figures below come from one full ``bash .ci/run`` on a clean clone with CI=true
-and an empty HOME, on 8 cores with nothing else running. Every step passed.
+and an empty HOME, on 8 cores with no layout running (the formal work of a mutant proof may have
+shared the machine). Every step passed.
 
 .. list-table::
    :header-rows: 1
@@ -2422,28 +2423,29 @@ and an empty HOME, on 8 cores with nothing else running. Every step passed.
      - Wall clock
    * - lint (with the storage wrappers on their macro models)
      - ``make lint``
-     - 20 s
+     - 19 s
    * - elab (slang and the Yosys Verilog front end)
      - ``make elab``
-     - 43 s
+     - 42 s
    * - test (model, 12 unit testbenches, 78 processes at N = 16 and 38 at N = 4)
      - ``make test``
-     - 193 s
+     - 211 s
    * - coverage (N = 4 on the instrumented model)
      - ``make coverage``
-     - 145 s
+     - 160 s
    * - formal (22 tasks)
      - ``make formal``
-     - 142 s
-   * - mutants (54 rows: 46 killed, 5 proved equivalent, 2 waived, m33 open)
+     - 126 s
+   * - mutants (57 rows: 48 killed, 8 proved equivalent with their failing variants, 1 waived)
      - ``make mutants``
-     - 465 s
+     - 973 s
    * - whole run
      - ``bash .ci/run``
-     - 16 min 51 s
+     - 25 min 35 s
 
-lint, elab and test took 4 min 16 s together, within the ten-minute aim, and the whole run is
-within the thirty-minute aim.
+lint, elab and test took 4 min 32 s together, within the ten-minute aim, and the whole run is
+within the thirty-minute aim. The mutants step is the longest because the eqy proof of m24 takes
+about 15 minutes on two jobs.
 
 Time of lint, elab and test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
