@@ -381,11 +381,23 @@ class Generator {
     return c;
   }
 
+  // ENTRIES over its whole field, TABLE mostly near the ends of the data region
   Cmd commit() {
+    int last = range(0, 9);
+    last = last < 2 ? 0 : (last < 4 ? 255 : range(0, 255));
+    int kind = range(0, 99);
+    if (kind >= 35 && kind < 45 && pct(50)) last = 255;
+    int64_t table;
+    if (kind < 20) table = kDataLast - last;  // ends on the last data word
+    else if (kind < 30) table = kDataLast + 1 - last;  // one word past it
+    else if (kind < 35) table = range(6100, 8191);
+    else if (kind < 45) table = 0;
+    else if (kind < 60) table = range(0, cfg_.window);
+    else table = range(0, kDataLast);
     Cmd c;
     c.set(0, 8, OP_COMMIT);
-    c.set(16, 13, pct(3) ? range(6100, 8191) : range(0, cfg_.window));
-    c.set(32, 8, range(0, 20));
+    c.set(16, 13, table);
+    c.set(32, 8, last);
     return c;
   }
 
@@ -579,6 +591,7 @@ struct Scenario {
   int enable_toggle_permille = 0;
   int ready_percent = 60;
   int max_latency = 30;
+  std::vector<Cmd> program;  // replaces the generated one when given
 };
 
 struct Running {
@@ -617,10 +630,14 @@ class Bench {
     size_ = 1 << s.ring_log2;
     ring_.resize(size_);
     base_ = ((uint64_t)(rng_() & 0xFFFFFF) << 8) | ((uint64_t)(rng_() & 0x3F) << 32);
-    prog_ = gen_.program(s.commands);
+    prog_ = s.program.empty() ? gen_.program(s.commands) : s.program;
   }
 
   int run();
+  int cause_count(int cause) const {
+    auto it = causes_.find(cause);
+    return it == causes_.end() ? 0 : it->second;
+  }
 
  private:
   Scenario sc_;
@@ -2009,6 +2026,60 @@ int run_ring_resize(VerilatedContext* ctx, Resize mode) {
   return tb.finish();
 }
 
+// COMMITs at the ends of the data region, each once in a step and once right after it, where it
+// is COMMIT_NOSTEP unless the table leaves the region. The list gives the expected outcome, so the
+// judgement of the table range is checked as well as the design.
+int run_commit_edges(VerilatedContext* ctx) {
+  struct Edge {
+    int64_t table, last;
+    bool inside;
+  };
+  const Edge edges[] = {
+      {0, 0, true},        {0, 255, true},      {5887, 255, true},  {5888, 255, true},
+      {5889, 255, false},  {6016, 127, true},   {6017, 127, false}, {6143, 0, true},
+      {6143, 1, false},    {6144, 0, false},    {7936, 255, false}, {8191, 0, false},
+      {8191, 255, false},
+  };
+  const char* name = "commit_edges";
+  int errors = 0, inside = 0, outside = 0;
+  std::vector<Cmd> program;
+  for (const Edge& e : edges) {
+    Cmd step, commit;
+    step.set(0, 8, OP_STEP_BEGIN);
+    commit.set(0, 8, OP_COMMIT);
+    commit.set(16, 13, e.table);
+    commit.set(32, 8, e.last);
+    Judge j = judge(commit);
+    int want_open = e.inside ? C_NONE : C_SPAD_EXTENT;
+    int want_closed = e.inside ? C_COMMIT_NOSTEP : C_SPAD_EXTENT;
+    if (j.cause(true) != want_open || j.cause(false) != want_closed) {
+      printf("  [%s] reference causes %02x and %02x for TABLE %lld ENTRIES %lld, expected %02x "
+             "and %02x\n",
+             name, j.cause(true), j.cause(false), (long long)e.table, (long long)e.last,
+             want_open, want_closed);
+      errors++;
+    }
+    program.push_back(step);
+    program.push_back(commit);
+    program.push_back(commit);
+    (e.inside ? inside : outside)++;
+  }
+
+  Scenario s{name, 1, (int)program.size(), 6, GenConfig{0, 0, 768}};
+  s.program = program;
+  Bench bench(s, ctx);
+  errors += bench.run();
+
+  // every COMMIT left the record it should
+  int extent = bench.cause_count(C_SPAD_EXTENT), nostep = bench.cause_count(C_COMMIT_NOSTEP);
+  if (extent != 2 * outside || nostep != inside) {
+    printf("  [%s] %d SPAD_EXTENT and %d COMMIT_NOSTEP records, expected %d and %d\n", name,
+           extent, nostep, 2 * outside, inside);
+    errors++;
+  }
+  return errors;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2053,15 +2124,16 @@ int main(int argc, char** argv) {
   const int resizes = 3;
   for (int mode = 0; mode < resizes; mode++)
     if (run_ring_resize(ctx.get(), (Resize)mode)) failed++;
+  if (run_commit_edges(ctx.get())) failed++;
   for (const Scenario& s : list) {
     Bench bench(s, ctx.get());
     if (bench.run()) failed++;
   }
+  const size_t runs = list.size() + 5 + restarts + busy_cases + shrinks + resizes;
   if (failed) {
-    printf("FAIL: %d of %zu runs failed\n", failed,
-           list.size() + 4 + restarts + busy_cases + shrinks + resizes);
+    printf("FAIL: %d of %zu runs failed\n", failed, runs);
     return 1;
   }
-  printf("PASS: %zu runs\n", list.size() + 4 + restarts + busy_cases + shrinks + resizes);
+  printf("PASS: %zu runs\n", runs);
   return 0;
 }
