@@ -559,7 +559,8 @@ QN_TEST(corner_reset_commit) {
   tb.check(!same_bytes(tb, kOut + 0x80000, kOut, 0x100), "the step after the reset did not move the masters");
 }
 
-// Malformed commit tables and COMMIT commands keep the masters
+// Malformed commit tables and COMMIT commands keep the masters, and tables at the ends of the data
+// region commit
 
 QN_TEST(corner_commit_table) {
   constexpr uint32_t kSpGrad = 0, kSpCopy = 8, kSpTable = 16, kSpMaster = kMasterRegion;
@@ -615,7 +616,8 @@ QN_TEST(corner_commit_table) {
   }
 
   // COMMIT whose table leaves the data region, or sits in the master region
-  write_table(tb, table_mem, {good, good});
+  const QnCmd second = qn_table_entry(kSpGrad + 2, kSpMaster + 2, kSpCopy + 1, 16, kEta);
+  write_table(tb, table_mem, {good, second});
   const uint32_t bad_tables[] = {6143, kMasterRegion + 100};
   for (uint32_t table : bad_tables) {
     std::string name = "COMMIT with its table at " + std::to_string(table);
@@ -632,11 +634,96 @@ QN_TEST(corner_commit_table) {
   }
 
   // a good table commits both entries
-  tb.push({qn_step_begin(), qn_load(QN_FMT_RAW, kSpTable, table_mem, 2), qn_commit(kSpTable, 1),
+  tb.push({qn_step_begin(), qn_load(QN_FMT_RAW, kSpTable, table_mem, 2), qn_commit(kSpTable, 2),
            qn_store(kSpMaster, out, 4), qn_store(kSpCopy, out + 0x80, 2)});
   settle(tb, "the good table");
   expect_outcome(tb, false, 0, "the good table");
-  tb.check(!same_bytes(tb, out, kMasterMem, 64), "the good table did not move the masters");
+  tb.check(!same_bytes(tb, out, kMasterMem, 64), "the good table did not move the first masters");
+  tb.check(!same_bytes(tb, out + 64, kMasterMem + 64, 64), "the good table did not move the second masters");
+  tb.check_memory();
+  uint64_t before = out;
+  out += 0x100;
+
+  // small tables ending on the last data word
+  for (uint32_t entries : {1u, 2u}) {
+    uint32_t table = kMasterRegion - entries;
+    std::string name = std::to_string(entries) + "-entry table at " + std::to_string(table);
+    table_mem += 0x40;
+    write_table(tb, table_mem, entries == 1 ? std::vector<QnCmd>{good} : std::vector<QnCmd>{good, second});
+    tb.push({qn_step_begin(), qn_load(QN_FMT_RAW, table, table_mem, entries), qn_commit(table, entries),
+             qn_store(kSpMaster, out, 4), qn_store(kSpCopy, out + 0x80, 2)});
+    settle(tb, name);
+    expect_outcome(tb, false, 0, name);
+    tb.check(!same_bytes(tb, out, before, 64), name + ": first masters kept");
+    if (entries == 1)
+      tb.check(same_bytes(tb, out + 64, before + 64, 64), name + ": masters of no entry moved");
+    else
+      tb.check(!same_bytes(tb, out + 64, before + 64, 64), name + ": second masters kept");
+    tb.check_memory();
+    before = out;
+    out += 0x100;
+  }
+
+  // tables of 256 disjoint entries
+  constexpr uint32_t kFull = 256, kFullGrad = 1024, kFullCopy = 2048, kFullMaster = kMasterRegion + 1024;
+  constexpr uint64_t kFullGradMem = kData + 0x10000, kFullMasterMem = kData + 0x20000;
+  constexpr uint64_t kFullTableMem = kData + 0x30000, kFullCopyOut = 0x4000;
+  constexpr uint32_t kEtaDouble = 0x3CA3D70Au;  // 0.02
+  std::vector<uint32_t> full_grads = random_words(tb, 16 * kFull, 65536.0f);
+  tb.write_mem(kFullGradMem, full_grads.data(), full_grads.size() * 4);
+  std::vector<uint32_t> full_masters = random_words(tb, 16 * kFull, 1.0f);
+  tb.write_mem(kFullMasterMem, full_masters.data(), full_masters.size() * 4);
+  std::vector<QnCmd> full_table;
+  for (uint32_t i = 0; i < kFull; i++)
+    full_table.push_back(qn_table_entry(kFullGrad + 2 * i, kFullMaster + 2 * i, kFullCopy + i, 16,
+                                        i % 2 ? kEtaDouble : kEta));
+  write_table(tb, kFullTableMem, full_table);
+  tb.push({qn_dma_block(QN_OP_LOAD, QN_FMT_FP32, kFullGrad, kFullGradMem, 2 * kFull),
+           qn_dma_block(QN_OP_LOAD, QN_FMT_FP32, kFullMaster, kFullMasterMem, 2 * kFull)});
+  settle(tb, "the loads of the 256-entry tables");
+
+  auto full_step = [&](uint32_t table, uint32_t loaded, uint64_t at) {
+    QnCmd load = qn_dma_block(QN_OP_LOAD, QN_FMT_RAW, table, kFullTableMem, loaded);
+    tb.check(load.get(QN_F_OP) == QN_OP_LOAD, "no block load of " + std::to_string(loaded) + " words");
+    uint32_t commit = (tb.ring->head() + 2) & mask;
+    tb.push({qn_step_begin(), load, qn_commit(table, kFull),
+             qn_dma_block(QN_OP_STORE, 0, kFullMaster, at, 2 * kFull),
+             qn_dma_block(QN_OP_STORE, 0, kFullCopy, at + kFullCopyOut, kFull)});
+    return commit;
+  };
+
+  // 256 entries from word 0 and up to the last data word
+  uint64_t full_before = kFullMasterMem;
+  out = kOut + 0x10000;
+  for (uint32_t table : {kMasterRegion - kFull, 0u}) {
+    std::string name = "256-entry table at " + std::to_string(table);
+    full_step(table, kFull, out);
+    settle(tb, name);
+    expect_outcome(tb, false, 0, name);
+    uint32_t kept = 0;
+    for (uint32_t i = 0; i < kFull; i++) kept += same_bytes(tb, out + 64 * i, full_before + 64 * i, 64);
+    tb.check(kept == 0, name + ": " + std::to_string(kept) + " entries kept their masters");
+    check_copies(tb, out, out + kFullCopyOut, 16 * kFull, name);
+    tb.check_memory();
+    full_before = out;
+    out += 0x8000;
+  }
+
+  // 256 entries one word past the data region
+  {
+    uint32_t table = kMasterRegion - kFull + 1;
+    std::string name = "256-entry table at " + std::to_string(table);
+    uint32_t commit = full_step(table, kFull - 1, out);
+    settle(tb, name);
+    expect(tb, read(tb, QN_REG_ERR_CAUSE), QN_CAUSE_SPAD_EXTENT, name + ": ERR_CAUSE");
+    expect(tb, read(tb, QN_REG_ERR_INDEX), commit, name + ": ERR_INDEX");
+    expect_outcome(tb, true, QN_SKIP_FAULT, name);
+    tb.check(!(read(tb, QN_REG_STATUS) & QN_STAT_IN_STEP), name + ": step still open");
+    tb.check(same_bytes(tb, out, full_before, 64 * kFull), name + ": masters changed");
+    tb.check(same_bytes(tb, out + kFullCopyOut, full_before + kFullCopyOut, 32 * kFull),
+             name + ": copies changed");
+    clear_faults(tb);
+  }
   tb.check_all();
 }
 

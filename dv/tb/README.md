@@ -142,7 +142,7 @@ build/tb/numpy_<test>_n<N>_<pid>/checks.txt.
 | corner_slverr_weight_wb | SLVERR inside a burst of the master store after COMMIT, the pending flag, work and steps afterwards |
 | corner_reset_commit | rst_n halfway through a COMMIT of 16384 elements, masters reloaded, a clean step afterwards |
 | ctrl_abort_commit | CTRL.ABORT in a COMMIT of 8192 elements as COMMITTING rises and 8 cycles later (step skipped, masters kept) and once the record write has started (step committed, pending flag) |
-| corner_commit_table | Every bad commit table entry (non-finite eta, COUNT, ranges) and a COMMIT with a bad table address, masters kept |
+| corner_commit_table | Every bad commit table entry (non-finite eta, COUNT, ranges) and a COMMIT with a bad table address, masters kept. Legal tables of 1, 2 and 256 entries that end on the last data word or start at word 0 must commit, and a 256-entry table one word past the data region must fail with SPAD_EXTENT |
 | corner_loss_scale_limits | Loss-scale exponent down to -126 and up to 127, subnormal gradients and scale factors |
 | stream_mixed_a, stream_mixed_b, stream_mixed_c | Random mixed streams of about 250 commands (loads and stores with 2-D and 3-D strides and conversion, every array and vector command, steps with commit tables) on overlapping scratchpad regions, stores and reloads that hit the same memory beats again within a segment, random AXI stalls and latencies, model, scratchpad audit and NumPy checks |
 | stream_faults_c, stream_faults_d | The same with malformed commands, non-finite and oversized gradients, bad commit table entries, failed record writes, ring fetch errors between segments, and SLVERR and DECERR on loads and stores outside steps |
