@@ -16,9 +16,9 @@ dv/mutants/draw.sh draws 30 lines once, 15 of control logic and 15 of datapath, 
 line in each of cmd, dma, spad, dist, array, wb, vec, upd and regs and at most five per unit
 while lines of other units are left. The draw uses ``shuf`` with a byte stream derived from a fixed
 seed, so the same RTL always gives the same table. The table is committed before the first run.
-Rows m31 to m34, m36, m37 and m39 to m58 were written by hand afterwards (see Rows written by
-hand), and m35 was drawn later with ``draw.sh --append 1``. So the table holds 57 rows, 31 drawn
-and 26 written by hand. m31 to m34 entered the table in the same commit as their first results.
+Rows m31 to m34, m36, m37 and m39 to m59 were written by hand afterwards (see Rows written by
+hand), and m35 was drawn later with ``draw.sh --append 1``. So the table holds 58 rows, 31 drawn
+and 27 written by hand. m31 to m34 entered the table in the same commit as their first results.
 
 .. list-table::
    :header-rows: 1
@@ -311,7 +311,7 @@ short and IDLE raised while BUSY passes from the ring term to the DMA flag. m47,
 stop first on a checker assertion that states the mended line again (a_busy_in_flight,
 a_tail_in_ring and a_fetch_busy), so we ran their copies once more with a large
 ``+verilator+error+limit``. The testbenches then fail on their own checks. For m47 the command
-testbench finds the flag low with commands in flight in busy_queue and in 24 of the random runs.
+testbench finds the flag low with commands in flight in busy_queue and in 23 of the random runs.
 For m52 it reads tail 47 after the RING_LOG2 write in shrink and shrink_reset, and shrink then
 sees a request outside the ring of 16. The DMA testbench finds the ring read flag set without
 ARVALID or an outstanding beat (m53) or clear with beats outstanding (m54), in fetch, fetch_stop,
@@ -346,6 +346,25 @@ Two rows came from the review of the table's history:
 m58 fails the register testbench on its own checks (IRQ_STATUS, PERF_CYC and STATUS.BUSY after a
 doorbell, 34 errors). m57 stops the command testbench only on a_request_on, which restates the
 line, and past assertions every case passes. It is proved equivalent (see Survivors).
+
+The range check of the commit table got this row:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Line
+     - Fault
+   * - m59
+     - qn_cmd_shape.v, ``commit_entries``
+     - The ENTRIES field is widened with ones instead of zeros, so the decoder checks a table of
+       1,793 + ENTRIES words, or of none when ENTRIES is 255 and the sum wraps.
+
+m59 fails the command testbench on its own checks, with no assertion firing. In commit_edges the
+design reports SPAD_EXTENT for a legal table of 256 entries at word 0 and misses it for one at
+word 5889, and every random run fails too, because the generator draws ENTRIES over its whole
+field and often places the table so that it ends on word 6143 or one word past it. At the top
+level corner_commit_table fails on a legal one-entry table at word 6143 (at N = 4 and N = 16).
 
 Running
 -------

@@ -1084,8 +1084,9 @@ Unit testbenches
        RING_BASE write while a ring fetch is still outstanding (its late beats must be dropped),
        cmd_regs_busy when ENABLE falls with a burst planned, offered, or taken and dropped before
        AR (busy_plan_1 to busy_plan_6, busy_drop) and when the last beat is queued (busy_queue),
-       and a RING_LOG2 write that shrinks the ring under the tail, alone and before a soft reset
-       (shrink, shrink_reset)
+       a RING_LOG2 write that shrinks the ring under the tail, alone and before a soft reset
+       (shrink, shrink_reset), and COMMIT tables over the whole ENTRIES field, ending on the last
+       data word or one word past it (random runs and commit_edges)
    * - DMA
      - dv/unit/dma
      - Strided loads and stores with and without conversion, 4 KiB splits, 32 outstanding reads,

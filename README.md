@@ -108,7 +108,7 @@ measured yet (see Known issues).
 | Two-layer fully connected steps at N = 16 (256-64-16 on 16 images and 32-32-16 on 8 images) | FC_BWD with FP32 output costs 0.43% of the 256-64-16 step against BF16 output, and FC_FWD blocks under 64 features wait 1.27% of the 32-32-16 step | `make -C dv/tb run TEST=perf_fc_step` |
 | STEP_SKIPPED after the scratchpad write of the flagged gradient word, for CONV_BWD, CONV_WGRAD, MSE_GRAD, a load inside a step and an overflow (target 64) | 4 cycles in every case, at N = 16 and N = 4 | `make test` (skip_latency, skip_latency_wgrad) |
 | Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] (targets 1e-6 and 2e-6) | 2.78e-7 and 2.75e-7 | `make -C dv/tb run TEST=sigmoid_sweep` |
-| Customer corner cases: NaN in the last lane of the last tile, kernel equal to its map and one larger, SLVERR inside the master store burst, rst_n during COMMIT, every bad commit table entry, loss-scale limits | pass at N = 16 (rst_n during COMMIT at N = 16 only) and N = 4 | `make test` (corner_*) |
+| Customer corner cases: NaN in the last lane of the last tile, kernel equal to its map and one larger, SLVERR inside the master store burst, rst_n during COMMIT, every bad commit table entry, commit tables of 1, 2 and 256 entries at both ends of the data region and one word past it, loss-scale limits | pass at N = 16 (rst_n during COMMIT at N = 16 only) and N = 4 | `make test` (corner_*) |
 | Registers: reset values, access types, PSLVERR, interrupt causes with enables, counters, same-cycle APB and hardware updates, reads that sample the register in their setup cycle (updates at the end of the setup and of the access cycle not seen) | pass | `make test` (regs, regs_*) and `make test-unit` (dv/unit/regs) |
 | Random mixed command streams (every command kind, overlapping scratchpad regions, stores and reloads that hit the same memory beats again between checks, soft resets while commands run including a running COMMIT, random AXI timing, malformed commands, SLVERR and DECERR inside and outside steps, ring fetch errors, non-finite and overflowing gradients) | bit-exact against the model with a scratchpad and master check every 30 commands, sampled array results within the NumPy bound. 135 runs at N = 4 and 20 at N = 16 passed with the final generator | `make test` (stream_*), `make -C dv/tb long` (stream_soak_reset) |
 | CTRL.ABORT inside a COMMIT: as COMMITTING rises, 8 cycles later, and after the record write has started | the first two skip the step with cause [10] and keep the masters, the last commits and sets the pending flag, against the model. The first two fail on the previous RTL | `make test` (ctrl_abort_commit) |
@@ -138,7 +138,7 @@ measured yet (see Known issues).
 | COMMIT step bounds (COMMIT 5 cycles, SKIP, SCALE, RECORD and PUBLISH 1 each, RECORD_WAIT at most 8, a table entry at most 11, scaling 12, a norm step at most 7 with at most 3 Newton iterations, the whole norm sequence at most 164) | proved, unbounded (k-induction) | `make formal` |
 | COMMIT length for a table of one or two entries of 16 elements (two gradient words each), each port stalled for at most 2 cycles: the health record request comes within 330 cycles for one entry and 457 for two, and within 86 and 141 when the COMMIT skips at the table check or after pass 1 | proved for every such COMMIT, in parts cut at the start of NORM, of pass 2 and of its second entry (abc bmc3 runs past each deadline, k-induction through NORM) | `make formal` |
 | Scoreboard ordering, DMA read slots (each slot released two cycles after its last beat, so each read is returned exactly once) | proved, unbounded (abc pdr, k-induction) | `make formal` |
-| Mutation table, 57 deliberate one-line faults (31 drawn, 26 written by hand for later changes) | 48 killed, 8 proved equivalent, each proof's failing variant failing as it must (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset, m27 and m28 with miters of qn_vseq, m48 to m50 with miters of qn_cmd_fetch under the rule that RING_LOG2 is written only while ENABLE is 0, m57 with the same miter and a model of the qn_dma side of the fetch handshake), 1 waived (m33, below) | `make mutants` |
+| Mutation table, 58 deliberate one-line faults (31 drawn, 27 written by hand for later changes) | 49 killed, 8 proved equivalent, each proof's failing variant failing as it must (m24 with eqy, m13 with a SymbiYosys miter of qn_wb from reset, m27 and m28 with miters of qn_vseq, m48 to m50 with miters of qn_cmd_fetch under the rule that RING_LOG2 is written only while ENABLE is 0, m57 with the same miter and a model of the qn_dma side of the fetch handshake), 1 waived (m33, below) | `make mutants` |
 
 ## Known issues
 
