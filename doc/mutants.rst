@@ -358,7 +358,8 @@ The range check of the commit table got this row:
    * - m59
      - qn_cmd_shape.v, ``commit_entries``
      - The ENTRIES field is widened with ones instead of zeros, so the decoder checks a table of
-       1,793 + ENTRIES words, or of none when ENTRIES is 255 and the sum wraps.
+       1,793 + ENTRIES words. At ENTRIES 255 the length wraps to zero, and the checked range ends
+       at TABLE − 1, which wraps for a table at word 0.
 
 m59 fails the command testbench on its own checks, with no assertion firing. In commit_edges the
 design reports SPAD_EXTENT for a legal table of 256 entries at word 0 and misses it for one at

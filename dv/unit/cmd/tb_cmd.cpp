@@ -381,7 +381,7 @@ class Generator {
     return c;
   }
 
-  // ENTRIES over its whole field, TABLE mostly near the ends of the data region
+  // ENTRIES over its whole field, TABLE often at the ends of the data region
   Cmd commit() {
     int last = range(0, 9);
     last = last < 2 ? 0 : (last < 4 ? 255 : range(0, 255));

@@ -108,7 +108,7 @@ measured yet (see Known issues).
 | Two-layer fully connected steps at N = 16 (256-64-16 on 16 images and 32-32-16 on 8 images) | FC_BWD with FP32 output costs 0.43% of the 256-64-16 step against BF16 output, and FC_FWD blocks under 64 features wait 1.27% of the 32-32-16 step | `make -C dv/tb run TEST=perf_fc_step` |
 | STEP_SKIPPED after the scratchpad write of the flagged gradient word, for CONV_BWD, CONV_WGRAD, MSE_GRAD, a load inside a step and an overflow (target 64) | 4 cycles in every case, at N = 16 and N = 4 | `make test` (skip_latency, skip_latency_wgrad) |
 | Sigmoid and derivative at the top level against double precision, 131,073 FP32 points on [−16, 16] (targets 1e-6 and 2e-6) | 2.78e-7 and 2.75e-7 | `make -C dv/tb run TEST=sigmoid_sweep` |
-| Customer corner cases: NaN in the last lane of the last tile, kernel equal to its map and one larger, SLVERR inside the master store burst, rst_n during COMMIT, every bad commit table entry, commit tables of 1, 2 and 256 entries at both ends of the data region and one word past it, loss-scale limits | pass at N = 16 (rst_n during COMMIT at N = 16 only) and N = 4 | `make test` (corner_*) |
+| Customer corner cases: NaN in the last lane of the last tile, kernel equal to its map and one larger, SLVERR inside the master store burst, rst_n during COMMIT, every bad commit table entry, commit tables of 1 and 2 entries ending on the last data word, of 256 entries at words 0 and 5888, and of 256 entries one word past the data region, loss-scale limits | pass at N = 16 (rst_n during COMMIT at N = 16 only) and N = 4 | `make test` (corner_*) |
 | Registers: reset values, access types, PSLVERR, interrupt causes with enables, counters, same-cycle APB and hardware updates, reads that sample the register in their setup cycle (updates at the end of the setup and of the access cycle not seen) | pass | `make test` (regs, regs_*) and `make test-unit` (dv/unit/regs) |
 | Random mixed command streams (every command kind, overlapping scratchpad regions, stores and reloads that hit the same memory beats again between checks, soft resets while commands run including a running COMMIT, random AXI timing, malformed commands, SLVERR and DECERR inside and outside steps, ring fetch errors, non-finite and overflowing gradients) | bit-exact against the model with a scratchpad and master check every 30 commands, sampled array results within the NumPy bound. 135 runs at N = 4 and 20 at N = 16 passed with the final generator | `make test` (stream_*), `make -C dv/tb long` (stream_soak_reset) |
 | CTRL.ABORT inside a COMMIT: as COMMITTING rises, 8 cycles later, and after the record write has started | the first two skip the step with cause [10] and keep the masters, the last commits and sets the pending flag, against the model. The first two fail on the previous RTL | `make test` (ctrl_abort_commit) |
@@ -152,7 +152,7 @@ measured yet (see Known issues).
 | A ring fetch whose AR is presented at the edge at which ENABLE falls is still accepted | The AR was raised with fetching on and cannot be withdrawn under AXI. Its beats are dropped with those of every fetch outstanding when ENABLE falls, so no command runs from it, and STATUS.BUSY stays set until they are. `make -C dv/tb run TEST=ring_fetch_enable_edge` fails on it and is left out of `make test`. |
 | A RING_HEAD write that moves the head back while ENABLE is 1 does not withdraw a burst already planned past the new head | The specification does not say whether firmware may take back commands it has rung. The fetcher plans from a count that trails RING_HEAD by two cycles and withdraws bursts only when fetching stops, so such a burst still goes out, its commands run and the tail passes the head (a_tail_head of qn_cmd_fetch_chk fires). Found with a scratch top-level case that is not kept. |
 | The whole N = 4 top has not run a test against the model at gate level, and no gate-level run has delays | `make gls UNIT=qn_top ARRAY_DIM=4` compiles the stitched netlists of `make synth UNIT=qn_top ARRAY_DIM=4` in Icarus and passes the X start, but its Verilator harness build of the whole top (about 10 GB and an hour, estimated from partial runs) has not been run. With the qn_regs, qn_cmd, qn_dma and qn_upd netlists and the rest as RTL, conv_layer passes against the model (`make gls ... RTL_PARTS=...`, on the RTL at the start of this release's work). Routed netlists need models of their filler and tap cells. |
-| The specification does not say whether the entries of a commit table may overlap one another, the table or the gradients of later entries | Only the COPY range of an entry can reach them, since masters lie in the master region. The model reads the table once at the table check, while qn_upd reads it again in pass 1 and pass 2 (microarchitecture document, section Update unit), so a table that its own pass 2 overwrites may give other results in the model and the design. Every test keeps the entries apart from each other and from the table. |
+| The specification does not say whether the ranges of a commit table may overlap: the MASTER ranges of two entries, or a COPY range and the table or the gradients of the same or a later entry | The model reads the table once at the table check, while qn_upd reads it again in pass 1 and pass 2 (microarchitecture document, section Update unit), so a table whose ranges overlap may give other results in the model and the design. corner_commit_table and the stream generator keep every range apart. The tables of the other tests have not been checked for overlap. |
 | The register-file macros are assumed to hold their read data while ren_in is low | The transpose tile store and the FIFOs of qn_fifo_rf rely on it. The fakeregfile Liberty files give no function, so only our own simulation models state it. |
 | The COMMIT length is proved for tables of up to two entries of 16 elements only, and the per-load accounting of qn_dma_rd holds for 16 cycles only | abc bmc3 decides pass 2 only in runs that start in it, so a larger table needs a further cut for every entry. The reference outcome of a table and its gradients is checked only by the bounded `full` task of `long`, which found no counterexample through frame 115 of 170 on this RTL before it was stopped, and `reach_write` was not run. The accounting bound covers about two loads. |
 | The mutant m33 (a direct mode B vector written ahead of the second group adder's sum to the same slot of qn_wb_b) survives and is waived | Under the two-column credit rule a tile takes a new column only after its previous one has drained, so the two writes should never meet in one cycle, and no test can send them. That the writer priority is redundant is argued, not proved. A development miter of qn_wb_b under the credit rule was reduced to constants by ABC scorr in 24 minutes, too long for CI, and it is neither reviewed nor kept. |
