@@ -381,7 +381,7 @@ are reported as not run. This baseline runs in place with its build folders unde
 baseline finds its testbenches already built. Then every row gets its own copy of rtl/, dv/ and sw/
 under build/mutants/<id>/tree with the new text on its line, and its test runs against the copy
 with ``ROOT`` and ``BUILD`` pointing into it. The proofs start first and the rows of the top-level
-testbench next, because they take longest (the proof of m24 about 15 minutes on two jobs). A proof
+testbench next, because they take longest (the proof of m24 15 to 18 minutes on two jobs). A proof
 has ``PROVE_LIMIT`` (3600 s by default).
 
 A row marked ``equivalent`` is proved again by dv/mutants/prove.sh instead of a test. Once the proof

@@ -2413,8 +2413,7 @@ The rerun of m11 and m24 took 2 min 17 s: m11 killed at its first failing case, 
 equivalent by eqy in 108 s.
 
 The figures below come from one full ``bash .ci/run`` on a clean clone with CI=true
-and an empty HOME, on 8 cores with no layout running (the formal work of a mutant proof may have
-shared the machine). Every step passed.
+and an empty HOME, on 8 cores with nothing else running. Every step passed.
 
 .. list-table::
    :header-rows: 1
@@ -2424,29 +2423,29 @@ shared the machine). Every step passed.
      - Wall clock
    * - lint (with the storage wrappers on their macro models)
      - ``make lint``
-     - 19 s
+     - 27 s
    * - elab (slang and the Yosys Verilog front end)
      - ``make elab``
-     - 42 s
+     - 50 s
    * - test (model, 12 unit testbenches, 78 processes at N = 16 and 38 at N = 4)
      - ``make test``
-     - 211 s
+     - 261 s
    * - coverage (N = 4 on the instrumented model)
      - ``make coverage``
-     - 160 s
+     - 175 s
    * - formal (22 tasks)
      - ``make formal``
-     - 126 s
-   * - mutants (57 rows: 48 killed, 8 proved equivalent with their failing variants, 1 waived)
+     - 117 s
+   * - mutants (58 rows: 49 killed, 8 proved equivalent with their failing variants, 1 waived)
      - ``make mutants``
-     - 973 s
+     - 1,147 s
    * - whole run
      - ``bash .ci/run``
-     - 25 min 35 s
+     - 29 min 42 s
 
-lint, elab and test took 4 min 32 s together, within the ten-minute aim, and the whole run is
+lint, elab and test took 5 min 38 s together, within the ten-minute aim, and the whole run is
 within the thirty-minute aim. The mutants step is the longest because the eqy proof of m24 takes
-about 15 minutes on two jobs.
+about 18 minutes on two jobs.
 
 Time of lint, elab and test
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

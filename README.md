@@ -123,7 +123,7 @@ measured yet (see Known issues).
 | Random single commands on the distributor testbench (K up to 16, COUT up to 64, IN and OUT up to 1,024, OUTER with and without ACC) under five stall profiles | 1,120 runs at N = 4 and N = 16 pass | `dv/unit/dist/sweep.py` on the binary of `make test-unit` |
 | Reset from random initial state, seeds 1 to 8 (regs, conv_layer, soft_reset, hard_reset, corner_reset_commit at N = 4), the harness setting the reset synchronizers released at time 0 | 40 of 40 runs pass | `make -C dv/tb run TEST=name ARRAY_DIM=4 SEED=k` |
 | Line, branch and cover-point coverage of rtl/ over the N = 4 top-level tests (target 90%) | lines 100.0% (2,187 of 2,188, 19 excluded with reasons in dv/cov/exclusions.txt), branches 99.8% (647 of 648), 32 of 32 cover points hit | `make coverage` |
-| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 19 s, elab 42 s, test 211 s (4 min 32 s together), coverage 160 s, formal 126 s (22 tasks), mutants 973 s (the eqy proof of m24 and its failing variant take 16 minutes of it). Whole run 25 min 35 s, with no layout beside it | `make ci` |
+| CI on 8 cores (`bash .ci/run` on a clean clone): lint, elab and test (aim about ten minutes), and the whole run with coverage, formal and mutants (aim about thirty) | lint 27 s, elab 50 s, test 261 s (5 min 38 s together), coverage 175 s, formal 117 s (22 tasks), mutants 1,147 s (the eqy proof of m24 and its failing variant take 18 minutes of it). Whole run 29 min 42 s, with no layout beside it | `make ci` |
 | Simulation speed of the N = 16 top level | 2,600 to 4,200 cycles/s | `make test` (speed) |
 | Register file on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 4,979 cells, 608 µm², every net routed with 0 router DRC violations. Setup slack +390.3 ps (WC) and +685.9 ps (BC), hold slack +57.1 ps (WC) and +33.9 ps (BC), core reset recovery +731.6 ps and removal +57.1 ps (WC) | `make pnr UNIT=qn_regs` |
 | Update unit on ASAP7 at 533 MHz, laid out alone, reset ports timed for recovery and removal | 42,591 cells, 5,573 µm², every net routed with 0 router DRC violations (13.7 GB peak, 58 minutes on 8 cores). Setup slack +83.9 ps (WC) and +634.6 ps (BC), hold slack +62.5 ps (WC) and +27.1 ps (BC), reset recovery +706.4 ps and removal +87.0 ps (WC) | `make pnr UNIT=qn_upd` |
