@@ -95,6 +95,14 @@ struct Cmd {
   bool operator==(const Cmd& o) const { return memcmp(w, o.w, sizeof w) == 0; }
 };
 
+Cmd commit_cmd(int64_t table, int64_t last) {
+  Cmd c;
+  c.set(0, 8, OP_COMMIT);
+  c.set(16, 13, table);
+  c.set(32, 8, last);
+  return c;
+}
+
 struct Hull {
   int64_t lo, hi;
   bool write;
@@ -394,11 +402,7 @@ class Generator {
     else if (kind < 45) table = 0;
     else if (kind < 60) table = range(0, cfg_.window);
     else table = range(0, kDataLast);
-    Cmd c;
-    c.set(0, 8, OP_COMMIT);
-    c.set(16, 13, table);
-    c.set(32, 8, last);
-    return c;
+    return commit_cmd(table, last);
   }
 
   Cmd random_cmd(bool in_step) {
@@ -2044,11 +2048,9 @@ int run_commit_edges(VerilatedContext* ctx) {
   int errors = 0, inside = 0, outside = 0;
   std::vector<Cmd> program;
   for (const Edge& e : edges) {
-    Cmd step, commit;
+    Cmd step;
     step.set(0, 8, OP_STEP_BEGIN);
-    commit.set(0, 8, OP_COMMIT);
-    commit.set(16, 13, e.table);
-    commit.set(32, 8, e.last);
+    Cmd commit = commit_cmd(e.table, e.last);
     Judge j = judge(commit);
     int want_open = e.inside ? C_NONE : C_SPAD_EXTENT;
     int want_closed = e.inside ? C_COMMIT_NOSTEP : C_SPAD_EXTENT;
