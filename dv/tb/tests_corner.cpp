@@ -678,17 +678,22 @@ QN_TEST(corner_commit_table) {
     full_table.push_back(qn_table_entry(kFullGrad + 2 * i, kFullMaster + 2 * i, kFullCopy + i, 16,
                                         i % 2 ? kEtaDouble : kEta));
   write_table(tb, kFullTableMem, full_table);
-  tb.push({qn_dma_block(QN_OP_LOAD, QN_FMT_FP32, kFullGrad, kFullGradMem, 2 * kFull),
-           qn_dma_block(QN_OP_LOAD, QN_FMT_FP32, kFullMaster, kFullMasterMem, 2 * kFull)});
+  // qn_dma_block gives a NOP for a block it cannot split
+  auto push_blocks = [&](const std::vector<QnCmd>& cmds, const std::string& what) {
+    for (const auto& cmd : cmds) tb.check(cmd.opcode() != QN_OP_NOP, "no DMA split in " + what);
+    tb.push(cmds);
+  };
+  push_blocks({qn_dma_block(QN_OP_LOAD, QN_FMT_FP32, kFullGrad, kFullGradMem, 2 * kFull),
+               qn_dma_block(QN_OP_LOAD, QN_FMT_FP32, kFullMaster, kFullMasterMem, 2 * kFull)},
+              "the loads of the 256-entry tables");
   settle(tb, "the loads of the 256-entry tables");
 
   auto full_step = [&](uint32_t table, uint32_t loaded, uint64_t at) {
-    QnCmd load = qn_dma_block(QN_OP_LOAD, QN_FMT_RAW, table, kFullTableMem, loaded);
-    tb.check(load.get(QN_F_OP) == QN_OP_LOAD, "no block load of " + std::to_string(loaded) + " words");
     uint32_t commit = (tb.ring->head() + 2) & mask;
-    tb.push({qn_step_begin(), load, qn_commit(table, kFull),
-             qn_dma_block(QN_OP_STORE, 0, kFullMaster, at, 2 * kFull),
-             qn_dma_block(QN_OP_STORE, 0, kFullCopy, at + kFullCopyOut, kFull)});
+    push_blocks({qn_step_begin(), qn_dma_block(QN_OP_LOAD, QN_FMT_RAW, table, kFullTableMem, loaded),
+                 qn_commit(table, kFull), qn_dma_block(QN_OP_STORE, 0, kFullMaster, at, 2 * kFull),
+                 qn_dma_block(QN_OP_STORE, 0, kFullCopy, at + kFullCopyOut, kFull)},
+                "the step of the table at " + std::to_string(table));
     return commit;
   };
 
